@@ -1,0 +1,37 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+BUILD     := build
+RTL_F     := rtl/wv_top.f
+VERILATOR := verilator
+VFLAGS    := --binary --timing --assert -j 0 -O2 -Wno-fatal \
+             --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
+TESTS     :=
+MUTANT_UNITS :=
+
+.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+all: lint test elab
+
+# Each unit and the top level add their tests here
+include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module wv_top dv/lint/waivers.vlt
+
+lint-slang:
+	slang -q --top wv_top -f $(RTL_F) --error-limit 50
+
+test: $(TESTS)
+	@dv/scripts/summarize.sh $(patsubst test-%,%,$(TESTS))
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+
+mutants:
+	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)"
+
+clean:
+	rm -rf $(BUILD)

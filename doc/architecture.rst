@@ -1,0 +1,353 @@
+Microarchitecture
+=================
+
+Wehrlite-VR is one synchronous block on a single 64 MHz clock, so one tick is
+15.625 ns. The regulator turns one output-voltage sample per subcycle into one
+distribution plan per subcycle. Every switching instant and every sample
+instant is a whole number of ticks, refined below one tick only by the
+delay-line code of an off edge. All state is held in flops.
+
+The distributor follows the duty-cycle distribution scheme of the reference
+paper on a multi-phase DPWM with duty-cycle distribution (section III, the
+modulation scheme and its implementation).
+
+Time base
+---------
+
+* The switching period P is a tick count from 64 (1 MHz) to 256 (250 kHz).
+  P changes only while switching is stopped.
+* The active phase count N runs from 1 to the number of populated stages.
+* Subcycle j of a period (j = 0 to N-1) starts at tick floor(j*P/N). The
+  timebase computes the start table for every N whenever P changes, with a
+  serial divider, before it reports ready. Subcycle lengths differ by at most
+  one tick.
+* The newest phase of subcycle k is the phase whose slot is k, tracked by a
+  firing pointer. Position i = (fp - n) mod N of phase n, so i = 0 is the
+  newest phase and i = N-1 the oldest.
+* A phase's switching period runs from one of its slot starts to its next.
+
+Number formats
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - quantity
+     - format
+     - unit
+   * - on-time, command u
+     - 18 bits unsigned
+     - fine LSB, 1/512 tick (30.5 ps)
+   * - subcycle command c
+     - 22 bits signed
+     - fine LSB
+   * - residue r
+     - 21 bits signed
+     - fine LSB
+   * - V sample (ADC)
+     - 12 bits unsigned
+     - 0.5 mV
+   * - trimmed V, reference
+     - 18 bits signed, 16 bits unsigned
+     - 1/16 ADC LSB (31.25 uV)
+   * - error
+     - 14 bits signed
+     - ADC LSB
+   * - gains (V and I trim)
+     - 16 bits unsigned, 14 fraction bits
+     - 
+   * - trimmed phase current
+     - 16 bits signed
+     - 1/16 I-ADC LSB
+   * - total current
+     - 19 bits signed
+     - 1/16 I-ADC LSB
+   * - Vin code
+     - 12 bits
+     - 4 mV
+   * - delay-line scale
+     - 16 bits unsigned, 10 fraction bits
+     - taps per tick
+   * - clock high time
+     - 9 bits
+     - fine LSB
+   * - tap count before dither
+     - 9 bits, 4 fraction bits
+     - taps
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - job
+   * - reset control
+     - wv_reset_ctrl
+     - reset synchronizers, output hold at rst_n, core reset
+   * - registers
+     - wv_regs
+     - APB4 slave, staging copies, apply, status, interrupt
+   * - timebase
+     - wv_timebase
+     - tick and subcycle counters, start tables, apply boundary
+   * - sense front end
+     - wv_sense
+     - ADC requests, blanking, trims, ripple table, currents, slow channel
+   * - reference
+     - wv_ref
+     - target, DVID ramp, soft start, load line, fast command port
+   * - compensator
+     - wv_comp
+     - banked PID, anti-windup, clamp, bumpless bank switch
+   * - comb
+     - wv_comb
+     - moving sum over one period, 1/N, residue add
+   * - distributor
+     - wv_dist
+     - division, plan, residue, rotation, trims, fine fraction
+   * - DPWM
+     - wv_dpwm
+     - dither, pending and active edge registers, output stages
+
+Common pieces are the package wv_pkg (widths, the loop token, the plan and
+edge structs, the configuration and status structs, the 1/N constants) and
+the wrappers wv_sync_2ff, wv_reset_sync and wv_pwm_edge_cell.
+
+Loop token
+----------
+
+One token travels through sense, compensator, comb and distributor for every
+subcycle. Its tag (``tag_t``) carries the subcycle index k, the phase count
+N, the coefficient bank (N-1), the subcycle length S in ticks, the ripple
+offset index, a sample-valid bit, an apply mark and a hold bit. A missing or
+invalid ADC result still produces a token, with sample-valid low, so every
+stage sees one token per subcycle and an apply mark is never lost. Every
+stage uses the tag's N and bank, never the live register.
+
+An apply works as follows. Software sets the apply bit and the registers
+raise a pending request. The sense unit marks the V request for subcycle 0 of
+the next period (the first one issued while the request is pending) and tells
+the timebase, which applies N and acknowledges the registers at that period
+boundary. Each stage copies its own fields from the staging registers when
+the marked token reaches it. Units outside the token path (reference, DPWM
+output stage) copy theirs at the boundary.
+
+Pipeline and latency
+--------------------
+
+Clock 0 is the edge that captures the V strobe. The pending edge register of
+the phase being modulated is written at clock 11, one clock inside the
+12-clock target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - unit
+     - stage
+   * - 0
+     - sense
+     - strobe, sample and tag captured
+   * - 1
+     - sense
+     - offset and ripple subtract, gain multiply
+   * - 2
+     - comp
+     - error against the reference, rounded, and its difference
+   * - 3
+     - comp
+     - Kp, Ki and Kd products
+   * - 4
+     - comp
+     - integrator update and sum
+   * - 5
+     - comp
+     - clamp and anti-windup flags
+   * - 6
+     - comb
+     - running sum
+   * - 7
+     - comb
+     - 1/N shift-and-add tree with the residue as one more operand
+   * - 8, 9
+     - dist
+     - division, two quotient bits a clock, fraction times scale
+   * - 10
+     - dist
+     - plan, residue
+   * - 11
+     - dpwm
+     - dither, tap code, pending edge register written
+
+The V request leads the subcycle start by at least 13 ticks plus the ADC
+latency, so the plan is in the pending register at least one tick before the
+earliest off edge of the subcycle. The residue written at clock 10 of one
+token is read at clock 7 of the next, so strobes are at least 5 ticks apart.
+
+Bit-exact arithmetic
+--------------------
+
+The reference model reproduces the following exactly. ``>>>`` is an
+arithmetic shift (floor), ``sat`` saturates to the named width, and all
+intermediate values are exact integers.
+
+V trim
+~~~~~~
+
+For a sample ``adc`` taken at ripple offset ``o``::
+
+   d0 = (adc << 4) - v_offset
+   d  = d0 - ripple[o]
+   v  = sat18((d * v_gain + 2^13) >>> 14)
+
+The ripple table has M = 2^ripple_steps entries of 12 bits signed, reset to
+zero. While learning is enabled and not frozen, a valid sample updates it::
+
+   h[o]      = d0                                 (last raw value per offset)
+   avg       = (h[0] + ... + h[M-1]) >>> ripple_steps
+   ripple[o] = sat12(ripple[o] + ((d0 - avg - ripple[o]) >>> ripple_shift))
+
+``h`` and the table restart at zero when N changes. With M = 1 the table
+stays zero.
+
+I trim
+~~~~~~
+
+For phase n::
+
+   i[n] = sat16((((adc << 4) - i_offset[n]) * i_gain[n] + 2^13) >>> 14)
+
+The total current is the sum of the latest i[n] over the active phases.
+
+Compensator
+~~~~~~~~~~~
+
+The bank b is the tag's bank. ``sh = 16 - min(shift, 16)``. For a token with
+a valid sample, with the reference R held at clock 2::
+
+   e   = sat14((R - v + 8) >>> 4)
+   de  = sat14(e - e_prev)
+   P   = kp * e        I = ki * e        D = kd * de
+   P16 = P << sh       I16 = I << sh     D16 = D << sh
+
+   bank switch (b differs from the previous token's bank):
+     integ = clamp((u_prev << 16) - P16 - D16, int_min << 16, int_max << 16)
+   otherwise, unless held:
+     integ = clamp(integ + I16, int_min << 16, int_max << 16)
+
+   acc   = integ + P16 + D16
+   u_raw = acc >>> 16
+   umax  = min(ontime_max, (P_period - min_off) << 9)
+   u     = clamp(u_raw, 0, umax)
+   sat_hi = u_raw > umax         sat_lo = u_raw < 0
+   e_prev = e    u_prev = u
+
+The integrator is held when the tag's hold bit is set, when the distributor
+reports residue saturation, when the previous token had sat_hi and I > 0, or
+when it had sat_lo and I < 0. A token with an invalid sample outputs u_prev
+and changes no state. A preset, accepted only while switching is stopped,
+sets integ to ``preset << 16``, u_prev to the preset, e_prev to zero and clears
+both saturation flags. Integrator limits and umax are taken from the active
+copies, which the marked token updates.
+
+Comb
+~~~~
+
+The comb keeps the last eight commands h[0] (newest) to h[7] and the sum of
+the last N::
+
+   if N differs from the previous token's N:
+     h[0..7] = y_last      sum = N * y_last
+   if the tag's hold bit is clear:
+     sum = sum + u - h[N-1]
+     shift u into h[0]
+   y      = (sum * recip(N) + 2^19) >> 20
+   c      = y + r
+   y_last = y
+
+recip(N) is round(2^20/N), held in wv_pkg. The product is formed as a sum of
+shifted copies of ``sum``, one per nonzero digit of the constant's canonical
+signed-digit form, in a carry-save tree that also takes the rounding constant
+and ``r << 20``. The largest relative error of recip(N) against 1/N is
+3.3e-6 (N = 7), below 2^-16. The comb starts with h, sum and y_last at zero.
+
+Distributor
+~~~~~~~~~~~
+
+Amounts are in fine LSB. For token k with command c, N and S ticks::
+
+   Sf = S << 9       on_f = min_on << 9       off_f = min_off << 9
+
+Every phase n < N has a position i = (fp - n) mod N and a state st[n] from
+the previous plan. For each phase::
+
+   cap_i = (i == N-1) ? Sf - off_f : Sf
+   i == 0:     a = min(cap_i, max(0, c))
+               skip when st[n] is not On and a < on_f (a pulse too short
+               or no pulse); then a = 0
+   i >= 1:     a = min(cap_i, max(0, c - i*Sf))  if st[n] == On
+               a = 0                            otherwise
+
+   state = On   when a == Sf
+           Off  when a == 0
+           Mod  otherwise
+
+A phase in the Mod state takes its balance trim, clipped::
+
+   lo = (i == 0 and st[n] is not On) ? on_f : 1
+   hi = cap_i == Sf ? Sf - 1 : cap_i
+   a  = clamp(a + trim[n], lo, hi)
+
+Then::
+
+   delivered = sum of a over all phases
+   r         = clamp(c - delivered, -(P << 11), P << 11)
+   fp        = skip ? fp : (fp + 1) mod N
+   saturated = r > Sf
+
+Reaching either residue bound sets the sticky residue error and counts it.
+Phases n >= N are Tri. While switching is stopped or at a restart, r and fp
+are zero and every phase is Off. An N change is described in the
+distributor's own section below.
+
+For the Mod phase the off edge is at ``off_tick = a >> 9`` ticks after the
+subcycle start, with fraction ``f = a & 511``::
+
+   f <  high_time:  falling = 0,  x = f
+   f >= high_time:  falling = 1,  x = f - high_time
+   taps = min(511, (x * scale + 2^14) >> 15)          (1/16 tap)
+
+On and Off phases carry off_tick, falling and taps of zero.
+
+Dither
+~~~~~~
+
+Each phase has a 4-bit sigma-delta accumulator ``sd``, reset to zero, stepped
+only when the phase's plan is Mod::
+
+   s    = sd + taps[3:0]
+   code = min(31, taps[8:4] + s[4])
+   sd   = s[3:0]
+
+Over any 16 consecutive Mod plans with the same taps the number of carries is
+exactly taps[3:0].
+
+DPWM and the delay line
+-----------------------
+
+Each phase's output stage has a rising-edge flop and a falling-edge flop
+combined in the edge-combining wrapper, so a coarse edge can launch on either
+clock edge. On edges are always at a subcycle start, on the rising edge, with
+code 0. An off edge launches at tick ``start + off_tick`` on the edge that
+``falling`` selects, and the delay-line macro adds ``code`` taps. The code is
+stable from one tick before to one tick after its coarse edge.
+
+The external delay-line macro has 32 taps, a nominal tap of 1/42 tick
+(372 ps) and a tap that drifts by plus or minus 25% (279 to 465 ps). It delays
+every transition of a phase's PWM by that phase's code. Its replica line runs
+as a ring oscillator through a divide-by-16 when ring_en is high, at
+ring_code, and its output returns asynchronously. The scale and the clock high
+time come from registers until the calibration engine drives them.

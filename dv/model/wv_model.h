@@ -1,0 +1,55 @@
+// Transaction-level reference model, called from the testbenches over DPI.
+#ifndef WV_MODEL_H
+#define WV_MODEL_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// V trim and ripple table
+void wvm_vtrim_reset(void);
+void wvm_vtrim_config(int v_offset, int v_gain, int ripple_steps, int ripple_shift, int ripple_enable);
+// Returns the trimmed sample. learn is 0 while learning is frozen.
+int wvm_vtrim_step(int adc, int offset_index, int learn);
+// Restart the ripple table and raw history, as at an N change.
+void wvm_vtrim_restart(void);
+int wvm_vtrim_ripple(int offset_index);
+
+// I trim
+int wvm_itrim(int adc, int i_offset, int i_gain);
+
+// Compensator
+void wvm_comp_reset(void);
+void wvm_comp_bank(int bank, int kp, int ki, int kd, int shift, int int_min, int int_max);
+void wvm_comp_limits(int ontime_max, int period, int min_off);
+void wvm_comp_preset(int ontime);
+// Returns u. sample_ok 0 returns the previous u and changes nothing.
+int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, int dist_saturated);
+long long wvm_comp_integrator(void);
+
+// Comb
+void wvm_comb_reset(void);
+// Returns c = y + residue.
+int wvm_comb_step(int ontime, int count, int hold, int residue);
+int wvm_comb_last_output(void);
+
+// Distributor
+void wvm_dist_reset(void);
+void wvm_dist_config(int min_on, int min_off, int period, int scale, int high_time);
+// One plan. state: 0 Off, 1 On, 2 Mod, 3 Tri. Returns the new residue.
+int wvm_dist_step(int command, int count, int sublen, int switching, int restart,
+                  const int *trim, int *state, int *off_tick, int *falling, int *taps,
+                  int *saturated, int *error);
+int wvm_dist_residue(void);
+int wvm_dist_firing_pointer(void);
+
+// Dither
+void wvm_dither_reset(void);
+// Steps phase's accumulator with a Mod plan's taps and returns the tap code.
+int wvm_dither_step(int phase, int taps);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,26 @@
+#!/usr/bin/env bash
+# Usage: run_test.sh NAME TIMEOUT_SECONDS COMMAND...
+# Runs one test binary and records pass or fail. A test passes only when it
+# exits 0 and its log ends with a line "RESULT PASS".
+set -u
+name=$1
+limit=$2
+shift 2
+dir=build/results
+mkdir -p "$dir"
+log=$dir/$name.log
+if timeout "$limit" "$@" >"$log" 2>&1; then
+  rc=0
+else
+  rc=$?
+fi
+if [ "$rc" -eq 0 ] && grep -q '^RESULT PASS$' "$log" && ! grep -q '^RESULT FAIL' "$log"; then
+  echo pass >"$dir/$name.status"
+  echo "PASS $name"
+else
+  if [ "$rc" -eq 124 ]; then why="wall-clock time-out"; else why="exit $rc"; fi
+  echo "fail ($why)" >"$dir/$name.status"
+  echo "FAIL $name ($why), log $log"
+  tail -n 15 "$log" | sed 's/^/    /'
+fi
+exit 0

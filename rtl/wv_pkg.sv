@@ -1,0 +1,243 @@
+// Shared widths, formats and structs of the regulator.
+package wv_pkg;
+
+  // CLOCK AND TIME BASE
+  localparam int unsigned NumPhases = 8;
+  localparam int unsigned PhaseW = 3;  // phase or subcycle index
+  localparam int unsigned CountW = 4;  // phase count, 1 to 8
+  localparam int unsigned TickW = 9;  // tick count within a period
+  localparam int unsigned PeriodMin = 64;
+  localparam int unsigned PeriodMax = 256;
+  localparam int unsigned MinTimeW = 5;  // minimum on and off times in ticks
+  localparam int unsigned LeadW = 7;  // V request lead in ticks
+
+  // ON-TIME AND COMMAND (fine LSB = 1/512 tick)
+  localparam int unsigned FineFracW = 9;
+  localparam int unsigned FineW = TickW + FineFracW;  // 18, a whole period at P = 256
+  localparam int unsigned OnTimeW = 18;  // loop command u, unsigned
+  localparam int unsigned ResidueW = 21;  // signed, four periods at P = 256
+  localparam int unsigned CmdW = 22;  // c = y + r, signed
+  localparam int unsigned CombSumW = 21;  // sum of up to eight commands
+  localparam int unsigned RecipFracW = 20;  // 1/N constants, 2^-20 units
+  localparam int unsigned RecipW = 21;
+
+  // VOLTAGE (ADC LSB = 0.5 mV, trimmed values carry 4 fraction bits)
+  localparam int unsigned VAdcW = 12;
+  localparam int unsigned VFracW = 4;
+  localparam int unsigned VoltW = 18;  // signed trimmed sample, 1/16 LSB
+  localparam int unsigned RefW = 16;  // unsigned reference, 1/16 LSB
+  localparam int unsigned VOffsetW = 16;  // signed, 1/16 LSB
+  localparam int unsigned GainW = 16;  // unsigned gain, 2 integer and 14 fraction bits
+  localparam int unsigned GainFracW = 14;
+  localparam int unsigned RippleW = 12;  // signed ripple table entry, 1/16 LSB
+  localparam int unsigned RippleStepsW = 2;  // log2 of M, M = 1, 2, 4 or 8
+  localparam int unsigned ErrW = 14;  // signed error, whole ADC LSB
+
+  // COMPENSATOR
+  localparam int unsigned CoefW = 18;  // signed Kp, Ki, Kd
+  localparam int unsigned ShiftW = 5;  // post-shift, 0 to 16
+  localparam int unsigned ShiftMax = 16;
+  localparam int unsigned IntFracW = 16;  // integrator fraction bits
+  localparam int unsigned IntW = 36;  // signed integrator, fine LSB with 16 fraction bits
+  localparam int unsigned IntLimW = 20;  // signed integrator limits, fine LSB
+  localparam int unsigned ProdW = 32;  // coefficient times error
+
+  // CURRENT (trimmed values in 1/16 ADC LSB)
+  localparam int unsigned IAdcW = 10;
+  localparam int unsigned CurW = 16;  // signed per-phase current
+  localparam int unsigned CurTotW = 19;  // signed total current
+  localparam int unsigned IOffsetW = 14;  // signed, 1/16 LSB
+
+  // SLOW CHANNEL
+  localparam int unsigned SAdcW = 12;
+  localparam int unsigned AvgLog2W = 4;
+  localparam int unsigned VinMvPerLsb = 4;  // Vin channel, 4 mV per code
+
+  // REFERENCE
+  localparam int unsigned TargetCodeW = 10;  // fast port target, 1.25 mV steps
+  localparam int unsigned TargetStep = 40;  // 1.25 mV in 1/16 ADC LSB
+  localparam int unsigned SlewW = 3;
+  localparam int unsigned SlewRateW = 16;  // 2^-8 of 1/16 LSB per tick
+  localparam int unsigned SlewFracW = 8;
+  localparam int unsigned LoadLineW = 16;  // 1/16 LSB per 1/16 I LSB, 16 fraction bits
+
+  // DELAY LINE AND FINE CODE
+  localparam int unsigned TapW = 5;
+  localparam int unsigned TapFracW = 4;  // dither resolution, 1/16 tap
+  localparam int unsigned TapFineW = TapW + TapFracW;
+  localparam int unsigned ScaleW = 16;  // taps per tick, 10 fraction bits
+  localparam int unsigned ScaleFracW = 10;
+
+  // TYPES
+  typedef logic [TickW-1:0] tick_t;
+  typedef logic [FineW-1:0] fine_t;
+  typedef logic [OnTimeW-1:0] ontime_t;
+  typedef logic signed [ResidueW-1:0] residue_t;
+  typedef logic signed [CmdW-1:0] cmd_t;
+  typedef logic signed [VoltW-1:0] volt_t;
+  typedef logic [RefW-1:0] ref_t;
+  typedef logic signed [CurW-1:0] cur_t;
+  typedef logic signed [CurTotW-1:0] cur_total_t;
+  typedef logic [CountW-1:0] count_t;
+  typedef logic [PhaseW-1:0] phase_t;
+  typedef logic signed [IOffsetW-1:0] ioffset_t;
+  typedef logic [GainW-1:0] gain_t;
+  typedef logic signed [FineW:0] trim_t;  // signed balance trim, fine LSB
+
+  // LOOP TOKEN TAG
+  // One token per subcycle. A token whose sample is missing or invalid still
+  // travels with sample_ok low, so every stage sees exactly one token per
+  // subcycle and the apply mark is never lost.
+  typedef struct packed {
+    logic sample_ok;  // ADC strobe arrived with valid
+    logic apply;  // first token under a newly applied configuration
+    logic hold;  // transient event or soft start holds comb and residue
+    count_t count;  // phase count N of this subcycle
+    phase_t bank;  // coefficient bank, N - 1
+    phase_t subcycle;  // subcycle index k within its period
+    tick_t sublen;  // subcycle length S in ticks
+    logic [2:0] ripple_offset;  // sampling offset index, 0 to M - 1
+  } tag_t;
+
+  // Sense to compensator, one per subcycle
+  typedef struct packed {
+    logic  valid;
+    tag_t  tag;
+    volt_t volt;   // trimmed V sample
+  } vtok_t;
+
+  // Compensator to comb
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    ontime_t ontime;  // u
+  } utok_t;
+
+  // Comb to distributor
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    cmd_t command;  // c = y + r
+  } ctok_t;
+
+  // PLAN
+  typedef enum logic [1:0] {
+    PhOff = 2'd0,  // low from the subcycle start
+    PhOn  = 2'd1,  // high for the whole subcycle
+    PhMod = 2'd2,  // high from the start, off edge inside the subcycle
+    PhTri = 2'd3   // tri-stated, shed or not populated
+  } phase_state_e;
+
+  typedef struct packed {
+    phase_state_e state;
+    tick_t off_tick;  // off edge, ticks after the subcycle start
+    logic falling;  // launch the off edge on the falling clock edge
+    logic [TapFineW-1:0] taps;  // undithered tap count, 1/16 tap
+  } phase_plan_t;
+
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    phase_plan_t [NumPhases-1:0] phase;
+  } plan_t;
+
+  // Pending and active edge register of one phase, after dither
+  typedef struct packed {
+    phase_state_e state;
+    tick_t off_tick;
+    logic falling;
+    logic [TapW-1:0] code;
+  } edge_t;
+
+  // CONFIGURATION
+  typedef struct packed {
+    logic signed [CoefW-1:0] kp;
+    logic signed [CoefW-1:0] ki;
+    logic signed [CoefW-1:0] kd;
+    logic [ShiftW-1:0] shift;
+    logic signed [IntLimW-1:0] int_min;
+    logic signed [IntLimW-1:0] int_max;
+  } bank_t;
+
+  typedef struct packed {
+    // switching
+    logic enable;  // start switching, soft start first
+    count_t populated;  // populated power stages, 1 to 8
+    count_t count;  // phase count N while no phase manager overrides it
+    tick_t period;  // P, 64 to 256 ticks
+    logic [MinTimeW-1:0] min_on;
+    logic [MinTimeW-1:0] min_off;
+    // V sensing
+    logic [LeadW-1:0] v_lead;
+    logic [2:0] v_blank;  // ticks each side of an edge
+    logic [2:0] v_timeout;  // ticks after the expected strobe
+    logic [7:0] v_miss_limit;
+    logic signed [VOffsetW-1:0] v_offset;
+    logic [GainW-1:0] v_gain;
+    logic [RippleStepsW-1:0] ripple_steps;
+    logic [3:0] ripple_shift;  // learning filter, 2^-shift per sample
+    logic ripple_enable;
+    // I sensing
+    logic [2:0] i_blank;
+    ioffset_t [NumPhases-1:0] i_offset;
+    gain_t [NumPhases-1:0] i_gain;
+    // slow channel
+    logic [AvgLog2W-1:0] slow_avg_log2;
+    // reference
+    ref_t target;
+    logic target_written;  // target staged since the last apply
+    ref_t target_min;
+    ref_t target_max;
+    logic [7:0][SlewRateW-1:0] slew_rate;
+    logic [SlewW-1:0] soft_start_slew;
+    logic [LoadLineW-1:0] load_line;
+    // compensator
+    bank_t [NumPhases-1:0] bank;
+    ontime_t ontime_max;
+    // DPWM
+    logic [ScaleW-1:0] scale;
+    logic [FineFracW-1:0] high_time;  // measured clock high time, fine LSB
+  } cfg_t;
+
+  // STATUS
+  typedef struct packed {
+    logic [15:0] v_unblanked;
+    logic [15:0] v_unexpected;
+    logic [15:0] v_missed;
+    logic [15:0] i_unblanked;
+    logic sense_fault;
+    logic target_clamped;
+    logic residue_error;  // sticky, residue reached its bound
+    logic [15:0] residue_errors;
+    logic [15:0] guard_corrections;
+  } status_t;
+
+  // Live values that software reads directly
+  typedef struct packed {
+    volt_t volt;  // latest trimmed V sample
+    ref_t reference;  // reference after ramp and load line
+    ontime_t ontime;  // latest compensator output u
+    residue_t residue;
+    cur_total_t current;  // total current
+    logic [SAdcW-1:0] vin;  // averaged Vin code
+    logic [SAdcW-1:0] temp;  // averaged temperature code
+  } observe_t;
+
+  // 1/N CONSTANTS
+  // round(2^20 / N). The comb and the mean compute sum * recip(N) with shifts
+  // and adds only, so these constants must stay exact.
+  function automatic logic [RecipW-1:0] recip(input count_t n);
+    unique case (n)
+      4'd1: recip = 21'd1048576;
+      4'd2: recip = 21'd524288;
+      4'd3: recip = 21'd349525;
+      4'd4: recip = 21'd262144;
+      4'd5: recip = 21'd209715;
+      4'd6: recip = 21'd174763;
+      4'd7: recip = 21'd149797;
+      4'd8: recip = 21'd131072;
+      default: recip = 21'd0;
+    endcase
+  endfunction
+
+endpackage

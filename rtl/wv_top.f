@@ -1,0 +1,14 @@
+rtl/wv_pkg.sv
+rtl/wv_sync_2ff.sv
+rtl/wv_reset_sync.sv
+rtl/wv_pwm_edge_cell.sv
+rtl/wv_reset_ctrl.sv
+rtl/wv_regs.sv
+rtl/wv_timebase.sv
+rtl/wv_sense.sv
+rtl/wv_ref.sv
+rtl/wv_comp.sv
+rtl/wv_comb.sv
+rtl/wv_dist.sv
+rtl/wv_dpwm.sv
+rtl/wv_top.sv

@@ -1,0 +1,358 @@
+// Eight-phase voltage-regulator controller, top level.
+module wv_top
+  import wv_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  logic                             presetn,
+    // APB4
+    input  logic                             psel,
+    input  logic                             penable,
+    input  logic                             pwrite,
+    input  logic [           11:0]           paddr,
+    input  logic [           31:0]           pwdata,
+    input  logic [            3:0]           pstrb,
+    input  logic [            2:0]           pprot,
+    output logic [           31:0]           prdata,
+    output logic                             pready,
+    output logic                             pslverr,
+    // V ADC
+    output logic                             vadc_req,
+    input  logic                             vadc_strobe,
+    input  logic                             vadc_valid,
+    input  logic [      VAdcW-1:0]           vadc_data,
+    // I ADC
+    output logic                             iadc_req,
+    output logic [     PhaseW-1:0]           iadc_req_phase,
+    input  logic                             iadc_strobe,
+    input  logic                             iadc_valid,
+    input  logic [     PhaseW-1:0]           iadc_phase,
+    input  logic [      IAdcW-1:0]           iadc_data,
+    // slow ADC
+    output logic                             sadc_req,
+    output logic                             sadc_req_channel,
+    input  logic                             sadc_strobe,
+    input  logic                             sadc_valid,
+    input  logic                             sadc_channel,
+    input  logic [      SAdcW-1:0]           sadc_data,
+    // fast command
+    input  logic                             cmd_valid,
+    output logic                             cmd_ready,
+    input  logic [TargetCodeW-1:0]           cmd_target,
+    input  logic [      SlewW-1:0]           cmd_slew,
+    // power stages
+    input  logic [  NumPhases-1:0]           stage_fault_n,
+    output logic [  NumPhases-1:0]           pwm,
+    output logic [  NumPhases-1:0]           pwm_oe,
+    output logic [  NumPhases-1:0]           stage_en,
+    output logic [  NumPhases-1:0][TapW-1:0] fine_code,
+    // delay-line calibration
+    output logic                             ring_en,
+    output logic [       TapW-1:0]           ring_code,
+    input  logic                             ring_out,
+    // status
+    output logic                             power_good,
+    output logic                             fault,
+    output logic                             alert_n,
+    output logic                             irq
+);
+
+  // RESETS
+  logic rst_req;
+  logic core_rst_n;
+  logic apb_rst_n;
+  logic dpwm_rst_safe;
+
+  wv_reset_ctrl u_reset_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .presetn      (presetn),
+      .dpwm_rst_safe(dpwm_rst_safe),
+      .rst_req      (rst_req),
+      .core_rst_n   (core_rst_n),
+      .apb_rst_n    (apb_rst_n)
+  );
+
+  // REGISTERS
+  cfg_t regs_cfg;
+  logic regs_apply_req;
+  logic tb_apply_done;
+  logic ref_switching;
+  status_t status;
+  observe_t observe;
+
+  wv_regs u_regs (
+      .clk               (clk),
+      .apb_rst_n         (apb_rst_n),
+      .core_rst_n        (core_rst_n),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .paddr             (paddr),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr),
+      .regs_cfg          (regs_cfg),
+      .regs_apply_req    (regs_apply_req),
+      .tb_regs_apply_done(tb_apply_done),
+      .switching         (ref_switching),
+      .status            (status),
+      .observe           (observe),
+      .regs_irq          (irq)
+  );
+
+  // TIME BASE
+  logic run;
+  logic sense_tb_apply_arm;
+  count_t sense_tb_apply_count;
+  tick_t tb_tick;
+  phase_t tb_subcycle;
+  logic tb_sub_start;
+  logic tb_period_start;
+  count_t tb_count;
+  tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts;
+  logic tb_ready;
+
+  // Switching enable is a direct control bit, not a staged field
+  assign run = regs_cfg.enable & tb_ready;
+
+  wv_timebase u_timebase (
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .enable              (regs_cfg.enable),
+      .period              (regs_cfg.period),
+      .count               (regs_cfg.count),
+      .sense_tb_apply_arm  (sense_tb_apply_arm),
+      .sense_tb_apply_count(sense_tb_apply_count),
+      .tb_tick             (tb_tick),
+      .tb_subcycle         (tb_subcycle),
+      .tb_sub_start        (tb_sub_start),
+      .tb_period_start     (tb_period_start),
+      .tb_count            (tb_count),
+      .tb_starts           (tb_starts),
+      .tb_ready            (tb_ready),
+      .tb_apply_done       (tb_apply_done)
+  );
+
+  // SENSE FRONT END
+  edge_t [NumPhases-1:0] dpwm_sense_pending;
+  edge_t [NumPhases-1:0] dpwm_sense_active;
+  tick_t [NumPhases-1:0] dpwm_sense_last_ontime;
+  logic ref_ramping;
+  logic ref_soft_start;
+  vtok_t sense_comp_vtok;
+  cur_t [NumPhases-1:0] sense_phase_current;
+  cur_total_t sense_total_current;
+  logic sense_current_update;
+  logic [SAdcW-1:0] sense_vin;
+  logic [SAdcW-1:0] sense_temp;
+
+  wv_sense u_sense (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .cfg                   (regs_cfg),
+      .run                   (run),
+      .regs_apply_req        (regs_apply_req),
+      .sense_tb_apply_arm    (sense_tb_apply_arm),
+      .sense_tb_apply_count  (sense_tb_apply_count),
+      .tb_tick               (tb_tick),
+      .tb_subcycle           (tb_subcycle),
+      .tb_sub_start          (tb_sub_start),
+      .tb_period_start       (tb_period_start),
+      .tb_count              (tb_count),
+      .tb_starts             (tb_starts),
+      .dpwm_sense_pending    (dpwm_sense_pending),
+      .dpwm_sense_active     (dpwm_sense_active),
+      .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .learn_freeze          (ref_ramping | ref_soft_start),
+      .vadc_req              (vadc_req),
+      .vadc_strobe           (vadc_strobe),
+      .vadc_valid            (vadc_valid),
+      .vadc_data             (vadc_data),
+      .iadc_req              (iadc_req),
+      .iadc_req_phase        (iadc_req_phase),
+      .iadc_strobe           (iadc_strobe),
+      .iadc_valid            (iadc_valid),
+      .iadc_phase            (iadc_phase),
+      .iadc_data             (iadc_data),
+      .sadc_req              (sadc_req),
+      .sadc_req_channel      (sadc_req_channel),
+      .sadc_strobe           (sadc_strobe),
+      .sadc_valid            (sadc_valid),
+      .sadc_channel          (sadc_channel),
+      .sadc_data             (sadc_data),
+      .sense_comp_vtok       (sense_comp_vtok),
+      .sense_phase_current   (sense_phase_current),
+      .sense_total_current   (sense_total_current),
+      .sense_current_update  (sense_current_update),
+      .sense_vin             (sense_vin),
+      .sense_temp            (sense_temp),
+      .sense_v_unblanked     (status.v_unblanked),
+      .sense_v_unexpected    (status.v_unexpected),
+      .sense_v_missed        (status.v_missed),
+      .sense_i_unblanked     (status.i_unblanked),
+      .sense_fault           (status.sense_fault)
+  );
+
+  // REFERENCE
+  ref_t ref_comp_reference;
+  logic ref_comp_preset;
+  ontime_t ref_comp_preset_value;
+  logic ref_settled;
+
+  wv_ref u_ref (
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .cfg                     (regs_cfg),
+      .tb_apply_done           (tb_apply_done),
+      .run                     (run),
+      .cmd_valid               (cmd_valid),
+      .cmd_ready               (cmd_ready),
+      .cmd_target              (cmd_target),
+      .cmd_slew                (cmd_slew),
+      .sense_ref_vtok          (sense_comp_vtok),
+      .sense_ref_vin           (sense_vin),
+      .sense_ref_current       (sense_total_current),
+      .sense_ref_current_update(sense_current_update),
+      .ref_comp_reference      (ref_comp_reference),
+      .ref_comp_preset         (ref_comp_preset),
+      .ref_comp_preset_value   (ref_comp_preset_value),
+      .ref_switching           (ref_switching),
+      .ref_soft_start          (ref_soft_start),
+      .ref_ramping             (ref_ramping),
+      .ref_settled             (ref_settled),
+      .ref_target_clamped      (status.target_clamped)
+  );
+
+  // COMPENSATOR
+  utok_t comp_comb_utok;
+  logic  dist_comp_saturated;
+
+  wv_comp u_comp (
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .cfg                  (regs_cfg),
+      .sense_comp_vtok      (sense_comp_vtok),
+      .ref_comp_reference   (ref_comp_reference),
+      .ref_comp_preset      (ref_comp_preset),
+      .ref_comp_preset_value(ref_comp_preset_value),
+      .dist_comp_saturated  (dist_comp_saturated),
+      .comp_comb_utok       (comp_comb_utok)
+  );
+
+  // COMB
+  ctok_t comb_dist_ctok;
+  residue_t dist_comb_residue;
+
+  wv_comb u_comb (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .comp_comb_utok   (comp_comb_utok),
+      .dist_comb_residue(dist_comb_residue),
+      .comb_dist_ctok   (comb_dist_ctok)
+  );
+
+  // DISTRIBUTOR
+  // Balance trims stay zero until the active balance unit drives them.
+  trim_t [NumPhases-1:0] bal_dist_trim;
+  plan_t dist_dpwm_plan;
+
+  assign bal_dist_trim = '0;
+
+  wv_dist u_dist (
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .cfg                (regs_cfg),
+      .switching          (ref_switching),
+      .restart            (1'b0),
+      .comb_dist_ctok     (comb_dist_ctok),
+      .bal_dist_trim      (bal_dist_trim),
+      .cal_dist_scale     (regs_cfg.scale),
+      .cal_dist_high_time (regs_cfg.high_time),
+      .dist_dpwm_plan     (dist_dpwm_plan),
+      .dist_comb_residue  (dist_comb_residue),
+      .dist_comp_saturated(dist_comp_saturated),
+      .dist_residue_error (status.residue_error),
+      .dist_residue_errors(status.residue_errors)
+  );
+
+  // DPWM
+  logic dpwm_edge_write;
+
+  wv_dpwm u_dpwm (
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .cfg                   (regs_cfg),
+      .switching             (ref_switching),
+      .rst_req               (rst_req),
+      .tb_tick               (tb_tick),
+      .tb_subcycle           (tb_subcycle),
+      .tb_sub_start          (tb_sub_start),
+      .tb_period_start       (tb_period_start),
+      .tb_count              (tb_count),
+      .tb_apply_done         (tb_apply_done),
+      .dist_dpwm_plan        (dist_dpwm_plan),
+      .dpwm_sense_pending    (dpwm_sense_pending),
+      .dpwm_sense_active     (dpwm_sense_active),
+      .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .dpwm_edge_write       (dpwm_edge_write),
+      .dpwm_rst_safe         (dpwm_rst_safe),
+      .dpwm_guard_corrections(status.guard_corrections),
+      .pwm                   (pwm),
+      .pwm_oe                (pwm_oe),
+      .stage_en              (stage_en),
+      .fine_code             (fine_code)
+  );
+
+  // OBSERVED VALUES
+  volt_t   observe_volt_q;
+  ontime_t observe_ontime_q;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      observe_volt_q <= '0;
+    end else if (sense_comp_vtok.valid && sense_comp_vtok.tag.sample_ok) begin
+      observe_volt_q <= sense_comp_vtok.volt;
+    end
+  end
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      observe_ontime_q <= '0;
+    end else if (comp_comb_utok.valid) begin
+      observe_ontime_q <= comp_comb_utok.ontime;
+    end
+  end
+
+  assign observe.volt      = observe_volt_q;
+  assign observe.ontime    = observe_ontime_q;
+  assign observe.reference = ref_comp_reference;
+  assign observe.residue   = dist_comb_residue;
+  assign observe.current   = sense_total_current;
+  assign observe.vin       = sense_vin;
+  assign observe.temp      = sense_temp;
+
+  // UNITS NOT YET PRESENT
+  // The calibration engine drives the replica ring. Until then the scale and
+  // high time come from registers and the ring stays off.
+  assign ring_en           = 1'b0;
+  assign ring_code         = '0;
+
+  // Protection owns the fault and alert lines and the stage-fault pins.
+  assign fault             = 1'b0;
+  assign alert_n           = 1'b1;
+  assign power_good        = ref_switching & ref_settled;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // ring_out: consumed by the delay-line calibration engine
+  // stage_fault_n: consumed by protection
+  // sense_phase_current: consumed by active balance and protection
+  // dpwm_edge_write: latency observation point for the testbench
+  logic unused_inputs;
+  assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
