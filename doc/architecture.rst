@@ -351,3 +351,47 @@ every transition of a phase's PWM by that phase's code. Its replica line runs
 as a ring oscillator through a divide-by-16 when ring_en is high, at
 ring_code, and its output returns asynchronously. The scale and the clock high
 time come from registers until the calibration engine drives them.
+
+Observation points
+------------------
+
+The top-level testbench may read these signals of ``wv_top`` by hierarchical
+name. They are part of the specification and keep their names.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - sense_comp_vtok
+     - vtok_t
+     - trimmed V token, valid for one clock per subcycle (end of clock 1)
+   * - ref_comp_reference
+     - ref_t
+     - reference after ramp and load line, sampled by the compensator
+   * - comp_comb_utok
+     - utok_t
+     - compensator output u (end of clock 5)
+   * - comb_dist_ctok
+     - ctok_t
+     - command c = y + r (end of clock 7)
+   * - dist_dpwm_plan
+     - plan_t
+     - plan before dither (end of clock 10)
+   * - dist_comb_residue
+     - residue_t
+     - residue after the latest plan
+   * - dpwm_edge_write
+     - logic
+     - high on the clock edge that writes the pending edge registers
+   * - dpwm_sense_pending, dpwm_sense_active
+     - edge_t per phase
+     - pending and active edge registers after dither
+   * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start
+     - timebase
+     - tick in period, subcycle index, subcycle and period start strobes
+
+Every token, including one whose sample is missing, produces exactly one
+pending edge write, 11 clocks after its strobe is captured (or after its
+time-out expires).
