@@ -7,10 +7,16 @@ VERILATOR := verilator
 VFLAGS    := --binary --timing --assert -j 0 -O2 -Wno-fatal \
              --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
+JOBS      ?= $(shell nproc)
 MUTANT_UNITS :=
 
-.PHONY: all lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants clean
 all: lint test elab
+
+# What CI runs; every target runs, and the first failure fails the run
+ci:
+	@rc=0; for t in lint elab mutants test; do \
+	  echo "=== make $$t"; $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
 
 # Each unit and the top level add their tests here
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
@@ -23,7 +29,9 @@ lint-verilator:
 lint-slang:
 	slang -q --top wv_top -f $(RTL_F) --error-limit 50
 
-test: $(TESTS)
+# Tests run in parallel; a failing test does not stop the others
+test:
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TESTS) || true
 	@dv/scripts/summarize.sh $(patsubst test-%,%,$(TESTS))
 
 elab:

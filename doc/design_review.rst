@@ -1,0 +1,154 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. Each row gives a failing case they could show, its
+severity, the fix that was folded into the plan, and the test or run that
+covers it. A row whose test does not exist yet says so. A second set of cases
+was found later by reading the plan and is listed in its own table.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - Latency ended at the plan, not at the edge register. At N = 8,
+       P = 64 and c = S + 0.2 tick the chain Mod edge at the start of a
+       subcycle fired with a stale tap code, and the real latency was 13.
+     - high
+     - Fraction times scale runs beside the division, the residue joins the
+       1/N tree, the pending edge register holds tick, edge select and code
+       by clock 11, and the strobe leads the subcycle by at least 13 ticks.
+     - TBD
+   * - No zero-error bin. A target between ADC codes makes the sample toggle
+       and moves the command well past plus or minus 2 LSB.
+     - high
+     - The error is rounded to whole ADC LSBs before P, I and D.
+     - TBD
+   * - One sample per subcycle at a fixed point regulates a point on the
+       ripple, so the mean sits off the reference and steps at an N change.
+     - high
+     - The sampling instant steps through M offsets and a learned
+       per-offset table is subtracted in the trim stage.
+     - TBD
+   * - DPWM linearity budget. Truncating to 1/16 tap costs 0.95 LSB and a
+       1% clock duty error costs 5 LSB.
+     - medium
+     - Round to the nearest 1/16 tap, scale error within 1.5e-3, and the
+       measured clock high time chooses the launching edge.
+     - TBD
+   * - At S = 8 a blanking advance of 5 ticks makes one token read the
+       residue before the previous one writes it, and a late strobe can be
+       taken for the next sample.
+     - medium
+     - The advance is capped at the shortest subcycle minus 5 and at no
+       overlapping conversions. Requests and strobes pair in order with a
+       time-out.
+     - TBD
+   * - Residue windup at a command of full N, then a period of on-time
+       dumped as overshoot.
+     - high
+     - The clamp is P minus the minimum off time from the token, the residue
+       is sized for four periods, and above one subcycle it holds the
+       integrator. Saturation is an error.
+     - TBD
+   * - A register apply was not carried by the token, so a plan built under
+       old values met new limits.
+     - medium
+     - The apply is scheduled one lead ahead and carried by the token.
+       Staging writes while pending get PSLVERR. P changes only while
+       stopped.
+     - TBD
+   * - UVLO and rst_n cut a pulse below the minimum on time.
+     - medium
+     - On rst_n the output stage holds a young pulse to its minimum on time
+       before the core reset. UVLO goes through the fault sequence.
+     - TBD
+   * - An APB write in the two cycles after rst_n rises completes OKAY but
+       is lost.
+     - medium
+     - PSLVERR with no effect while rst_n is low and for the synchronizer's
+       two cycles after. The fast port's ready follows the same window.
+     - TBD
+   * - An undershoot at N = 1, P = 256 after the pulse ends gets no response
+       for up to 7.7 us.
+     - high
+     - An undershoot restarts the grid at once with every populated phase.
+     - Not built yet (transient path and phase manager).
+   * - Pulse skipping at even N skips the same phases forever.
+     - high
+     - Slot ownership rotates by one on each skipped newest pulse.
+     - TBD
+   * - Current reconstruction at light load reads the turn-on edge or the
+       midpoint instead of the average.
+     - medium
+     - Newest Mod pulses are sampled at half their planned length. The
+       diode-emulation average is rebuilt from the midpoint.
+     - TBD
+   * - The comb held forced samples at event release, and an N change
+       refilled it with the compensator output.
+     - medium
+     - The comb is held during events and refilled with its own last output
+       at an N change.
+     - TBD
+   * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
+       plus the difference of two lengths.
+     - low
+     - None in the distributor. The balance loop absorbs it.
+     - TBD
+   * - A trim taken back through the residue lands on the next phase.
+     - low
+     - None. The balance loop closes around it.
+     - Not built yet (active balance).
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 30 22
+
+   * - failing case
+     - severity
+     - fix
+     - test or run
+   * - After an APB target and a later fast-port target, applying an
+       unrelated setting copied the old staged target back and ramped the
+       rail down.
+     - high
+     - The staged target is copied only if it was written since the last
+       apply. Its place in the order against fast-port commands is its
+       apply.
+     - TBD
+   * - At P = 64 and 0.7 V every pulse is shorter than the two blanking
+       windows, so no current sample is ever taken and overcurrent works
+       from a frozen value.
+     - high
+     - Every phase is sampled at its midpoint. A midpoint inside a blanking
+       window is counted as unblanked and still used.
+     - TBD
+   * - A second fault during OVP releases the low-side clamp.
+     - high
+     - Once OVP has acted the outputs stay low until OVP itself is cleared,
+       whatever faults follow.
+     - Not built yet (protection). The rule is in the specification.
+   * - An immediate phase add turns an active phase on twice within one
+       period.
+     - high
+     - At a restart the shed phases turn on at once, and a phase that turned
+       on less than P ticks ago passes over its new slots until P ticks have
+       elapsed.
+     - Not built yet (phase manager). The rule is in the specification.
+   * - Asynchronous reset changes the inputs of the output stage while it
+       still times a pulse, which can give a runt pulse.
+     - high
+     - Everything is reset from a clock-aligned core reset that asserts only
+       after every phase is tri-stated. New on edges are blocked from the
+       moment rst_n is seen low.
+     - TBD
