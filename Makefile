@@ -10,7 +10,7 @@ TESTS     :=
 JOBS      ?= $(shell nproc)
 MUTANT_UNITS :=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth pnr clean
 all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run
@@ -36,7 +36,22 @@ test:
 
 elab:
 	@mkdir -p $(BUILD)/elab
-	yosys -q -l $(BUILD)/elab/yosys.log -c syn/elab.tcl
+	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# Release flow on the IHP SG13G2 platform, outside per-landing CI
+# FLOW_HOME names the OpenROAD flow scripts installation
+ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+       WV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(ORFS) synth
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	$(ORFS)
 
 mutants:
 	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)"

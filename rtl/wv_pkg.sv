@@ -51,7 +51,6 @@ package wv_pkg;
   // SLOW CHANNEL
   localparam int unsigned SAdcW = 12;
   localparam int unsigned AvgLog2W = 4;
-  localparam int unsigned VinMvPerLsb = 4;  // Vin channel, 4 mV per code
 
   // REFERENCE
   localparam int unsigned TargetCodeW = 10;  // fast port target, 1.25 mV steps
@@ -66,7 +65,6 @@ package wv_pkg;
   localparam int unsigned TapFracW = 4;  // dither resolution, 1/16 tap
   localparam int unsigned TapFineW = TapW + TapFracW;
   localparam int unsigned ScaleW = 16;  // taps per tick, 10 fraction bits
-  localparam int unsigned ScaleFracW = 10;
 
   // TYPES
   typedef logic [TickW-1:0] tick_t;

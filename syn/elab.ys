@@ -1,5 +1,3 @@
-yosys -import
-
 # Read and elaborate the whole design
 read_slang -f rtl/wv_top.f --top wv_top
 hierarchy -check -top wv_top
@@ -7,7 +5,7 @@ proc
 flatten
 opt_clean
 
-# No latch, no register initial value
+# No latch and no register initial value
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
 select -assert-none a:init
 
