@@ -213,7 +213,7 @@ package wv_pkg;
   // Live values that software reads directly
   typedef struct packed {
     volt_t volt;  // latest trimmed V sample
-    ref_t reference;  // reference after ramp and load line
+    ref_t ref_value;  // reference after ramp and load line
     ontime_t ontime;  // latest compensator output u
     residue_t residue;
     cur_total_t current;  // total current

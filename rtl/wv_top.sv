@@ -209,6 +209,7 @@ module wv_top
       .cfg                     (regs_cfg),
       .tb_apply_done           (tb_apply_done),
       .run                     (run),
+      .rst_req                 (rst_req),
       .cmd_valid               (cmd_valid),
       .cmd_ready               (cmd_ready),
       .cmd_target              (cmd_target),
@@ -329,7 +330,7 @@ module wv_top
 
   assign observe.volt      = observe_volt_q;
   assign observe.ontime    = observe_ontime_q;
-  assign observe.reference = ref_comp_reference;
+  assign observe.ref_value = ref_comp_reference;
   assign observe.residue   = dist_comb_residue;
   assign observe.current   = sense_total_current;
   assign observe.vin       = sense_vin;

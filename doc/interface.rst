@@ -1,0 +1,845 @@
+Interface
+=========
+
+Wehrlite-VR has one clock, ``clk`` at 64 MHz, and every port is sampled or
+driven on its rising edge unless a row below says otherwise. One tick is one
+``clk`` period (15.625 ns). Every input that is not marked asynchronous must
+meet setup and hold to ``clk``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - clk
+     - in
+     - 1
+     - 64 MHz clock. It must run whenever ``rst_n`` is low.
+   * - rst_n
+     - in
+     - 1
+     - Regulator reset, active low, asynchronous. Resets the regulator and
+       its registers through the hold sequence below.
+   * - presetn
+     - in
+     - 1
+     - APB reset, active low, asynchronous. Resets the APB port only.
+   * - psel, penable, pwrite
+     - in
+     - 1 each
+     - APB4 control.
+   * - paddr
+     - in
+     - 12
+     - Byte address. Bits 1 and 0 are ignored.
+   * - pwdata, pstrb
+     - in
+     - 32, 4
+     - Write data and byte strobes. A strobe bit of zero leaves that byte of
+       the register unchanged.
+   * - pprot
+     - in
+     - 3
+     - Accepted and ignored. Every register is reachable at every
+       protection level.
+   * - prdata
+     - out
+     - 32
+     - Read data in the access phase of a read without error, zero otherwise.
+   * - pready
+     - out
+     - 1
+     - High in every access phase (zero wait states), low otherwise.
+   * - pslverr
+     - out
+     - 1
+     - High in the access phase of a transfer that completes with an error.
+   * - vadc_req
+     - out
+     - 1
+     - One-clock pulse requesting a V conversion, one per subcycle.
+   * - vadc_strobe, vadc_valid
+     - in
+     - 1, 1
+     - One-clock result strobe, with valid high for a good conversion.
+   * - vadc_data
+     - in
+     - 12
+     - Vout sample, unsigned, 0.5 mV per LSB, read when ``vadc_strobe`` is
+       high.
+   * - iadc_req, iadc_req_phase
+     - out
+     - 1, 3
+     - One-clock pulse requesting a current conversion of one phase, at most
+       one per clock.
+   * - iadc_strobe, iadc_valid, iadc_phase, iadc_data
+     - in
+     - 1, 1, 3, 10
+     - Current result of the phase named, returned in request order.
+   * - sadc_req, sadc_req_channel
+     - out
+     - 1, 1
+     - Slow-channel request. Channel 0 is Vin (4 mV per LSB), channel 1 is
+       the stage temperature.
+   * - sadc_strobe, sadc_valid, sadc_channel, sadc_data
+     - in
+     - 1, 1, 1, 12
+     - Slow-channel result.
+   * - cmd_valid, cmd_ready
+     - in, out
+     - 1, 1
+     - Fast command handshake. A command is taken on a clock edge where both
+       are high.
+   * - cmd_target
+     - in
+     - 10
+     - Target voltage code, 1.25 mV per step (the reference gets
+       ``cmd_target * 40`` in 1/16 ADC LSB).
+   * - cmd_slew
+     - in
+     - 3
+     - Selects one of the eight programmed ramp rates ``SLEW_RATE0`` to
+       ``SLEW_RATE7``.
+   * - stage_fault_n
+     - in
+     - 8
+     - Power-stage fault pins, active low, asynchronous.
+   * - pwm
+     - out
+     - 8
+     - PWM level of each phase while ``pwm_oe`` is high.
+   * - pwm_oe
+     - out
+     - 8
+     - PWM output enable. Low means tri-state.
+   * - stage_en
+     - out
+     - 8
+     - Power-stage enable.
+   * - fine_code
+     - out
+     - 8 x 5
+     - Delay-line code of each phase, in taps.
+   * - ring_en, ring_code
+     - out
+     - 1, 5
+     - Replica ring oscillator enable and its tap code.
+   * - ring_out
+     - in
+     - 1
+     - Ring output after the divide-by-16, asynchronous.
+   * - power_good
+     - out
+     - 1
+     - High while switching and the reference has reached its target after
+       soft start.
+   * - fault
+     - out
+     - 1
+     - Fault summary, active high.
+   * - alert_n
+     - out
+     - 1
+     - Alert to the management controller, active low.
+   * - irq
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set.
+
+Sense ports
+~~~~~~~~~~~
+
+The V ADC gets exactly one ``vadc_req`` per subcycle while the regulator
+runs. It samples Vout at the request and answers with one ``vadc_strobe``
+after a fixed latency of 1 to 6 clocks. Requests and strobes pair in order,
+and a request is outstanding from the clock after it is issued.
+
+* A request issued at clock R that has no strobe by clock
+  R + 6 + ``V_TIMEOUT`` closes as a miss. So does an outstanding request
+  when the next one is issued, and a strobe with ``vadc_valid`` low. A miss
+  leaves the previous command in force for that subcycle and counts in
+  ``V_MISSED``.
+* A strobe with no request outstanding is ignored and counted
+  (``V_UNEXPECTED``).
+* When the count of consecutive misses exceeds ``V_MISS_LIMIT``, the sense
+  fault (``STATUS.SENSE_FAULT``) is set and stays set until rst_n. A good
+  strobe clears the consecutive count.
+* A request whose sampling instant could not be moved clear of every edge
+  is issued at its nominal instant and counted (``V_UNBLANKED``).
+
+Current requests go out at each phase's on-time midpoint, tagged with the
+phase, at most one per clock. Results return in request order, each with its
+phase. The slow channel alternates Vin and temperature requests and averages
+each over ``2^SLOW_AVG_LOG2`` results.
+
+Fast command port
+~~~~~~~~~~~~~~~~~
+
+A command is taken on a clock edge where ``cmd_valid`` and ``cmd_ready``
+are both high. Its target is clamped to ``TARGET_MIN`` and ``TARGET_MAX``
+(the clamp sets ``STATUS.TARGET_CLAMPED``), and the reference ramps to it
+at the rate ``SLEW_RATE[cmd_slew]``.
+
+``cmd_ready`` is low while the core reset is asserted and rises on the
+third clock edge after ``rst_n`` rises. It also falls on the second clock
+edge after ``rst_n`` falls, when the reset request is seen, so no command is
+taken during the output hold. Otherwise it is high. An APB target ramps at
+``SLEW_RATE0`` and a fast command at ``SLEW_RATE[cmd_slew]``.
+
+Output stage
+~~~~~~~~~~~~
+
+Each phase drives high, low or tri-state. On edges fall on a subcycle start,
+on a rising clock edge, with a fine code of zero. An off edge may launch on
+either clock edge and is delayed by ``fine_code`` taps in the external
+delay-line macro. ``fine_code`` of a phase is stable from one tick before to
+one tick after its coarse edge, and the macro must sample it in that window.
+In reset every ``pwm_oe`` and ``stage_en`` is low.
+
+Outputs held in this release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Protection and the delay-line calibration engine are not part of this
+release. ``fault`` is held low and ``alert_n`` high, ``stage_fault_n`` is
+not read, ``ring_en`` is held low with ``ring_code`` at zero, and
+``ring_out`` is not read. The scale and clock high time come from the
+``SCALE`` and ``HIGH_TIME`` registers. ``power_good`` follows soft-start
+completion only.
+
+APB port
+--------
+
+The port is an APB4 completer with zero wait states. The address is decoded
+in the setup phase. The transfer completes in its access phase with
+``pready`` high, and a write takes effect on the clock edge that ends the
+access phase. A read returns the register as it was in the setup-phase
+clock, so an increment on the edge that ends the setup phase shows in the
+next read.
+
+A transfer completes with ``pslverr`` high and has no effect in these cases:
+
+* the address is not in the register map,
+* a write to a read-only register (any ``pstrb``),
+* a write to a staging register while an apply is pending,
+* any transfer while the regulator is in core reset (see Resets),
+* any transfer while the APB port is in reset (``presetn`` or ``rst_n``),
+  or whose setup phase fell in that reset,
+* an access phase that does not follow a setup phase.
+
+A read with an error returns zero. Writes with ``pstrb`` of zero to a
+writable register complete without error and change nothing.
+
+Register map
+------------
+
+Registers are 32 bits wide at word addresses. Bits not listed are reserved,
+read as zero and ignore writes. Access types are RW (read and write), RO
+(read only, a write is an error), W1C (write 1 to clear), W1S (write 1 to
+set). The column "kind" says whether a field is a staging copy, moved into
+force by an apply, or direct, in force at once. Every staging field reads back
+the staged value, not the one in force. Software sees the same map, with
+shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x000
+     - ID
+     - [31:0]
+     - RO
+     - 0x57560100
+     - 
+     - Block code 0x5756, version 1.0.
+   * - 0x004
+     - CTRL
+     - ENABLE [0]
+     - RW
+     - 0
+     - direct
+     - Start switching (soft start first). Clearing it stops switching.
+   * - 
+     - 
+     - APPLY [1]
+     - W1S
+     - 0
+     - direct
+     - Request an apply. Reads 1 while the apply is pending.
+   * - 0x008
+     - STATUS
+     - APPLY_PENDING [0]
+     - RO
+     - 0
+     - 
+     - An apply is pending.
+   * - 
+     - 
+     - APPLY_REFUSED [1]
+     - RO
+     - 0
+     - 
+     - The latest apply request was refused. Cleared by an accepted one.
+   * - 
+     - 
+     - SWITCHING [2]
+     - RO
+     - 0
+     - 
+     - The regulator is switching.
+   * - 
+     - 
+     - SENSE_FAULT [3]
+     - RO
+     - 0
+     - 
+     - Sense fault level.
+   * - 
+     - 
+     - TARGET_CLAMPED [4]
+     - RO
+     - 0
+     - 
+     - The target in force was clamped.
+   * - 
+     - 
+     - RESIDUE_ERROR [5]
+     - RO
+     - 0
+     - 
+     - The residue reached its bound (sticky until rst_n).
+   * - 
+     - 
+     - TARGET_WRITTEN [6]
+     - RO
+     - 0
+     - 
+     - TARGET was written since the last apply.
+   * - 0x00C
+     - IRQ_STATUS
+     - APPLY_DONE [0]
+     - W1C
+     - 0
+     - direct
+     - An apply took effect.
+   * - 
+     - 
+     - APPLY_REFUSED [1]
+     - W1C
+     - 0
+     - direct
+     - An apply request was refused.
+   * - 
+     - 
+     - SENSE_FAULT [2]
+     - W1C
+     - 0
+     - direct
+     - Rising edge of the sense fault.
+   * - 
+     - 
+     - RESIDUE_ERROR [3]
+     - W1C
+     - 0
+     - direct
+     - Rising edge of the residue error.
+   * - 
+     - 
+     - TARGET_CLAMPED [4]
+     - W1C
+     - 0
+     - direct
+     - Rising edge of the target clamp.
+   * - 0x010
+     - IRQ_ENABLE
+     - [4:0]
+     - RW
+     - 0
+     - direct
+     - Enable of each IRQ_STATUS bit, same positions.
+   * - 0x040
+     - PHASE
+     - POPULATED [3:0]
+     - RW
+     - 8
+     - staging
+     - Populated power stages, 1 to 8.
+   * - 
+     - 
+     - COUNT [11:8]
+     - RW
+     - 1
+     - staging
+     - Phase count N, 1 to POPULATED.
+   * - 0x044
+     - PERIOD
+     - PERIOD [8:0]
+     - RW
+     - 64
+     - staging
+     - Switching period P in ticks, 64 to 256.
+   * - 0x048
+     - MIN_TIME
+     - MIN_ON [4:0]
+     - RW
+     - 3
+     - staging
+     - Minimum on time in ticks, at least 3.
+   * - 
+     - 
+     - MIN_OFF [12:8]
+     - RW
+     - 3
+     - staging
+     - Minimum off time in ticks, at least 3.
+   * - 0x04C
+     - ONTIME_MAX
+     - [17:0]
+     - RW
+     - 0x3FFFF
+     - staging
+     - Largest loop command u in fine LSB.
+   * - 0x080
+     - V_TIMING
+     - V_LEAD [6:0]
+     - RW
+     - 20
+     - staging
+     - V request lead before the subcycle start, ticks.
+   * - 
+     - 
+     - V_BLANK [10:8]
+     - RW
+     - 1
+     - staging
+     - Blanking ticks each side of an edge.
+   * - 
+     - 
+     - V_TIMEOUT [14:12]
+     - RW
+     - 6
+     - staging
+     - Strobe time-out in clocks after the longest ADC latency (6).
+   * - 
+     - 
+     - V_MISS_LIMIT [23:16]
+     - RW
+     - 8
+     - staging
+     - Consecutive misses tolerated before the sense fault.
+   * - 0x084
+     - V_OFFSET
+     - [15:0]
+     - RW
+     - 0
+     - staging
+     - V offset, signed, 1/16 ADC LSB.
+   * - 0x088
+     - V_GAIN
+     - [15:0]
+     - RW
+     - 16384
+     - staging
+     - V gain, 14 fraction bits (16384 is 1.0).
+   * - 0x08C
+     - RIPPLE
+     - RIPPLE_STEPS [1:0]
+     - RW
+     - 0
+     - staging
+     - log2 of the number of sampling offsets M.
+   * - 
+     - 
+     - RIPPLE_SHIFT [7:4]
+     - RW
+     - 4
+     - staging
+     - Learning filter, 2^-shift per sample.
+   * - 
+     - 
+     - RIPPLE_ENABLE [8]
+     - RW
+     - 0
+     - staging
+     - Ripple learning on.
+   * - 0x0C0
+     - I_BLANK
+     - [2:0]
+     - RW
+     - 1
+     - staging
+     - Current blanking ticks each side of an edge.
+   * - 0x0C4
+     - SLOW_AVG
+     - [3:0]
+     - RW
+     - 4
+     - staging
+     - log2 of the slow-channel average length.
+   * - 0x100 + 4n
+     - I_TRIMn (n = 0 to 7)
+     - I_OFFSET [13:0]
+     - RW
+     - 0
+     - staging
+     - Phase n current offset, signed, 1/16 I-ADC LSB.
+   * - 
+     - 
+     - I_GAIN [31:16]
+     - RW
+     - 16384
+     - staging
+     - Phase n current gain, 14 fraction bits.
+   * - 0x140
+     - TARGET
+     - [15:0]
+     - RW
+     - 25600
+     - staging
+     - Target voltage, 1/16 ADC LSB (25600 is 0.8 V).
+   * - 0x144
+     - TARGET_LIMIT
+     - TARGET_MIN [15:0]
+     - RW
+     - 19200
+     - staging
+     - Lowest target (0.6 V).
+   * - 
+     - 
+     - TARGET_MAX [31:16]
+     - RW
+     - 38400
+     - staging
+     - Highest target (1.2 V).
+   * - 0x148
+     - LOAD_LINE
+     - [15:0]
+     - RW
+     - 0
+     - staging
+     - Load-line resistance, 16 fraction bits.
+   * - 0x14C
+     - SOFT_START
+     - [2:0]
+     - RW
+     - 2
+     - staging
+     - Slew code used by soft start.
+   * - 0x160 + 4n
+     - SLEW_RATEn (n = 0 to 7)
+     - [15:0]
+     - RW
+     - 32 << n
+     - staging
+     - Ramp rate of slew code n, 2^-8 of 1/16 ADC LSB per tick.
+   * - 0x1C0
+     - SCALE
+     - [15:0]
+     - RW
+     - 43008
+     - staging
+     - Delay-line taps per tick, 10 fraction bits (42.0).
+   * - 0x1C4
+     - HIGH_TIME
+     - [8:0]
+     - RW
+     - 256
+     - staging
+     - Clock high time in fine LSB.
+   * - 0x200 + 32b
+     - KPb (b = 0 to 7)
+     - [17:0]
+     - RW
+     - 0
+     - staging
+     - Proportional coefficient of bank b (N = b + 1), signed.
+   * - 0x204 + 32b
+     - KIb
+     - [17:0]
+     - RW
+     - 0
+     - staging
+     - Integral coefficient, signed.
+   * - 0x208 + 32b
+     - KDb
+     - [17:0]
+     - RW
+     - 0
+     - staging
+     - Derivative coefficient, signed.
+   * - 0x20C + 32b
+     - SHIFTb
+     - [4:0]
+     - RW
+     - 0
+     - staging
+     - Post-shift, 0 to 16.
+   * - 0x210 + 32b
+     - INT_MINb
+     - [19:0]
+     - RW
+     - 0
+     - staging
+     - Lower integrator limit, signed, fine LSB.
+   * - 0x214 + 32b
+     - INT_MAXb
+     - [19:0]
+     - RW
+     - 0
+     - staging
+     - Upper integrator limit, signed, fine LSB.
+   * - 0x300
+     - V_UNBLANKED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - V requests issued unblanked.
+   * - 0x304
+     - V_UNEXPECTED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - V strobes with no request outstanding.
+   * - 0x308
+     - V_MISSED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - V requests with no valid strobe in time.
+   * - 0x30C
+     - I_UNBLANKED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Current requests issued unblanked.
+   * - 0x310
+     - RESIDUE_ERRORS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Times the residue reached its bound.
+   * - 0x314
+     - GUARD_CORRECTIONS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Edges corrected by the output-stage guard.
+   * - 0x340
+     - VOLT
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Latest trimmed V sample, 1/16 ADC LSB.
+   * - 0x344
+     - REFERENCE
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Reference after ramp and load line, 1/16 ADC LSB.
+   * - 0x348
+     - ONTIME
+     - [17:0]
+     - RO
+     - 0
+     - 
+     - Latest compensator output u, fine LSB.
+   * - 0x34C
+     - RESIDUE
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Distributor residue, fine LSB.
+   * - 0x350
+     - CURRENT
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Total current, 1/16 I-ADC LSB.
+   * - 0x354
+     - VIN
+     - [11:0]
+     - RO
+     - 0
+     - 
+     - Averaged Vin code, 4 mV per LSB.
+   * - 0x358
+     - TEMP
+     - [11:0]
+     - RO
+     - 0
+     - 
+     - Averaged temperature code.
+
+Every address outside this table is unmapped, including the two words at
+0x218 + 32b and 0x21C + 32b of each bank.
+
+Notes on the fields:
+
+* VOLT, RESIDUE and CURRENT are signed and read sign-extended to 32 bits.
+  Signed configuration fields (V_OFFSET, I_OFFSET, KP, KI, KD, INT_MIN,
+  INT_MAX) read back as written, with the reserved bits above them at zero.
+* The six counters at 0x300 belong to their units. They count from zero
+  after rst_n, stop at 65535 and are cleared only by rst_n.
+* The RO values at 0x300 and 0x340 come from the units and read zero after
+  rst_n until a unit updates them.
+
+Apply
+-----
+
+The loop reads its configuration through staging copies. Software writes
+the staging registers, then writes 1 to ``CTRL.APPLY``. The apply is then
+pending (``CTRL.APPLY`` and ``STATUS.APPLY_PENDING`` read 1). While the
+regulator is switching, the apply is scheduled at the first period boundary
+whose subcycle-0 V request is issued while it is pending. That request's
+token carries the apply mark, and each stage of the loop copies its own
+fields from the staging registers when the marked token reaches it. The
+reference and the output stage copy theirs at the boundary, which is also
+where the pending flag clears and ``IRQ_STATUS.APPLY_DONE`` is set.
+
+While the timebase is not running (``CTRL.ENABLE`` low, or the timebase
+still building its tables after ENABLE is set) there is no boundary to wait
+for. The apply then takes effect at once, and the pending flag clears within
+four clocks of the write. ENABLE itself is direct and never waits for an
+apply.
+
+* A staging write while an apply is pending completes with ``pslverr`` and
+  no effect.
+* Writing ``CTRL.APPLY`` while an apply is already pending has no further
+  effect.
+* ENABLE shares the byte with APPLY, so software writes APPLY together with
+  the present ENABLE value (0x3 while running) to avoid stopping the
+  regulator.
+* The period changes only while switching is stopped. An apply request
+  whose staged PERIOD differs from the period in force while
+  ``STATUS.SWITCHING`` is high is refused. It does not become pending, sets
+  ``STATUS.APPLY_REFUSED`` and ``IRQ_STATUS.APPLY_REFUSED`` and has no other
+  effect. The period in force is the one last applied, or the staged one
+  whenever ENABLE and SWITCHING are both low. Software must write PERIOD
+  back to the value in force before the next apply succeeds.
+* The staged target is copied into force only if TARGET was written (with a
+  nonzero strobe on bits 15:0) since the last apply. An apply of other
+  fields leaves the target in force, and any fast-port target, untouched.
+
+Interrupts
+----------
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. APPLY_DONE
+and APPLY_REFUSED are set by the apply logic. SENSE_FAULT, RESIDUE_ERROR and
+TARGET_CLAMPED are set on a clock where the unit's level is high and was low
+on the previous clock, or on the first clock after core reset if it is high
+then.
+
+Resets
+------
+
+The two resets are independent. Both must be asserted at power-up with
+``clk`` running.
+
+rst_n
+~~~~~
+
+``rst_n`` resets the whole regulator, its registers included. It is
+synchronized to ``clk``, and the output stage is brought to a safe state
+before the core reset is asserted, so no flop the output stage reads changes
+in the middle of a cycle. Counted in rising edges of ``clk`` after ``rst_n``
+falls:
+
+1. On the second edge the reset request reaches the output stage. From
+   then on no phase starts a new pulse.
+2. A phase that is high stays high until its minimum on time has passed,
+   then low for its minimum off time, and is then tri-stated. Once every
+   phase is tri-stated the output stage reports safe.
+3. The core reset is asserted on the first edge at which the request and
+   the safe report were both high in the preceding clock. It is asserted
+   at the latest once the request has been high for 64 clocks (the 66th
+   edge), whatever the output stage reports, because its state is unknown
+   at power-up.
+4. After ``rst_n`` rises, the core reset and the request are released on
+   the second edge. A high pulse on ``rst_n`` that does not span two edges
+   does not release the core reset. If ``rst_n`` falls again before the
+   third edge, the core reset is asserted at once without a hold, because
+   the output stage cannot have left its reset state by then.
+
+``rst_n`` must be held low for at least 72 clocks. A shorter pulse may end
+before the core reset is asserted. Note that at power-up the output stage
+runs from an unknown state until the core reset is asserted, at most 66
+clocks after ``clk`` starts, and the board must keep the power stages
+disabled until then.
+
+``rst_n`` also holds the APB port in reset, from the moment it falls until
+the second edge after it rises, exactly as ``presetn`` does. No APB transfer
+is therefore accepted during the hold or the core reset. The fast port
+behaves as described under Fast command port.
+
+presetn
+~~~~~~~
+
+``presetn`` resets only the APB port. The regulator keeps running and every
+register keeps its value. The APB port reset is asserted as soon as
+``presetn`` falls and released on the second edge after it rises. A
+transfer whose setup or access phase falls in the APB reset completes with
+``pslverr`` and no effect. So a transfer whose access phase ends on the
+first, second or third edge after the rise completes with ``pslverr``, and
+one ending on the fourth edge or later completes normally.
+
+Ordering
+--------
+
+Where two requests meet on one register or resource the outcome is as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - case
+     - outcome
+   * - APB TARGET write against a fast-port command
+     - The APB target takes its place at its apply, not at its write. A
+       fast-port command accepted after the apply's boundary wins. The
+       applied APB target wins over every earlier fast-port command.
+   * - Fast-port command and apply on the same clock
+     - The fast-port command wins.
+   * - Apply that does not include a TARGET write
+     - The target in force is not touched.
+   * - Apply against a period boundary or an N change
+     - The apply takes effect at the first period boundary whose
+       subcycle-0 request is issued while it is pending. An N change from
+       the same apply takes effect at that boundary. If the coming
+       period's subcycle-0 request was issued before the apply bit was
+       written, the apply waits for the period after.
+   * - Staging write against the apply taking effect
+     - A staging write whose access phase is on the clock where the apply
+       takes effect is refused with ``pslverr``. The next clock accepts
+       it.
+   * - W1C clear against a hardware set on the same clock
+     - The set wins and the bit stays set.
+   * - Counter read against its increment
+     - The read returns the count as it was in the setup phase. An
+       increment on the edge that ends the setup phase shows in the next
+       read.
+   * - ENABLE write against a pending apply
+     - Independent. ENABLE acts at once and the apply stays pending until
+       its boundary, or takes effect at once when the timebase stops.

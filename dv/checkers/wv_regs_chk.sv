@@ -1,0 +1,157 @@
+// Assertions on the register file and the reset controller.
+module wv_regs_chk
+  import wv_pkg::*;
+(
+    input logic        clk,
+    input logic        core_rst_n,
+    input logic        apb_rst_n,
+    input logic        psel,
+    input logic        penable,
+    input logic        pwrite,
+    input logic        pready,
+    input logic        pslverr,
+    input logic [31:0] prdata,
+    input logic        write_en,
+    input logic        tb_regs_apply_done,
+    input logic        apply_pending_q,
+    input cfg_t        cfg_q,
+    input logic [ 4:0] irq_enable_q
+);
+
+  logic apply_done;
+
+  assign apply_done = tb_regs_apply_done & apply_pending_q;
+
+  // Clocks since time zero. The register file runs from an unknown state
+  // until the first core reset, which comes at most 66 clocks after power-up.
+  int unsigned clocks = 0;
+  logic        settled;
+
+  always @(posedge clk) begin
+    if (clocks < 64) clocks <= clocks + 1;
+  end
+
+  assign settled = clocks >= 40;
+
+  // APB RESPONSE
+  a_pready_access :
+  assert property (@(posedge clk) pready |-> psel && penable)
+  else $error("pready outside an access phase");
+
+  a_pslverr_access :
+  assert property (@(posedge clk) pslverr |-> psel && penable)
+  else $error("pslverr outside an access phase");
+
+  a_ready_every_access :
+  assert property (@(posedge clk) psel && penable |-> pready)
+  else $error("wait state inserted");
+
+  a_prdata_quiet :
+  assert property (@(posedge clk) prdata != '0 |-> psel && penable && !pwrite && !pslverr)
+  else $error("prdata driven outside a good read");
+
+  a_error_no_effect :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !settled)
+    psel && penable && pslverr && !apply_done |=> $stable(
+      cfg_q
+  ) && $stable(
+      irq_enable_q
+  ))
+  else $error("a transfer with pslverr changed a register");
+
+  a_error_in_reset :
+  assert property (@(posedge clk) psel && penable && (!core_rst_n || !apb_rst_n) |-> pslverr)
+  else $error("transfer accepted in reset");
+
+  // CONFIGURATION CHANGES ONLY BY A WRITE OR AN APPLY
+  a_cfg_stable :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !settled) !write_en && !apply_done |=> $stable(
+      cfg_q
+  ))
+  else $error("configuration changed without a write");
+
+  // APPLY HANDSHAKE
+  a_pending_clears_on_done :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !settled) $fell(
+      apply_pending_q
+  ) |-> $past(
+      tb_regs_apply_done
+  ))
+  else $error("apply pending cleared without apply done");
+
+  a_done_needs_request :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !settled) tb_regs_apply_done |-> apply_pending_q)
+  else $error("apply done with no apply pending");
+
+  a_target_written_clears :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !settled) apply_done |=> !cfg_q.target_written)
+  else $error("target_written survived an apply");
+
+endmodule
+
+module wv_reset_ctrl_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic rst_req,
+    input logic core_rst_n,
+    input logic hold_done_q,
+    input logic hold_expired
+);
+
+  // Clocks since time zero. The reset flops start in an unknown state, so
+  // the sequence is only checked once the power-up bound has passed.
+  int unsigned clocks = 0;
+  logic        settled;
+
+  always @(posedge clk) begin
+    if (clocks < 64) clocks <= clocks + 1;
+  end
+
+  assign settled = clocks >= 40;
+
+  // CORE RESET SEQUENCE
+  a_core_held_after_hold :
+  assert property (@(posedge clk) disable iff (!settled) rst_req && hold_done_q |-> !core_rst_n)
+  else $error("core reset released while the reset request is still high");
+
+  a_core_only_on_request :
+  assert property (@(posedge clk) disable iff (!settled) $fell(core_rst_n) |-> rst_req)
+  else $error("core reset asserted without a request");
+
+  a_hold_bound :
+  assert property (@(posedge clk) rst_req && hold_expired && !rst_n |=> !core_rst_n)
+  else $error("core reset not asserted at the hold bound");
+
+  // The core reset synchronizer is not held at power-up until the hold ends,
+  // so a release is only checked once rst_n is high.
+  a_core_release_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(core_rst_n) |-> !rst_req)
+  else $error("core reset released before the request");
+
+endmodule
+
+bind wv_regs wv_regs_chk u_regs_chk (
+    .clk               (clk),
+    .core_rst_n        (core_rst_n),
+    .apb_rst_n         (apb_rst_n),
+    .psel              (psel),
+    .penable           (penable),
+    .pwrite            (pwrite),
+    .pready            (pready),
+    .pslverr           (pslverr),
+    .prdata            (prdata),
+    .write_en          (write_en),
+    .tb_regs_apply_done(tb_regs_apply_done),
+    .apply_pending_q   (apply_pending_q),
+    .cfg_q             (cfg_q),
+    .irq_enable_q      (irq_enable_q)
+);
+
+bind wv_reset_ctrl wv_reset_ctrl_chk u_reset_ctrl_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rst_req     (rst_req),
+    .core_rst_n  (core_rst_n),
+    .hold_done_q (hold_done_q),
+    .hold_expired(hold_expired)
+);

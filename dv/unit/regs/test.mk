@@ -1,0 +1,24 @@
+REGS_SRC := rtl/wv_pkg.sv rtl/wv_sync_2ff.sv rtl/wv_reset_sync.sv rtl/wv_reset_ctrl.sv \
+            rtl/wv_regs.sv dv/checkers/wv_regs_chk.sv dv/unit/regs/tb_regs.sv \
+            dv/unit/regs/wv_regs_map.c
+
+TESTS += test-regs_map test-regs_directed test-regs_random
+
+.PHONY: regs_tb test-regs_map test-regs_directed test-regs_random
+
+regs_tb:
+	@mkdir -p $(BUILD)/regs
+	$(VERILATOR) $(VFLAGS) -CFLAGS -I$(CURDIR)/sw --top-module tb_regs -Mdir $(BUILD)/regs -o tb \
+	  $(REGS_SRC)
+
+test-regs_map: regs_tb
+	dv/scripts/run_test.sh regs_map 60 $(BUILD)/regs/tb +test=map +seed=3 \
+	  +verilator+rand+reset+2 +verilator+seed+3
+
+test-regs_directed: regs_tb
+	dv/scripts/run_test.sh regs_directed 60 $(BUILD)/regs/tb +test=directed +seed=5 \
+	  +verilator+rand+reset+2 +verilator+seed+5
+
+test-regs_random: regs_tb
+	dv/scripts/run_test.sh regs_random 60 $(BUILD)/regs/tb +test=random +seed=11 \
+	  +verilator+rand+reset+2 +verilator+seed+11

@@ -1,0 +1,83 @@
+// Reset synchronizers and the clock-aligned core reset.
+module wv_reset_ctrl (
+    input  logic clk,
+    input  logic rst_n,
+    input  logic presetn,
+    input  logic dpwm_rst_safe,
+    output logic rst_req,
+    output logic core_rst_n,
+    output logic apb_rst_n
+);
+
+  localparam int unsigned HoldClocks = 64;  // longest wait, min_on plus min_off at most 62
+
+  // APB PORT RESET
+  // rst_n also holds the APB port in reset. The core reset comes only after
+  // the output hold, and a transfer taken in that window would be lost.
+  logic apb_gate_n;
+
+  assign apb_gate_n = presetn & rst_n;
+
+  wv_reset_sync u_apb_rst_sync (
+      .clk      (clk),
+      .rst_in_n (apb_gate_n),
+      .rst_out_n(apb_rst_n)
+  );
+
+  // RESET REQUEST
+  // This synchronizer is never reset because it must follow rst_n while
+  // rst_n is low. Two clocks of a running clk clear any power-up value.
+  logic rst_seen_n;
+
+  wv_sync_2ff #(
+      .ResetValue(1'b1)
+  ) u_rst_req_sync (
+      .clk     (clk),
+      .rst_n   (1'b1),
+      .async_in(rst_n),
+      .sync_out(rst_seen_n)
+  );
+
+  assign rst_req = ~rst_seen_n;
+
+  // OUTPUT STAGE HOLD
+  // A shift register rather than a counter, so the bound holds from any
+  // power-up state, X included, without a reset.
+  logic [HoldClocks-2:0] hold_timer_q;
+  logic                  hold_expired;
+  logic                  hold_done_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_req) begin
+      hold_timer_q <= '0;
+    end else begin
+      hold_timer_q <= {hold_timer_q[HoldClocks-3:0], 1'b1};
+    end
+  end
+
+  assign hold_expired = hold_timer_q[HoldClocks-2];
+
+  // Once set, hold_done_q stays set until the core reset is released, so a
+  // short high glitch on rst_n cannot end the core reset through rst_req.
+  // Reading core_rst_n as data is safe, because it only changes just after a
+  // rising clock edge.
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk) begin
+    hold_done_q <= (hold_done_q & ~core_rst_n) | (rst_req & (dpwm_rst_safe | hold_expired));
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  // CORE RESET
+  // The core reset asserts on the clock edge that sets hold_done_q, never
+  // straight from the pin, and releases two clocks after rst_n rises.
+  logic core_gate_n;
+
+  assign core_gate_n = rst_n | ~hold_done_q;
+
+  wv_reset_sync u_core_rst_sync (
+      .clk      (clk),
+      .rst_in_n (core_gate_n),
+      .rst_out_n(core_rst_n)
+  );
+
+endmodule
