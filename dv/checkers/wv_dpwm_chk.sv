@@ -1,0 +1,150 @@
+// Assertions on the DPWM pins and edge registers, bound to every wv_dpwm instance.
+module wv_dpwm_chk
+  import wv_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            rst_req,
+    input logic                            tb_period_start,
+    input logic                            plan_valid,
+    input logic                            pending_valid,
+    input logic                            tb_sub_start,
+    input tick_t                           min_on_ticks,
+    input tick_t                           min_off_ticks,
+    input logic                            dpwm_rst_safe,
+    input logic  [NumPhases-1:0]           pwm,
+    input logic  [NumPhases-1:0]           pwm_oe,
+    input logic  [NumPhases-1:0][TapW-1:0] fine_code
+);
+
+  localparam int unsigned PinDelay = 2;  // clocks from decision to pin
+
+  // PIN SAMPLES
+  // pwm_mid holds the pin in the first half of the clock, pwm itself is
+  // sampled at the end of it, so a falling-edge launch shows as pwm_mid high
+  // with pwm low.
+  logic [NumPhases-1:0] pwm_mid;
+  logic [PinDelay-1:0] period_delay;
+  tick_t [PinDelay-1:0] min_on_delay;
+  tick_t [PinDelay-1:0] min_off_delay;
+  tick_t min_on_pin;  // limits of the decisions that reach the pins now
+  tick_t min_off_pin;
+
+  always_ff @(negedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwm_mid <= '0;
+    end else begin
+      pwm_mid <= pwm;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_delay  <= '0;
+      min_on_delay  <= '0;
+      min_off_delay <= '0;
+    end else begin
+      period_delay  <= {period_delay[PinDelay-2:0], tb_period_start};
+      min_on_delay  <= {min_on_delay[PinDelay-2:0], min_on_ticks};
+      min_off_delay <= {min_off_delay[PinDelay-2:0], min_off_ticks};
+    end
+  end
+
+  assign min_on_pin  = min_on_delay[PinDelay-1];
+  assign min_off_pin = min_off_delay[PinDelay-1];
+
+  // EDGE REGISTERS
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && pending_valid |-> tb_sub_start);
+
+  // RESET HOLD
+  assert property (@(posedge clk) disable iff (!rst_n) dpwm_rst_safe |-> pwm_oe == '0 && pwm == '0);
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_phase
+    int unsigned high_clocks;
+    int unsigned low_clocks;
+    int unsigned period_rises;
+    logic fine_off;
+    logic pwm_last;
+    logic rose;
+    logic fell;
+
+    assign rose = pwm[n] && !pwm_last;
+    assign fell = !pwm[n] && pwm_last;
+
+    // Pulse widths in clocks between pin samples. The true width is at least
+    // this, except that a fine off edge moves the pin later by up to one tick.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        high_clocks  <= 0;
+        low_clocks   <= 1000;
+        period_rises <= 0;
+        fine_off     <= 1'b0;
+        pwm_last     <= 1'b0;
+      end else begin
+        pwm_last <= pwm[n];
+        if (rose || fell) begin
+          high_clocks <= 1;
+          low_clocks  <= 1;
+        end else begin
+          if (high_clocks < 1000) high_clocks <= high_clocks + 1;
+          if (low_clocks < 1000) low_clocks <= low_clocks + 1;
+        end
+        if (fell) fine_off <= pwm_mid[n] || (fine_code[n] != '0);
+        if (period_delay[PinDelay-1]) period_rises <= int'(rose);
+        else if (rose) period_rises <= period_rises + 1;
+      end
+    end
+
+    // two-edge rule, one on edge per period
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rose |-> (period_delay[PinDelay-1] || period_rises == 0));
+
+    // minimum on and off times at the pin
+    assert property (@(posedge clk) disable iff (!rst_n) fell |-> high_clocks >= int'(min_on_pin));
+
+    assert property (@(posedge clk) disable iff (!rst_n) rose && pwm_oe[n] && $past(
+        pwm_oe[n]
+    ) |-> low_clocks >= int'(min_off_pin) + int'(fine_off));
+
+    // code stable from a tick before to a tick after every coarse edge
+    assert property (@(posedge clk) disable iff (!rst_n) (rose || fell) |-> $stable(
+        fine_code[n]
+    ) ##1 $stable(
+        fine_code[n]
+    ));
+
+    assert property (@(posedge clk) disable iff (!rst_n) rose |-> fine_code[n] == '0);
+
+    // tri-state
+    assert property (@(posedge clk) disable iff (!rst_n) !pwm_oe[n] |-> !pwm[n] && !pwm_mid[n]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) !$past(pwm_oe[n]) && pwm_oe[n] |-> rose);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        pwm_oe[n]
+    ) && !pwm_oe[n] |-> !$past(
+        pwm[n]
+    ));
+
+    // no on edge decided under the reset hold
+    assert property (@(posedge clk) disable iff (!rst_n) rose |-> !$past(rst_req, PinDelay));
+  end
+
+endmodule
+
+bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .rst_req        (rst_req),
+    .tb_period_start(tb_period_start),
+    .plan_valid     (dist_dpwm_plan.valid),
+    .pending_valid  (pending_valid_q),
+    .tb_sub_start   (tb_sub_start),
+    .min_on_ticks   (min_on_ticks),
+    .min_off_ticks  (min_off_ticks),
+    .dpwm_rst_safe  (dpwm_rst_safe),
+    .pwm            (pwm),
+    .pwm_oe         (pwm_oe),
+    .fine_code      (fine_code)
+);

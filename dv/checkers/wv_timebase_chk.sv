@@ -1,0 +1,74 @@
+// Assertions on the timebase, bound to every wv_timebase instance.
+module wv_timebase_chk
+  import wv_pkg::*;
+(
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  enable,
+    input tick_t                                 table_period,
+    input logic                                  running,
+    input tick_t                                 tb_tick,
+    input phase_t                                tb_subcycle,
+    input logic                                  tb_sub_start,
+    input logic                                  tb_period_start,
+    input count_t                                tb_count,
+    input tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
+    input logic                                  tb_ready,
+    input logic                                  tb_apply_done
+);
+
+  // COUNTER SEQUENCE
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> tb_tick < table_period);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tb_count inside {[1 : NumPhases]} && count_t'(tb_subcycle) < tb_count);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tb_period_start |-> tb_sub_start && tb_tick == '0 && tb_subcycle == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tb_sub_start |-> tb_tick == tb_starts[phase_t'(tb_count-count_t'(1))][tb_subcycle]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+      running
+  ) && !tb_period_start |-> tb_tick == $past(
+      tb_tick
+  ) + tick_t'(1));
+
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+      running
+  ) && tb_sub_start && !tb_period_start |-> tb_subcycle == $past(
+      tb_subcycle
+  ) + phase_t'(1));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !running |-> !tb_sub_start && !tb_period_start && tb_tick == '0);
+
+  // N AND THE TABLE HOLD WHILE RUNNING
+  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+      running
+  ) && tb_count != $past(
+      tb_count
+  ) |-> tb_period_start && tb_apply_done);
+
+  assert property (@(posedge clk) disable iff (!rst_n) running |-> tb_ready && $stable(tb_starts));
+
+  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !running);
+
+endmodule
+
+bind wv_timebase wv_timebase_chk u_timebase_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .enable         (enable),
+    .table_period   (table_period_q),
+    .running        (running_q),
+    .tb_tick        (tb_tick),
+    .tb_subcycle    (tb_subcycle),
+    .tb_sub_start   (tb_sub_start),
+    .tb_period_start(tb_period_start),
+    .tb_count       (tb_count),
+    .tb_starts      (tb_starts),
+    .tb_ready       (tb_ready),
+    .tb_apply_done  (tb_apply_done)
+);

@@ -1,0 +1,818 @@
+// Unit testbench of the DPWM against a clock-accurate output-stage model.
+module tb_dpwm;
+  import wv_pkg::*;
+
+  import "DPI-C" function void wvm_dither_reset();
+  import "DPI-C" function int wvm_dither_step(
+    input int phase,
+    input int taps
+  );
+  import "DPI-C" function void wvm_dist_reset();
+  import "DPI-C" function void wvm_dist_config(
+    input int min_on,
+    input int min_off,
+    input int period,
+    input int scale,
+    input int high_time
+  );
+  import "DPI-C" function int wvm_dist_step(
+    input int command,
+    input int count,
+    input int sublen,
+    input int switching,
+    input int restart,
+    input int trim[8],
+    output int state[8],
+    output int off_tick[8],
+    output int falling[8],
+    output int taps[8],
+    output int saturated,
+    output int error
+  );
+
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int History = 8;
+  localparam int Never = -100_000;  // clock of an edge that never happened
+  localparam int AgeMax = 511;
+
+  // CLOCK, RESET AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  logic switching = 1'b0;
+  logic rst_req = 1'b0;
+  tick_t tb_tick = '0;
+  phase_t tb_subcycle = '0;
+  logic tb_sub_start = 1'b0;
+  logic tb_period_start = 1'b0;
+  count_t tb_count = count_t'(1);
+  logic tb_apply_done = 1'b0;
+  plan_t plan = '0;
+
+  edge_t [NumPhases-1:0] dpwm_sense_pending;
+  edge_t [NumPhases-1:0] dpwm_sense_active;
+  tick_t [NumPhases-1:0] dpwm_sense_last_ontime;
+  logic dpwm_edge_write;
+  logic dpwm_rst_safe;
+  logic [15:0] dpwm_guard_corrections;
+  logic [NumPhases-1:0] pwm;
+  logic [NumPhases-1:0] pwm_oe;
+  logic [NumPhases-1:0] stage_en;
+  logic [NumPhases-1:0][TapW-1:0] fine_code;
+
+  always #5 clk = ~clk;
+
+  wv_dpwm dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .switching             (switching),
+      .rst_req               (rst_req),
+      .tb_tick               (tb_tick),
+      .tb_subcycle           (tb_subcycle),
+      .tb_sub_start          (tb_sub_start),
+      .tb_period_start       (tb_period_start),
+      .tb_count              (tb_count),
+      .tb_apply_done         (tb_apply_done),
+      .dist_dpwm_plan        (plan),
+      .dpwm_sense_pending    (dpwm_sense_pending),
+      .dpwm_sense_active     (dpwm_sense_active),
+      .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .dpwm_edge_write       (dpwm_edge_write),
+      .dpwm_rst_safe         (dpwm_rst_safe),
+      .dpwm_guard_corrections(dpwm_guard_corrections),
+      .pwm                   (pwm),
+      .pwm_oe                (pwm_oe),
+      .stage_en              (stage_en),
+      .fine_code             (fine_code)
+  );
+
+  // BOOKKEEPING
+  longint cycle = 0;  // clock that ends at the next rising edge
+  int checks = 0;
+  int errors = 0;
+  string first_error = "";
+  int seed = 1;
+
+  int seen_falling = 0;
+  int seen_fine_rising = 0;
+  int seen_corrections = 0;
+  int seen_tri = 0;
+  int seen_adds = 0;
+  int seen_safe = 0;
+  int seen_plans = 0;
+  int seen_carry_windows = 0;
+  int seen_first_plans = 0;
+  int seen_chain_fine = 0;
+  bit command_walk = 1;  // random walk of the distributor command
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 12) $display("ERROR cycle %0d: %s", cycle, message);
+    if (first_error == "") first_error = message;
+  endfunction
+
+  function automatic void check(input bit ok, input string message);
+    checks++;
+    if (!ok) fail(message);
+  endfunction
+
+  // OUTPUT STAGE MODEL
+  // Written from the DPWM notes: decisions per clock, pins two clocks later.
+  typedef enum int {
+    ModelTri,
+    ModelLow,
+    ModelHigh
+  } model_state_e;
+
+  model_state_e model_state[NumPhases];
+  int model_on_at[NumPhases];
+  int model_off_at[NumPhases];
+  bit model_fine_off[NumPhases];
+  bit model_request[NumPhases];
+  bit model_on_counted[NumPhases];
+  bit model_off_counted[NumPhases];
+  int model_code[NumPhases];
+  int model_code_left[NumPhases];
+  int model_last_on[NumPhases];
+  edge_t model_pending[NumPhases];
+  edge_t model_active[NumPhases];
+  bit model_pending_valid;
+  int model_pending_sub;
+  int model_sub_tick;
+  int model_min_on;
+  int model_min_off;
+  int model_populated;
+  int model_period;
+  int model_corrections;
+  bit model_safe;
+
+  // per decision clock, for the pins two clocks later
+  bit history_level[History][NumPhases];
+  bit history_fall[History][NumPhases];
+  bit history_tri[History][NumPhases];
+  int history_code[History][NumPhases];
+  bit history_enable[History][NumPhases];
+
+  logic [NumPhases-1:0] pwm_first_half;
+
+  function automatic int slot(input int at);
+    return at % History;
+  endfunction
+
+  task automatic model_reset();
+    for (int n = 0; n < NumPhases; n++) begin
+      model_state[n] = ModelTri;
+      model_on_at[n] = Never;
+      model_off_at[n] = Never;
+      model_fine_off[n] = 0;
+      model_request[n] = 0;
+      model_on_counted[n] = 0;
+      model_off_counted[n] = 0;
+      model_code[n] = 0;
+      model_code_left[n] = 0;
+      model_last_on[n] = 0;
+      model_pending[n] = '0;
+      model_active[n] = '0;
+      for (int h = 0; h < History; h++) begin
+        history_level[h][n] = 0;
+        history_fall[h][n] = 0;
+        history_tri[h][n] = 1;
+        history_code[h][n] = 0;
+        history_enable[h][n] = 0;
+      end
+    end
+    model_pending_valid = 0;
+    model_pending_sub = 0;
+    model_sub_tick = AgeMax;
+    model_min_on = 3;
+    model_min_off = 3;
+    model_populated = 0;
+    model_period = PeriodMax;
+    model_corrections = 0;
+    model_safe = 0;
+    wvm_dither_reset();
+  endtask
+
+  function automatic int floor3(input int value);
+    return value < 3 ? 3 : value;
+  endfunction
+
+  // One clock of decisions, from the inputs of clock x
+  task automatic model_step(input int x);
+    bit stop;
+    bit take_cfg;
+    int sub_tick;
+    int min_on;
+    int min_off;
+    int populated;
+    int period;
+    int corrections;
+    bit all_tri;
+    edge_t now[NumPhases];
+
+    stop = !switching || rst_req;
+    take_cfg = tb_apply_done || !switching;
+    min_on = floor3(take_cfg ? int'(cfg.min_on) : model_min_on);
+    min_off = floor3(take_cfg ? int'(cfg.min_off) : model_min_off);
+    populated = take_cfg ? int'(cfg.populated) : model_populated;
+    period = take_cfg ? int'(cfg.period) : model_period;
+    sub_tick = tb_sub_start ? 0 : model_sub_tick;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (!tb_sub_start) now[n] = model_active[n];
+      else if (model_pending_valid && model_pending_sub == int'(tb_subcycle))
+        now[n] = model_pending[n];
+      else now[n] = '0;
+    end
+
+    all_tri = 1;
+    corrections = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      bit present;
+      bit due;
+      bit want_low;
+      bit low_ok;
+      bit request;
+      bit on;
+      bit on_wait;
+      bit drop;
+      bit off;
+      bit off_wait;
+      bit fine;
+      bit go_tri;
+      if (model_state[n] != ModelTri) all_tri = 0;
+      present = n < populated;
+      due = now[n].state == PhMod && sub_tick >= int'(now[n].off_tick);
+      want_low = stop || !present || due || now[n].state == PhOff || now[n].state == PhTri;
+      low_ok = (x - model_off_at[n]) >= min_off + int'(model_fine_off[n]);
+
+      if (tb_sub_start) begin
+        request = model_state[n] != ModelHigh && (now[n].state == PhOn || now[n].state == PhMod);
+        model_on_counted[n] = 0;
+      end else begin
+        request = model_request[n];
+      end
+      request = request && !stop && present;
+      on = request && !due && low_ok;
+      on_wait = request && !due && !low_ok;
+      drop = request && due;
+      if ((on_wait || drop) && !model_on_counted[n]) corrections++;
+      model_on_counted[n] = on_wait;
+      model_request[n] = on_wait;
+
+      off = model_state[n] == ModelHigh && want_low && (x - model_on_at[n]) >= min_on;
+      off_wait = model_state[n] == ModelHigh && want_low && (x - model_on_at[n]) < min_on;
+      if (off_wait && !model_off_counted[n] && !stop) corrections++;
+      model_off_counted[n] = off_wait;
+      fine = due && !stop && present && (now[n].falling || now[n].code != 0);
+
+      go_tri = model_state[n] == ModelLow && !on && low_ok
+               && (stop || ((!present || now[n].state == PhTri) && (x - model_on_at[n]) >= period));
+
+      history_fall[slot(x)][n] = off && fine && now[n].falling;
+      if (off && fine && sub_tick == 0) seen_chain_fine++;
+      if (on) begin
+        model_state[n] = ModelHigh;
+        model_on_at[n] = x;
+      end else if (off) begin
+        model_state[n] = ModelLow;
+        model_off_at[n] = x;
+        model_fine_off[n] = fine;
+        model_last_on[n] = (x - model_on_at[n]) > AgeMax ? AgeMax : x - model_on_at[n];
+      end else if (go_tri) begin
+        model_state[n] = ModelTri;
+      end
+
+      if (off) begin
+        model_code[n] = fine ? int'(now[n].code) : 0;
+        model_code_left[n] = 2;
+      end else if (model_code_left[n] > 0) begin
+        model_code_left[n]--;
+      end else begin
+        model_code[n] = 0;
+      end
+
+      history_level[slot(x)][n] = model_state[n] == ModelHigh;
+      history_tri[slot(x)][n] = model_state[n] == ModelTri;
+      history_code[slot(x)][n] = model_code[n];
+      history_enable[slot(x)][n] = present && !stop;
+    end
+
+    // registers that change at the end of clock x
+    model_safe = rst_req && all_tri;
+    model_corrections = model_corrections + corrections > 65535 ? 65535 : model_corrections + corrections;
+    if (corrections > 0) seen_corrections += corrections;
+    model_sub_tick = sub_tick == AgeMax ? AgeMax : sub_tick + 1;
+    if (tb_sub_start) begin
+      for (int n = 0; n < NumPhases; n++) model_active[n] = now[n];
+    end
+    if (plan.valid) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        model_pending[n].state = plan.phase[n].state;
+        model_pending[n].off_tick = plan.phase[n].off_tick;
+        model_pending[n].falling = plan.phase[n].falling;
+        model_pending[n].code = '0;
+        if (plan.phase[n].state == PhMod) begin
+          model_pending[n].code = TapW'(wvm_dither_step(n, int'(plan.phase[n].taps)));
+        end
+      end
+      model_pending_valid = 1;
+      model_pending_sub   = int'(plan.tag.subcycle);
+      seen_plans++;
+    end else if (tb_sub_start) begin
+      model_pending_valid = 0;
+    end
+    if (!switching) model_pending_valid = 0;
+    if (take_cfg) begin
+      model_min_on = int'(cfg.min_on);
+      model_min_off = int'(cfg.min_off);
+      model_populated = int'(cfg.populated);
+      model_period = int'(cfg.period);
+    end
+  endtask
+
+  // Pins of clock x against the decisions of clocks x-1 and x-2
+  task automatic compare(input int x);
+    for (int n = 0; n < NumPhases; n++) begin
+      bit level;
+      bit first_half;
+      level = history_level[slot(x-2)][n];
+      first_half = (level || history_fall[slot(x-2)][n]) && !history_fall[slot(x-3)][n];
+      check(pwm[n] == level, $sformatf("phase %0d pwm %0b, expected %0b", n, pwm[n], level));
+      check(pwm_first_half[n] == first_half, $sformatf(
+            "phase %0d pwm in the first half %0b, expected %0b", n, pwm_first_half[n], first_half));
+      check(pwm_oe[n] == !history_tri[slot(x-2)][n], $sformatf("phase %0d pwm_oe %0b", n, pwm_oe[n]
+            ));
+      check(int'(fine_code[n]) == history_code[slot(x-1)][n], $sformatf(
+            "phase %0d fine_code %0d, expected %0d", n, fine_code[n], history_code[slot(x-1)][n]));
+      check(stage_en[n] == (history_enable[slot(x-1)][n] || !history_tri[slot(x-2)][n]), $sformatf(
+            "phase %0d stage_en %0b", n, stage_en[n]));
+      check(dpwm_sense_pending[n] == model_pending[n], $sformatf(
+            "phase %0d pending %p, expected %p", n, dpwm_sense_pending[n], model_pending[n]));
+      check(dpwm_sense_active[n] == model_active[n], $sformatf("phase %0d active register", n));
+      check(
+          int'(dpwm_sense_last_ontime[n]) == model_last_on[n], $sformatf(
+          "phase %0d last on-time %0d, expected %0d", n, dpwm_sense_last_ontime[n], model_last_on[n]
+          ));
+      if (history_fall[slot(x-2)][n]) seen_falling++;
+      if (!level && history_level[slot(
+              x-3
+          )][n] && history_code[slot(
+              x-2
+          )][n] != 0 && !history_fall[slot(
+              x-2
+          )][n])
+        seen_fine_rising++;
+      if (history_tri[slot(x-2)][n] && !history_tri[slot(x-3)][n]) seen_tri++;
+      if (!history_tri[slot(x-2)][n] && history_tri[slot(x-3)][n]) seen_adds++;
+    end
+    check(int'(dpwm_guard_corrections) == model_corrections, $sformatf(
+          "guard corrections %0d, expected %0d", dpwm_guard_corrections, model_corrections));
+    check(dpwm_rst_safe == model_safe, $sformatf(
+          "rst_safe %0b, expected %0b", dpwm_rst_safe, model_safe));
+    check(dpwm_edge_write == plan.valid, "edge write strobe");
+    if (dpwm_rst_safe) seen_safe++;
+  endtask
+
+  always @(negedge clk) pwm_first_half <= pwm;
+
+  // TIMEBASE AND PLAN DRIVER
+  typedef enum int {
+    PlanDist,   // plans from the distributor model
+    PlanRaw,    // random plans that ignore the minimum times
+    PlanDither  // one phase with constant taps
+  } plan_mode_e;
+
+  plan_mode_e mode = PlanDist;
+  bit tb_on = 0;  // timebase running
+  bit tb_first = 1;
+  int drive_tick = 0;
+  int drive_sub = 0;
+  int period_ticks = 64;
+  int count_now = 1;
+  int count_next = 1;
+  bit apply_next = 0;  // configuration apply at the next boundary
+  int command = 0;
+  int dither_taps = 0;
+  plan_t plan_next;
+  longint plan_at = -1;
+  int count_planned = 1;  // N of the next period, fixed with its first plan
+  bit apply_planned = 0;
+  int raw_was_on[NumPhases];
+
+  function automatic int start_of(input int p, input int n, input int j);
+    return (j * p) / n;
+  endfunction
+
+  function automatic int length_of(input int p, input int n, input int j);
+    return (j + 1 < n ? start_of(p, n, j + 1) : p) - start_of(p, n, j);
+  endfunction
+
+  // Plan of subcycle k under count n, length s ticks
+  function automatic plan_t build_plan(input int k, input int n, input int s);
+    plan_t result;
+    int trim[8];
+    int state[8];
+    int off_tick[8];
+    int falling[8];
+    int taps[8];
+    int saturated;
+    int error;
+    result = '0;
+    result.valid = 1'b1;
+    result.tag.subcycle = phase_t'(k);
+    result.tag.count = count_t'(n);
+    result.tag.sublen = tick_t'(s);
+    unique case (mode)
+      PlanDist: begin
+        foreach (trim[i]) trim[i] = 0;
+        void'(wvm_dist_step(
+            command,
+            n,
+            s,
+            int'(switching),
+            0,
+            trim,
+            state,
+            off_tick,
+            falling,
+            taps,
+            saturated,
+            error
+        ));
+        for (int i = 0; i < NumPhases; i++) begin
+          result.phase[i].state = phase_state_e'(state[i]);
+          result.phase[i].off_tick = tick_t'(off_tick[i]);
+          result.phase[i].falling = falling[i][0];
+          result.phase[i].taps = TapFineW'(taps[i]);
+        end
+      end
+      PlanRaw: begin
+        for (int i = 0; i < NumPhases; i++) begin
+          int pick;
+          phase_state_e st;
+          pick = $urandom_range(0, 9);
+          st   = PhOff;
+          if (i >= n) st = PhTri;
+          else if (!switching) st = PhOff;
+          else if (i == k || raw_was_on[i] != 0) st = pick < 3 ? PhOn : (pick < 8 ? PhMod : PhOff);
+          result.phase[i].state = st;
+          if (st == PhMod) begin
+            result.phase[i].off_tick = tick_t'($urandom_range(0, s + 1));
+            result.phase[i].falling = $urandom_range(0, 1);
+            result.phase[i].taps = TapFineW'($urandom_range(0, 511));
+          end
+          raw_was_on[i] = st == PhOn;
+        end
+      end
+      default: begin
+        for (int i = 0; i < NumPhases; i++) result.phase[i].state = i < n ? PhOff : PhTri;
+        if (k == 0) begin
+          result.phase[0].state = PhMod;
+          result.phase[0].off_tick = tick_t'(s / 2);
+          result.phase[0].taps = TapFineW'(dither_taps);
+        end
+      end
+    endcase
+    return result;
+  endfunction
+
+  // Next clock's timebase outputs and plan
+  task automatic drive(input longint next);
+    bit start;
+    bit wrap_start;
+    bit apply;
+    start = 0;
+    wrap_start = 0;
+    apply = 0;
+    if (!tb_on) begin
+      tb_first = 1;
+      drive_tick = 0;
+      drive_sub = 0;
+      plan_at = -1;
+      count_planned = count_now;
+      apply_planned = 0;
+    end else begin
+      drive_tick = tb_first ? 0 : (drive_tick + 1) % period_ticks;
+      if (drive_tick == 0) begin
+        wrap_start = 1;
+        start = 1;
+        drive_sub = 0;
+        apply = apply_planned || (count_planned != count_now) || tb_first;
+        apply_planned = 0;
+        count_now = count_planned;
+      end else if (drive_sub + 1 < count_now && drive_tick == start_of(
+              period_ticks, count_now, drive_sub + 1
+          )) begin
+        drive_sub++;
+        start = 1;
+      end
+      tb_first = 0;
+    end
+    tb_tick <= tick_t'(drive_tick);
+    tb_subcycle <= phase_t'(drive_sub);
+    tb_sub_start <= start;
+    tb_period_start <= wrap_start;
+    tb_count <= count_t'(count_now);
+    tb_apply_done <= apply;
+
+    // schedule the plan of the following subcycle inside its window
+    if (start) begin
+      int k;
+      int n;
+      int window;
+      k = drive_sub + 1 < count_now ? drive_sub + 1 : 0;
+      if (k == 0) begin
+        count_planned = count_next;
+        apply_planned = apply_next;
+        apply_next = 0;
+      end
+      n = k == 0 ? count_planned : count_now;
+      if (mode == PlanDist && command_walk && command > 0) begin
+        int step;
+        step = $urandom_range(0, 99) < 5 ? 4096 : 256;
+        command = command + $urandom_range(0, 2 * step) - step;
+        if (command < 0) command = 0;
+        if (command > (period_ticks - int'(cfg.min_off)) * 512)
+          command = (period_ticks - int'(cfg.min_off)) * 512;
+      end
+      plan_next = build_plan(k, n, length_of(period_ticks, n, k));
+      window = length_of(period_ticks, count_now, drive_sub);
+      if ($urandom_range(0, 1) == 1) plan_at = next + window - 1 - $urandom_range(0, 1);
+      else plan_at = next + $urandom_range(0, window - 1);
+    end
+    if (plan_at == next) begin
+      plan <= plan_next;
+    end else begin
+      plan <= '0;
+    end
+  endtask
+
+  // MAIN LOOP
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("RESULT FAIL watchdog expired");
+      $finish;
+    end
+    if (rst_n) begin
+      compare(int'(cycle));
+      model_step(int'(cycle));
+    end
+    drive(cycle + 1);
+    cycle++;
+  end
+
+  // SCENARIO HELPERS
+  task automatic clocks(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic periods(input int count);
+    clocks(count * period_ticks);
+  endtask
+
+  // Stop switching and the timebase, then set a new period and count
+  task automatic restart(input int p, input int n, input int populated, input int min_on,
+                         input int min_off);
+    int waited;
+    @(negedge clk);
+    switching = 1'b0;
+    waited = 0;
+    while (pwm_oe != '0 && waited < 200) begin
+      clocks(1);
+      waited++;
+    end
+    check(pwm_oe == '0, "phases still driving 200 clocks after switching fell");
+    tb_on = 0;
+    clocks(3);
+    period_ticks = p;
+    count_now = n;
+    count_next = n;
+    cfg.period = tick_t'(p);
+    cfg.populated = count_t'(populated);
+    cfg.count = count_t'(n);
+    cfg.min_on = MinTimeW'(min_on);
+    cfg.min_off = MinTimeW'(min_off);
+    wvm_dist_reset();
+    wvm_dist_config(min_on, min_off, p, int'(cfg.scale), int'(cfg.high_time));
+    foreach (raw_was_on[i]) raw_was_on[i] = 0;
+    clocks(2);
+    switching = 1'b1;
+    tb_on = 1;
+  endtask
+
+  // Random N changes at period boundaries, each after a few periods
+  task automatic traffic(input int total_periods);
+    int done;
+    done = 0;
+    while (done < total_periods) begin
+      int chunk;
+      chunk = $urandom_range(2, 6);
+      periods(chunk);
+      done += chunk;
+      count_next = $urandom_range(1, int'(cfg.populated));
+    end
+  endtask
+
+  task automatic core_reset();
+    int offset;
+    offset = $urandom_range(1, 9);
+    @(posedge clk);
+    #(offset);
+    rst_n = 1'b0;
+    #1;
+    check(pwm == '0 && pwm_oe == '0 && stage_en == '0 && fine_code == '0,
+          "outputs not idle in reset");
+    clocks(3);
+    model_reset();
+    foreach (raw_was_on[i]) raw_was_on[i] = 0;
+    wvm_dist_reset();
+    wvm_dist_config(int'(cfg.min_on), int'(cfg.min_off), period_ticks, int'(cfg.scale),
+                    int'(cfg.high_time));
+    rst_req = 1'b0;
+    rst_n   = 1'b1;
+
+    // Move a waiting plan into the first clock out of reset, rebuilt from the
+    // reset generator so that it carries no chain from before the reset.
+    if (plan_at > cycle + 1) begin
+      plan_next = build_plan(int'(plan_next.tag.subcycle), int'(plan_next.tag.count),
+                             int'(plan_next.tag.sublen));
+      plan_at = cycle + 1;
+      seen_first_plans++;
+    end
+  endtask
+
+  // rst_req one clock after an on edge of phase 0
+  task automatic reset_hold();
+    int waited;
+    waited = 0;
+    while (!(pwm[0] && pwm_oe[0]) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < 2000, "no pulse on phase 0 before the reset hold");
+    @(negedge clk);
+    rst_req = 1'b1;
+    waited  = 0;
+    while (!dpwm_rst_safe && waited < 200) begin
+      clocks(1);
+      waited++;
+    end
+    check(dpwm_rst_safe, "rst_safe not reached within 200 clocks");
+    check(waited <= int'(cfg.min_on) + int'(cfg.min_off) + 1, $sformatf(
+          "reset hold took %0d clocks", waited));
+    check(pwm_oe == '0 && pwm == '0, "phases driving with rst_safe high");
+    clocks($urandom_range(0, 5));
+    core_reset();
+  endtask
+
+  // Carries per 16 Mod plans of one phase with constant taps
+  task automatic dither_run(input int taps);
+    int codes[$];
+    int written;
+    mode = PlanDither;
+    dither_taps = taps;
+    written = 0;
+    while (written < 40) begin
+      @(posedge clk);
+      if (plan.valid && plan.phase[0].state == PhMod) begin
+        @(negedge clk);
+        codes.push_back(int'(dpwm_sense_pending[0].code));
+        written++;
+      end
+    end
+    // at taps[8:4] = 31 the code saturates and no carry can show
+    for (int start = 8; start + 16 <= codes.size(); start++) begin
+      int carries;
+      carries = 0;
+      for (int i = start; i < start + 16; i++) begin
+        if ((taps >> 4) == 31)
+          check(codes[i] == 31, $sformatf("taps %0d gave code %0d", taps, codes[i]));
+        else if (codes[i] == (taps >> 4) + 1) carries++;
+        else check(codes[i] == (taps >> 4), $sformatf("taps %0d gave code %0d", taps, codes[i]));
+      end
+      if ((taps >> 4) != 31) begin
+        check(carries == (taps & 15), $sformatf("taps %0d: %0d carries in 16 plans", taps, carries
+              ));
+        seen_carry_windows++;
+      end
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.scale = ScaleW'(42 * 1024);  // 42 taps per tick
+    cfg.high_time = FineFracW'(256);
+    cfg.period = tick_t'(64);
+    cfg.populated = count_t'(8);
+    cfg.min_on = MinTimeW'(4);
+    cfg.min_off = MinTimeW'(4);
+    model_reset();
+    clocks(4);
+    rst_n = 1'b1;
+
+    // chain Mod edge just after the subcycle start, c = S + 0.2 tick
+    mode = PlanDist;
+    command_walk = 0;
+    restart(64, 8, 8, 3, 3);
+    command = 8 * 512 + 102;
+    periods(20);
+    check(seen_chain_fine > 0, "no fine chain edge at a subcycle start");
+    command_walk = 1;
+
+    // distributor plans at the required periods, with shedding and adding
+    mode = PlanDist;
+    restart(64, 8, 8, 4, 3);
+    command = 20000;
+    traffic(200);
+    restart(100, 5, 7, 3, 3);
+    command = 30000;
+    traffic(120);
+    restart(256, 1, 8, 6, 5);
+    command = 60000;
+    traffic(60);
+    cfg.high_time = FineFracW'(240);
+    restart(200, 7, 8, 5, 4);
+    command = 50000;
+    traffic(80);
+
+    // raw plans, guards and configuration applies
+    mode = PlanRaw;
+    restart(64, 4, 8, 4, 4);
+    traffic(150);
+    for (int i = 0; i < 6; i++) begin
+      periods(3);
+      @(negedge clk);
+      cfg.min_on = MinTimeW'($urandom_range(0, 12));
+      cfg.min_off = MinTimeW'($urandom_range(0, 12));
+      cfg.populated = count_t'($urandom_range(4, 8));
+      count_next = $urandom_range(1, int'(cfg.populated));
+      apply_next = 1;
+    end
+    restart(128, 8, 8, 5, 5);
+    traffic(30);
+
+    // dither carries
+    restart(64, 1, 8, 4, 4);
+    dither_run(16 * 9 + 5);
+    dither_run(16 * 3 + 11);
+    dither_run(16 * 30 + 15);
+    dither_run(16 * 12);
+    dither_run(16 * 31 + 9);
+
+    // switching low in traffic, then back
+    mode = PlanRaw;
+    restart(64, 4, 8, 6, 6);
+    periods(5);
+    @(negedge clk);
+    switching = 1'b0;
+    clocks(80);
+    check(pwm_oe == '0, "phases driving 80 clocks after switching fell");
+    switching = 1'b1;
+    periods(10);
+
+    // reset hold in a pulse, then plans in the first clocks after reset
+    for (int i = 0; i < 3; i++) begin
+      mode = PlanDist;
+      restart(64, 4, 8, 8 + i, 5);
+      command = 9000;
+      periods(4);
+      reset_hold();
+      restart(100, 3, 8, 4, 4);
+      command = 15000;
+      traffic(8);
+    end
+
+    // core reset in mid-traffic
+    for (int i = 0; i < 3; i++) begin
+      mode = PlanRaw;
+      restart(96, 6, 8, 4, 4);
+      clocks($urandom_range(200, 700));
+      core_reset();
+      restart(96, 6, 8, 4, 4);
+      traffic(6);
+    end
+
+    check(seen_falling > 0, "no falling-edge launch seen");
+    check(seen_fine_rising > 0, "no rising-edge launch with a code seen");
+    check(seen_corrections > 0, "no guard correction seen");
+    check(seen_tri > 0 && seen_adds > 0, "no shed or add seen");
+    check(seen_safe > 0, "rst_safe never high");
+    check(seen_carry_windows >= 3 * 17, "dither windows missing");
+    check(seen_first_plans > 0, "no plan in the first clock after a reset");
+    $display("checks %0d errors %0d plans %0d falling %0d fine rising %0d corrections %0d", checks,
+             errors, seen_plans, seen_falling, seen_fine_rising, seen_corrections);
+    $display("tri %0d adds %0d safe %0d carry windows %0d first plans %0d", seen_tri, seen_adds,
+             seen_safe, seen_carry_windows, seen_first_plans);
+    $display("fine chain edges at a subcycle start %0d", seen_chain_fine);
+    if (errors == 0 && checks > 0) $display("RESULT PASS");
+    else if (checks == 0) $display("RESULT FAIL no checks ran");
+    else $display("RESULT FAIL %s", first_error);
+    $finish;
+  end
+
+endmodule

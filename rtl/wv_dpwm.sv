@@ -1,0 +1,379 @@
+// High-resolution DPWM: dither, edge registers and the eight output stages.
+module wv_dpwm
+  import wv_pkg::*;
+(
+    input  logic                             clk,
+    input  logic                             rst_n,
+    input  cfg_t                             cfg,
+    input  logic                             switching,
+    input  logic                             rst_req,
+    input  tick_t                            tb_tick,
+    input  phase_t                           tb_subcycle,
+    input  logic                             tb_sub_start,
+    input  logic                             tb_period_start,
+    input  count_t                           tb_count,
+    input  logic                             tb_apply_done,
+    input  plan_t                            dist_dpwm_plan,
+    output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
+    output edge_t  [NumPhases-1:0]           dpwm_sense_active,
+    output tick_t  [NumPhases-1:0]           dpwm_sense_last_ontime,
+    output logic                             dpwm_edge_write,
+    output logic                             dpwm_rst_safe,
+    output logic   [         15:0]           dpwm_guard_corrections,
+    output logic   [NumPhases-1:0]           pwm,
+    output logic   [NumPhases-1:0]           pwm_oe,
+    output logic   [NumPhases-1:0]           stage_en,
+    output logic   [NumPhases-1:0][TapW-1:0] fine_code
+);
+
+  localparam logic [MinTimeW-1:0] GuardFloor = MinTimeW'(3);  // keeps code windows apart
+  localparam int unsigned CodeHold = 2;  // extra clocks the code is held after loading
+  localparam tick_t AgeMax = '1;
+
+  typedef enum logic [1:0] {
+    StageTri,
+    StageLow,
+    StageHigh
+  } stage_state_e;
+
+  // ACTIVE CONFIGURATION
+  // The new values already apply in the boundary clock itself, because the
+  // subcycle 0 edges of the new period are decided in that clock.
+  logic [MinTimeW-1:0] min_on_q;
+  logic [MinTimeW-1:0] min_off_q;
+  count_t populated_q;
+  tick_t period_q;
+  logic cfg_take;
+  logic [MinTimeW-1:0] min_on;
+  logic [MinTimeW-1:0] min_off;
+  count_t populated_now;
+  tick_t period_now;
+  tick_t min_on_ticks;
+  tick_t min_off_ticks;
+
+  assign cfg_take = tb_apply_done || !switching;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_on_q    <= GuardFloor;
+      min_off_q   <= GuardFloor;
+      populated_q <= '0;
+      period_q    <= tick_t'(PeriodMax);
+    end else if (cfg_take) begin
+      min_on_q    <= cfg.min_on;
+      min_off_q   <= cfg.min_off;
+      populated_q <= cfg.populated;
+      period_q    <= cfg.period;
+    end
+  end
+
+  assign min_on = cfg_take ? cfg.min_on : min_on_q;
+  assign min_off = cfg_take ? cfg.min_off : min_off_q;
+  assign populated_now = cfg_take ? cfg.populated : populated_q;
+  assign period_now = cfg_take ? cfg.period : period_q;
+  assign min_on_ticks = (min_on < GuardFloor) ? tick_t'(GuardFloor) : tick_t'(min_on);
+  assign min_off_ticks = (min_off < GuardFloor) ? tick_t'(GuardFloor) : tick_t'(min_off);
+
+  // DITHER AND PENDING REGISTER
+  logic [NumPhases-1:0][TapFracW-1:0] dither_q;
+  edge_t [NumPhases-1:0] pending_q;
+  phase_t pending_subcycle_q;
+  logic pending_valid_q;
+  logic pending_take;
+
+  assign dpwm_edge_write = dist_dpwm_plan.valid;
+  assign pending_take = tb_sub_start && pending_valid_q && (pending_subcycle_q == tb_subcycle);
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_dither
+    phase_plan_t plan;
+    logic [TapFracW:0] sum;
+    logic [TapW:0] code_sum;
+    logic step;
+
+    assign plan = dist_dpwm_plan.phase[n];
+    assign step = dist_dpwm_plan.valid && (plan.state == PhMod);
+    assign sum = {1'b0, dither_q[n]} + {1'b0, plan.taps[TapFracW-1:0]};
+    assign code_sum = {1'b0, plan.taps[TapFineW-1:TapFracW]} + (TapW + 1)'(sum[TapFracW]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        dither_q[n] <= '0;
+      end else if (step) begin
+        dither_q[n] <= sum[TapFracW-1:0];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[n] <= '0;
+      end else if (dist_dpwm_plan.valid) begin
+        pending_q[n].state    <= plan.state;
+        pending_q[n].off_tick <= plan.off_tick;
+        pending_q[n].falling  <= plan.falling;
+        if (plan.state != PhMod) begin
+          pending_q[n].code <= '0;
+        end else if (code_sum[TapW]) begin
+          pending_q[n].code <= '1;
+        end else begin
+          pending_q[n].code <= code_sum[TapW-1:0];
+        end
+      end
+    end
+  end
+
+  // Plans written while switching is low are dropped, because the timebase
+  // may stop with no subcycle start to empty the register, and a restart
+  // would otherwise pick up a plan from before the stop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_valid_q    <= 1'b0;
+      pending_subcycle_q <= '0;
+    end else if (!switching) begin
+      pending_valid_q <= 1'b0;
+    end else if (dist_dpwm_plan.valid) begin
+      pending_valid_q    <= 1'b1;
+      pending_subcycle_q <= dist_dpwm_plan.tag.subcycle;
+    end else if (tb_sub_start) begin
+      pending_valid_q <= 1'b0;
+    end
+  end
+
+  // ACTIVE REGISTER
+  // A subcycle start with no plan for it runs every phase as Off.
+  edge_t [NumPhases-1:0] active_q;
+  edge_t [NumPhases-1:0] plan_now;
+  tick_t sub_tick_q;
+  tick_t sub_tick;
+
+  always_comb begin
+    if (!tb_sub_start) begin
+      plan_now = active_q;
+    end else if (pending_take) begin
+      plan_now = pending_q;
+    end else begin
+      plan_now = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= '0;
+    end else if (tb_sub_start) begin
+      active_q <= plan_now;
+    end
+  end
+
+  assign sub_tick = tb_sub_start ? '0 : sub_tick_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_tick_q <= AgeMax;
+    end else if (sub_tick != AgeMax) begin
+      sub_tick_q <= sub_tick + tick_t'(1);
+    end
+  end
+
+  assign dpwm_sense_pending = pending_q;
+  assign dpwm_sense_active  = active_q;
+
+  // OUTPUT STAGES
+  logic stop;
+  logic [NumPhases-1:0] stage_tri;
+  logic [NumPhases-1:0] stage_correction;
+
+  assign stop = !switching || rst_req;
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_stage
+    stage_state_e state_q;
+    tick_t age_q;  // ticks since the latest edge decision
+    tick_t since_on_q;  // ticks since the latest on edge
+    logic fine_off_q;  // latest off edge had a fine part
+    logic on_request_q;
+    logic on_delayed_q;
+    logic off_delayed_q;
+    logic fall_event_q;
+    logic fall_arm_q;
+    logic [1:0] code_hold_q;
+    logic [TapW-1:0] code_q;
+    logic oe_q;
+    logic enable_q;
+    tick_t last_ontime_q;
+
+    edge_t plan;
+    logic populated;
+    logic mod_due;
+    logic want_low;
+    logic request;
+    logic low_done;
+    logic on_event;
+    logic on_wait;
+    logic on_drop;
+    logic off_event;
+    logic off_wait;
+    logic off_fine;
+    logic tri_event;
+
+    assign plan = plan_now[n];
+    assign populated = count_t'(n) < populated_now;
+    assign mod_due = (plan.state == PhMod) && (sub_tick >= plan.off_tick);
+    assign want_low = stop || !populated || mod_due || (plan.state == PhOff)
+                      || (plan.state == PhTri);
+    assign low_done = age_q >= (min_off_ticks + tick_t'(fine_off_q));
+
+    // on edge
+    always_comb begin
+      if (tb_sub_start) begin
+        request = (state_q != StageHigh) && ((plan.state == PhOn) || (plan.state == PhMod));
+      end else begin
+        request = on_request_q;
+      end
+      request  = request && !stop && populated;
+      on_drop  = request && mod_due;
+      on_event = request && !mod_due && low_done;
+      on_wait  = request && !mod_due && !low_done;
+    end
+
+    // off edge
+    assign off_event = (state_q == StageHigh) && want_low && (age_q >= min_on_ticks);
+    assign off_wait = (state_q == StageHigh) && want_low && (age_q < min_on_ticks);
+    assign off_fine = mod_due && !stop && populated && (plan.falling || (plan.code != '0));
+
+    // tri-state after the slot would have begun, or at once when stopped
+    assign tri_event = (state_q == StageLow) && !on_event && low_done
+                       && (stop || ((!populated || (plan.state == PhTri))
+                                    && (since_on_q >= period_now)));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        state_q       <= StageTri;
+        age_q         <= AgeMax;
+        since_on_q    <= AgeMax;
+        fine_off_q    <= 1'b0;
+        on_request_q  <= 1'b0;
+        on_delayed_q  <= 1'b0;
+        off_delayed_q <= 1'b0;
+        last_ontime_q <= '0;
+      end else begin
+        if (on_event) begin
+          state_q <= StageHigh;
+        end else if (off_event) begin
+          state_q <= StageLow;
+        end else if (tri_event) begin
+          state_q <= StageTri;
+        end
+
+        if (on_event || off_event) begin
+          age_q <= tick_t'(1);
+        end else if (age_q != AgeMax) begin
+          age_q <= age_q + tick_t'(1);
+        end
+
+        if (on_event) begin
+          since_on_q <= tick_t'(1);
+        end else if (since_on_q != AgeMax) begin
+          since_on_q <= since_on_q + tick_t'(1);
+        end
+
+        if (off_event) begin
+          fine_off_q    <= off_fine;
+          last_ontime_q <= age_q;
+        end
+
+        on_request_q  <= on_wait;
+        on_delayed_q  <= on_wait;
+        off_delayed_q <= off_wait;
+      end
+    end
+
+    // Count a delayed edge once, on its first held clock, and a dropped one
+    // only if it was not already counted as delayed. A subcycle start brings
+    // a new on request, so it counts again.
+    assign stage_correction[n] = ((on_wait || on_drop) && (!on_delayed_q || tb_sub_start))
+                                 || (off_wait && !off_delayed_q && !stop);
+
+    // fine code
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        code_q      <= '0;
+        code_hold_q <= '0;
+      end else if (off_event) begin
+        code_q      <= off_fine ? plan.code : '0;
+        code_hold_q <= 2'(CodeHold);
+      end else if (code_hold_q != '0) begin
+        code_hold_q <= code_hold_q - 2'd1;
+      end else begin
+        code_q <= '0;
+      end
+    end
+
+    // pin drive, one clock after the decision
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fall_event_q <= 1'b0;
+        fall_arm_q   <= 1'b0;
+        oe_q         <= 1'b0;
+        enable_q     <= 1'b0;
+      end else begin
+        fall_event_q <= off_event && off_fine && plan.falling;
+        // fall_arm_q feeds the falling-edge flop in the cell, a half-cycle path
+        fall_arm_q   <= fall_event_q;
+        oe_q         <= state_q != StageTri;
+        enable_q     <= (populated && !stop) || (state_q != StageTri);
+      end
+    end
+
+    wv_pwm_edge_cell u_edge_cell (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .rise_d ((state_q == StageHigh) || fall_event_q),
+        .fall_d (!fall_arm_q),
+        .pwm_out(pwm[n])
+    );
+
+    assign stage_tri[n] = state_q == StageTri;
+    assign pwm_oe[n] = oe_q;
+    assign stage_en[n] = enable_q;
+    assign fine_code[n] = code_q;
+    assign dpwm_sense_last_ontime[n] = last_ontime_q;
+  end
+
+  // GUARD COUNTER AND RESET HOLD
+  localparam int unsigned CorrectionW = $clog2(NumPhases + 1);
+  logic [CorrectionW-1:0] correction_count;
+
+  always_comb begin
+    correction_count = '0;
+    for (int n = 0; n < NumPhases; n++) begin
+      correction_count = correction_count + CorrectionW'(stage_correction[n]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpwm_guard_corrections <= '0;
+    end else if (correction_count != '0) begin
+      if (17'(dpwm_guard_corrections) + 17'(correction_count) > 17'hffff) begin
+        dpwm_guard_corrections <= '1;
+      end else begin
+        dpwm_guard_corrections <= dpwm_guard_corrections + 16'(correction_count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpwm_rst_safe <= 1'b0;
+    end else begin
+      dpwm_rst_safe <= rst_req && (&stage_tri);
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the guard fields of cfg and the subcycle of the tag are read. The
+  // output stage counts its own subcycle ticks, so the tick, the period strobe
+  // and N of the timebase bundle are not needed here.
+  logic unused_inputs;
+  assign unused_inputs = ^{cfg, tb_tick, tb_period_start, tb_count, dist_dpwm_plan.tag};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
