@@ -1,0 +1,444 @@
+Sense front end
+===============
+
+The sense front end (``wv_sense``) asks the V ADC for one Vout sample per
+subcycle, pairs each result with the tag of its request and trims it into the
+loop token ``sense_comp_vtok``. It also samples every active phase's current
+at its on-time midpoint, trims the results per phase and sums them, and
+averages the slow channel (Vin and stage temperature). Everything runs on
+``clk`` and is reset by ``rst_n`` (the core reset).
+
+It is split into six modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - wv_sense_edges
+     - map of the switching edges near the present tick
+   * - wv_sense_vsched
+     - V request timing, blanking, ripple offsets, tag and apply mark
+   * - wv_sense_vpair
+     - pairing of requests and strobes, time-out, miss counting
+   * - wv_sense_vtrim
+     - V trim and the ripple table
+   * - wv_sense_isample
+     - current request timing, I trim, total current
+   * - wv_sense_slow
+     - slow-channel requests and averages
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - cfg
+     - in
+     - staging configuration (``cfg_t``)
+   * - run
+     - in
+     - switching enabled and start table ready
+   * - regs_apply_req
+     - in
+     - an apply is pending in the register file
+   * - sense_tb_apply_arm, sense_tb_apply_count
+     - out
+     - one-clock arm of the timebase with the N of the marked period
+   * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start, tb_count, tb_starts
+     - in
+     - timebase (see the DPWM and timebase notes)
+   * - dpwm_sense_pending, dpwm_sense_active
+     - in
+     - pending and active edge registers
+   * - dpwm_sense_last_ontime
+     - in
+     - latest completed on-time of each phase, whole ticks
+   * - learn_freeze
+     - in
+     - ripple learning frozen (ramp or soft start)
+   * - vadc_req, vadc_strobe, vadc_valid, vadc_data
+     - out, in
+     - V ADC
+   * - iadc_req, iadc_req_phase, iadc_strobe, iadc_valid, iadc_phase, iadc_data
+     - out, in
+     - current ADC
+   * - sadc_req, sadc_req_channel, sadc_strobe, sadc_valid, sadc_channel, sadc_data
+     - out, in
+     - slow ADC (channel 0 is Vin, 1 is temperature)
+   * - sense_comp_vtok
+     - out
+     - trimmed V token, one per subcycle
+   * - sense_phase_current, sense_total_current, sense_current_update
+     - out
+     - trimmed per-phase currents, their sum and its change strobe
+   * - sense_vin, sense_temp
+     - out
+     - slow-channel averages
+   * - sense_v_unblanked, sense_v_unexpected, sense_v_missed, sense_i_unblanked
+     - out
+     - event counters
+   * - sense_fault
+     - out
+     - sense fault, sticky until reset
+
+All outputs are registered.
+
+V request scheduling
+--------------------
+
+Requests are issued only while ``run`` is high. The scheduler keeps a target
+subcycle, its phase count, its length and its distance in ticks from the
+present clock to the target's start. The first target is taken in the first
+clock with ``run`` and ``tb_period_start`` high. It is subcycle 0 of the next
+period, P ticks away, with N equal to ``tb_count``. Each clock the distance
+falls by one. When the target's request is decided, the target moves to the
+next subcycle (k+1, or 0 of the next period after N-1) and the distance grows
+by the present target's length S.
+
+The request leaves through a register, so it is decided in the clock before
+it appears on ``vadc_req``. Below, "the request at tick t" means ``vadc_req``
+is high in the clock where ``tb_tick`` reads t, and its decision clock is
+t-1. The target's length and then its nominal instant are registered too,
+so no request is decided in the two clocks after the target moves.
+
+For target subcycle k the values used are:
+
+* N is the count of the period that contains k. It is ``tb_count`` at the
+  start and changes only at an apply mark (below).
+* S = ``tb_starts[N-1][k+1] - tb_starts[N-1][k]``, or P minus
+  ``tb_starts[N-1][N-1]`` for k = N-1 (S = P at N = 1).
+* The ripple offset index o is 0 for the first request after ``run`` rises
+  and for every marked request, and otherwise the previous request's index
+  plus one, taken modulo M = 2^``ripple_steps``.
+* The ripple cycle is one subcycle, which is one period at N = 1. The offset
+  is ``(o * S) >> ripple_steps`` ticks.
+* The nominal instant is ``v_lead + ((o * S) >> ripple_steps)`` ticks before
+  the start of k.
+
+The request goes at its nominal instant unless blanking moves it earlier. It
+never follows the previous request by less than 5 ticks, and a nominal
+instant that comes sooner waits until then. This only happens with M = 2
+where a subcycle is 8 ticks long, and it costs one tick of lead.
+
+While no request has been issued since ``run`` rose, a target whose nominal
+instant has passed when it is first decided is skipped, so the first token
+belongs to the first subcycle the scheduler can still meet. That first
+request may go at its nominal instant where blanking would have moved it
+earlier, because the scheduler may still be moving its target at the earlier
+clear tick. After that, a target whose nominal instant has already passed
+(which only a larger ``v_lead`` applied while running can cause) is requested
+at once.
+
+``v_lead`` must be at least 13 plus the ADC latency, and one more in the
+case above. A lead longer than a subcycle, or longer than a period, is
+allowed. The request then belongs to a subcycle two or more ahead, and the
+tag names that subcycle.
+
+When ``run`` falls the scheduler drops its target and a pending arm. The next
+rise of ``run`` starts again as above.
+
+Tag
+~~~
+
+The request tag is stamped when the request is decided and travels with the
+request to its token.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - subcycle
+     - target index k
+   * - count
+     - N of the period that contains k
+   * - bank
+     - N - 1
+   * - sublen
+     - S of subcycle k
+   * - ripple_offset
+     - o
+   * - apply
+     - 1 on the marked request, else 0
+   * - hold
+     - 0 (set by later stages)
+   * - sample_ok
+     - set at pairing, 1 for a strobe with ``vadc_valid`` high
+
+Blanking
+--------
+
+An edge is every subcycle start and every off edge of a phase whose plan is
+Mod, at ``off_tick`` after its subcycle start. On edges always fall on
+subcycle starts. The edge map is registered, so a decision in clock d sees
+the ticks before d as they were known in their own tick (7 ticks back), and
+tick d and later as they were known in clock d-1. The edges known in a clock
+are:
+
+* The present subcycle start and the next three starts, all on the grid of
+  ``tb_count`` (a new N in the next period is not seen before it applies).
+* The Mod off edges of the present subcycle, read from ``dpwm_sense_active``,
+  or from ``dpwm_sense_pending`` in the clock where ``tb_sub_start`` is high
+  (the active register still holds the previous plan then).
+* The Mod off edges of the next subcycle, read from ``dpwm_sense_pending`` in
+  every clock where ``tb_sub_start`` is low. Until the distributor writes the
+  next plan, the pending register still holds the present one, and that
+  stands in for it.
+
+A tick t is blanked when a known edge lies in t - ``v_blank`` to
+t + ``v_blank``.
+
+The request may move earlier by A ticks at most, where A = min(S_min - 5, 15)
+and S_min = floor(P/N) is the shortest subcycle of the target's N. One edge
+blanks at most 15 ticks, which sets the second limit. A request at tick t,
+with t no more than A ticks before the nominal instant and after the previous
+request, is issued early when all of these hold in its decision clock:
+
+* Tick t is not blanked.
+* Every tick after t up to and including the nominal instant is blanked.
+* No request is outstanding at t, t is at least 5 ticks after the previous
+  request, and at least 4 ticks after the previous request closed (strobe or
+  miss), so that two conversions never overlap and tokens stay 5 ticks apart.
+
+The request therefore goes at the latest clear tick before the nominal
+instant, judged by what is known in its decision clock. If no tick qualifies,
+the request goes at the nominal instant (or later by the 5-tick rule), and
+``sense_v_unblanked`` counts it when that tick is blanked.
+
+Apply
+-----
+
+The scheduler marks the request for subcycle 0 of a period when, in the clock
+where it moves its target to that subcycle (the decision clock of the
+previous request), all of these hold:
+
+* ``regs_apply_req`` is high.
+* No arm has been sent for this apply request and none is waiting.
+* A request has been issued since ``run`` rose.
+
+The marked request has ``tag.apply`` = 1 and o = 0. The marked period and
+every later one take N = ``cfg.count`` (0 read as 1, above 8 read as 8), and
+S of the marked subcycle 0 comes from that N. The marked request's nominal
+instant still uses the old ``v_lead`` and ``ripple_steps``.
+
+``sense_tb_apply_arm`` pulses once with ``sense_tb_apply_count`` = that N. It
+is high together with the marked request when the marked period start is at
+most P - 1 ticks away, and otherwise in the clock where it is exactly P - 1
+ticks away. The arm therefore always falls in the period that ends at the
+marked boundary and never in its ``tb_period_start`` clock, so the timebase
+applies the count exactly there. The arm is sent once per apply request and
+may be sent again only after ``regs_apply_req`` has fallen.
+
+While ``run`` is low, a high ``regs_apply_req`` is armed in the next clock
+with ``cfg.count``, because the stopped timebase applies an arm at once.
+
+Configuration copies
+~~~~~~~~~~~~~~~~~~~~
+
+The sense unit keeps its own copy of its configuration fields. The copy
+follows ``cfg`` in the first clock after reset and in every clock with
+``run`` low. While ``run`` is high it is taken at the apply:
+
+* ``v_lead``, ``v_blank``, ``ripple_steps`` (for offsets), ``v_timeout``,
+  ``v_miss_limit``, ``i_blank``, ``i_offset``, ``i_gain`` and
+  ``slow_avg_log2`` are taken in the decision clock of the marked request.
+  They act from the marked request's own time-out and from the next request's
+  timing on.
+* ``v_offset``, ``v_gain``, ``ripple_steps`` (for the table), ``ripple_shift``
+  and ``ripple_enable`` are taken in clock 0 of the marked token, so the
+  marked token is the first one trimmed with them.
+
+Pairing and time-out
+--------------------
+
+The V ADC answers after a fixed latency of 1 to 6 clocks. Requests
+and strobes pair in order, at most one request is outstanding, and a request
+is outstanding from the clock after it is issued.
+
+* A strobe in a clock where a request is outstanding pairs with it and closes
+  it. ``tag.sample_ok`` is ``vadc_valid``.
+* A request issued at clock R times out at clock R + 6 + ``v_timeout`` if no
+  strobe has come by then. It closes as a miss in that clock.
+* If the next request is issued while one is still outstanding, the
+  outstanding one closes as a miss in that clock.
+* A strobe while no request is outstanding is ignored and counted in
+  ``sense_v_unexpected``. A doubled strobe that comes before the next request
+  is therefore ignored. A strobe that is late past its time-out, or doubled
+  after the next request, cannot be told apart and pairs with the next
+  request.
+
+Every closed request produces one token, so every requested subcycle gets
+exactly one token. A miss (a time-out, an early close, or a strobe with
+``vadc_valid`` low) produces a token with ``sample_ok`` = 0 and ``volt`` = 0,
+counts in ``sense_v_missed`` and in the consecutive-miss count. A strobe with
+``vadc_valid`` high clears the consecutive-miss count. When that count
+exceeds ``v_miss_limit`` (a limit of 0 means the first miss), ``sense_fault``
+is set and stays set until reset. Protection decides what the fault does, and
+we do not clear it on a good sample so that a flickering ADC cannot hide.
+
+Token timing
+~~~~~~~~~~~~
+
+The clock of the strobe (or of the miss) is clock 0. The trim runs in
+clock 1 and ``sense_comp_vtok.valid`` is high in the clock after it, for one
+clock. Tokens are at least 5 clocks apart. A closing event less than 5 clocks
+after the previous token's clock 0 waits in a one-entry hold until 5 clocks
+have passed. This only happens after a miss with an ADC latency below 5, and
+then only that token is late.
+
+V trim
+------
+
+The arithmetic is the one in the microarchitecture notes (V trim). Clock 0
+forms ``d0 = (adc << 4) - v_offset`` and ``d = d0 - ripple[o]`` from the
+strobe data, clock 1 the product, rounding and saturation. The ripple table
+update runs in the three clocks after clock 0 and finishes before the next
+token can read the table. A token learns when ``sample_ok`` is 1,
+``ripple_enable`` is set and ``learn_freeze`` is low in its clock 0. The
+table and the raw history restart at zero at the first token whose
+``tag.count`` differs from the previous token's, and at the first token
+trimmed with a changed ``ripple_steps``. That token is trimmed with the
+restarted (zero) table. The restart is as if ``wvm_vtrim_restart`` were
+called before the token's step.
+
+Current sampling
+----------------
+
+Each active phase (n below ``tb_count``) is sampled once per pulse, at the
+midpoint of its on-time. In the clock where ``tb_sub_start`` is high, a phase
+starts a pulse when its plan for the new subcycle (``dpwm_sense_pending``) is
+On or Mod and its previous plan (``dpwm_sense_active``) is not On. The
+request goes ``m`` ticks after the subcycle start:
+
+* For a Mod plan (the newest pulse, whose length is planned),
+  m = (off_tick + 1) >> 1.
+* For an On plan (a chained pulse, whose end is not yet planned),
+  m = (``dpwm_sense_last_ontime[n]`` + 1) >> 1.
+* A value of 0 is raised to 1.
+
+The current ADC accepts one request per clock. Requests that fall due in the
+same clock wait in a pending set and go out one per clock, lowest phase
+first, each with its phase on ``iadc_req_phase``. A sample is always taken,
+however short the pulse. When its request tick is within ``i_blank`` ticks of
+an edge in the map of its decision clock (the same map as for V), it counts
+in ``sense_i_unblanked`` and is still used.
+
+A new pulse start restarts the phase's midpoint timer. While ``run`` is low
+no timer runs and nothing waits. A phase that stays high across its slot
+start has no new on edge and is not sampled in that period, so it keeps its
+last value.
+
+Results come back in order, each with its phase. A result with
+``iadc_valid`` high is trimmed (microarchitecture notes, I trim) with that
+phase's ``i_offset`` and ``i_gain`` and replaces that phase's current. A
+result with ``iadc_valid`` low is dropped and the phase keeps its value.
+Currents are zero after reset.
+
+``sense_total_current`` is the sum of ``sense_phase_current[n]`` over n below
+``tb_count``, three clocks after the last change. ``sense_current_update`` is
+high for one clock when the total changes.
+
+The diode-emulation conversion of the midpoint current to an average belongs
+to light-load operation, which is not part of this release. The front end
+reports the midpoint current in every mode.
+
+Slow channel
+------------
+
+The slow channel runs whenever the unit is out of reset, because Vin is
+needed before switching starts. It issues one request at a time on ``sadc_req``
+and alternates the channel (Vin first). The next request follows two clocks
+after the strobe, or 65 clocks after the previous request when no strobe
+comes. A strobe with
+``sadc_valid`` high and ``sadc_channel`` equal to the requested channel adds
+its data to that channel's sum. Any other strobe is dropped. After
+2^``slow_avg_log2`` samples of a channel, ``sense_vin`` or ``sense_temp``
+takes the sum shifted right by ``slow_avg_log2`` and the sum restarts. Both
+sums also restart, dropping that clock's sample, when the copied
+``slow_avg_log2`` changes, so no average mixes two sample counts. Both
+outputs are zero until their first average.
+
+Counters
+--------
+
+All counters are 16 bits, saturate at 65535 and are cleared only by reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts
+   * - sense_v_unblanked
+     - V requests issued on a blanked tick
+   * - sense_v_unexpected
+     - V strobes with no request outstanding
+   * - sense_v_missed
+     - V tokens with ``sample_ok`` = 0
+   * - sense_i_unblanked
+     - I requests issued on a blanked tick
+
+Checks
+------
+
+The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
+
+* ``vadc_req`` only after a clock with ``run`` high, and never within 4
+  clocks of the previous request.
+* At most two requests between issue and token (one outstanding, one in the
+  hold), and the hold never overruns.
+* Every request tag has N in 1 to 8, bank N - 1, a subcycle below N and the
+  length from the start table.
+* Tokens at least 5 clocks apart, ``volt`` zero on a missed token, and while
+  ``run`` stays high each token for the subcycle after the previous one, with
+  N changing only on a marked token.
+* ``sense_tb_apply_arm`` one clock long with a count in 1 to 8.
+* No current request falls due while the same phase still waits, none waits
+  8 clocks or more, and ``iadc_req`` only after a clock with ``run`` high.
+
+Tests
+-----
+
+The unit testbench (``dv/unit/sense``) drives the front end with its own
+timebase and DPWM stand-ins and ADC models. Trimmed values are checked
+against the C reference model (``wvm_vtrim_*`` and ``wvm_itrim``). Request
+timing, tags, pairing, blanking, current requests and slow averages are
+checked against an independent reference in the testbench written from this
+note. Every test runs with random initial state and a cycle watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it drives
+   * - sense_sched
+     - N = 1, 2, 3, 5, 8 at P = 64, 100, 256, leads inside a subcycle, past
+       several subcycles and past the period, all ripple step settings
+   * - sense_blank
+     - Mod edges on and around the nominal instants, stacked edges that reach
+       the advance limit (N = 8, P = 64), dense edges in short subcycles,
+       and subcycle starts alone at every position of an 8-tick subcycle
+   * - sense_faults
+     - missing, invalid, late, doubled and unexpected strobes, early close
+       with a 2-clock latency (hold), miss limits and a dead ADC
+   * - sense_ripple
+     - a sawtooth ripple at N = 1, 2, 4, 8 with learning, which the learned
+       table must remove, and with learning frozen
+   * - sense_current
+     - midpoint requests for newest and chained pulses at every N and P, the
+       3.7-tick pulse at P = 64, requests that collide, invalid results
+   * - sense_slow
+     - slow-channel averages over 1 to 8 samples with missing, invalid and
+       wrong-channel strobes
+   * - sense_apply
+     - N changes by apply while running, with deferred arms (lead 120 at
+       P = 100) and immediate arms, and an apply while stopped
+   * - sense_reset
+     - reset in the middle of traffic, with faults and learning on
+   * - sense_timebase
+     - the apply test again, with the timebase RTL checked against the
+       testbench timebase in every clock

@@ -1,0 +1,1644 @@
+module tb_sense;
+  import wv_pkg::*;
+
+  import "DPI-C" function void wvm_vtrim_reset();
+  import "DPI-C" function void wvm_vtrim_config(
+    int v_offset,
+    int v_gain,
+    int ripple_steps,
+    int ripple_shift,
+    int ripple_enable
+  );
+  import "DPI-C" function int wvm_vtrim_step(
+    int adc,
+    int offset_index,
+    int learn
+  );
+  import "DPI-C" function void wvm_vtrim_restart();
+  import "DPI-C" function int wvm_itrim(
+    int adc,
+    int i_offset,
+    int i_gain
+  );
+
+  localparam int Ring = 8192;  // history depth in clocks
+  localparam int LatencyMax = 6;
+  localparam int MaxPeriods = 4096;
+
+  // CLOCK, RESET AND DUT
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic run;
+  logic regs_apply_req;
+  logic sense_tb_apply_arm;
+  count_t sense_tb_apply_count;
+  tick_t tb_tick;
+  phase_t tb_subcycle;
+  logic tb_sub_start;
+  logic tb_period_start;
+  count_t tb_count;
+  tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts;
+  edge_t [NumPhases-1:0] pending;
+  edge_t [NumPhases-1:0] active;
+  tick_t [NumPhases-1:0] last_ontime;
+  logic learn_freeze;
+  logic vadc_req;
+  logic vadc_strobe;
+  logic vadc_valid;
+  logic [VAdcW-1:0] vadc_data;
+  logic iadc_req;
+  phase_t iadc_req_phase;
+  logic iadc_strobe;
+  logic iadc_valid;
+  phase_t iadc_phase;
+  logic [IAdcW-1:0] iadc_data;
+  logic sadc_req;
+  logic sadc_req_channel;
+  logic sadc_strobe;
+  logic sadc_valid;
+  logic sadc_channel;
+  logic [SAdcW-1:0] sadc_data;
+  vtok_t vtok;
+  cur_t [NumPhases-1:0] phase_current;
+  cur_total_t total_current;
+  logic current_update;
+  logic [SAdcW-1:0] vin;
+  logic [SAdcW-1:0] temp;
+  logic [15:0] v_unblanked;
+  logic [15:0] v_unexpected;
+  logic [15:0] v_missed;
+  logic [15:0] i_unblanked;
+  logic sense_fault;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  wv_sense dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg                   (cfg),
+      .run                   (run),
+      .regs_apply_req        (regs_apply_req),
+      .sense_tb_apply_arm    (sense_tb_apply_arm),
+      .sense_tb_apply_count  (sense_tb_apply_count),
+      .tb_tick               (tb_tick),
+      .tb_subcycle           (tb_subcycle),
+      .tb_sub_start          (tb_sub_start),
+      .tb_period_start       (tb_period_start),
+      .tb_count              (tb_count),
+      .tb_starts             (tb_starts),
+      .dpwm_sense_pending    (pending),
+      .dpwm_sense_active     (active),
+      .dpwm_sense_last_ontime(last_ontime),
+      .learn_freeze          (learn_freeze),
+      .vadc_req              (vadc_req),
+      .vadc_strobe           (vadc_strobe),
+      .vadc_valid            (vadc_valid),
+      .vadc_data             (vadc_data),
+      .iadc_req              (iadc_req),
+      .iadc_req_phase        (iadc_req_phase),
+      .iadc_strobe           (iadc_strobe),
+      .iadc_valid            (iadc_valid),
+      .iadc_phase            (iadc_phase),
+      .iadc_data             (iadc_data),
+      .sadc_req              (sadc_req),
+      .sadc_req_channel      (sadc_req_channel),
+      .sadc_strobe           (sadc_strobe),
+      .sadc_valid            (sadc_valid),
+      .sadc_channel          (sadc_channel),
+      .sadc_data             (sadc_data),
+      .sense_comp_vtok       (vtok),
+      .sense_phase_current   (phase_current),
+      .sense_total_current   (total_current),
+      .sense_current_update  (current_update),
+      .sense_vin             (vin),
+      .sense_temp            (temp),
+      .sense_v_unblanked     (v_unblanked),
+      .sense_v_unexpected    (v_unexpected),
+      .sense_v_missed        (v_missed),
+      .sense_i_unblanked     (i_unblanked),
+      .sense_fault           (sense_fault)
+  );
+
+  // CHECK BOOKKEEPING
+  int cyc;  // index of the present clock, advanced at each falling edge
+  int checks;
+  int stat_requests;
+  int stat_early;
+  int stat_marks;
+  int stat_deferred_arms;
+  int stat_holds;
+  int stat_collisions;
+  int stat_tokens_ok;
+  bit debug;
+  int errors;
+  int watchdog_limit;
+  string test_name;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  function automatic int legal(input int count);
+    return count < 1 ? 1 : count > 8 ? 8 : count;
+  endfunction
+
+  function automatic int grid(input int k, input int period, input int count);
+    return (k * period) / count;
+  endfunction
+
+  // TIMEBASE MODEL
+  logic tb_running;
+  logic tb_armed;
+  int   tb_armed_count;
+  logic tb_apply_done;
+
+  always_comb begin
+    for (int n = 1; n <= NumPhases; n++) begin
+      for (int j = 0; j < NumPhases; j++) begin
+        tb_starts[n-1][j] = (j < n) ? tick_t'(grid(j, int'(cfg.period), n)) : '0;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_running <= 1'b0;
+      tb_tick <= '0;
+      tb_subcycle <= '0;
+      tb_sub_start <= 1'b0;
+      tb_period_start <= 1'b0;
+      tb_count <= count_t'(legal(int'(cfg.count)));
+      tb_armed <= 1'b0;
+      tb_armed_count <= 1;
+      tb_apply_done <= 1'b0;
+    end else begin
+      bit wrap;
+      bit apply_now;
+      wrap = tb_running && (int'(tb_tick) == int'(cfg.period) - 1);
+      apply_now = tb_armed && (!tb_running || wrap);
+      tb_armed <= sense_tb_apply_arm || (tb_armed && !apply_now);
+      if (sense_tb_apply_arm) tb_armed_count <= legal(int'(sense_tb_apply_count));
+      tb_apply_done <= apply_now;
+      if (apply_now) tb_count <= count_t'(tb_armed_count);
+      else if (!tb_running) tb_count <= count_t'(legal(int'(cfg.count)));
+      if (!run) begin
+        tb_running <= 1'b0;
+        tb_tick <= '0;
+        tb_subcycle <= '0;
+        tb_sub_start <= 1'b0;
+        tb_period_start <= 1'b0;
+      end else if (!tb_running || wrap) begin
+        tb_running <= 1'b1;
+        tb_tick <= '0;
+        tb_subcycle <= '0;
+        tb_sub_start <= 1'b1;
+        tb_period_start <= 1'b1;
+      end else begin
+        int next;
+        next = int'(tb_subcycle) + 1;
+        tb_tick <= tb_tick + 1'b1;
+        tb_period_start <= 1'b0;
+        if (next < int'(tb_count) && int'(tb_tick) + 1 == grid(
+                next, int'(cfg.period), int'(tb_count)
+            )) begin
+          tb_sub_start <= 1'b1;
+          tb_subcycle  <= phase_t'(next);
+        end else begin
+          tb_sub_start <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Timebase RTL, compared with the model when asked for
+  bit use_real_timebase;
+  tick_t rt_tick;
+  phase_t rt_subcycle;
+  logic rt_sub_start;
+  logic rt_period_start;
+  count_t rt_count;
+  tick_t [NumPhases-1:0][NumPhases-1:0] rt_starts;
+  logic rt_ready;
+  logic rt_apply_done;
+
+  wv_timebase u_timebase (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .enable              (run),
+      .period              (cfg.period),
+      .count               (cfg.count),
+      .sense_tb_apply_arm  (sense_tb_apply_arm),
+      .sense_tb_apply_count(sense_tb_apply_count),
+      .tb_tick             (rt_tick),
+      .tb_subcycle         (rt_subcycle),
+      .tb_sub_start        (rt_sub_start),
+      .tb_period_start     (rt_period_start),
+      .tb_count            (rt_count),
+      .tb_starts           (rt_starts),
+      .tb_ready            (rt_ready),
+      .tb_apply_done       (rt_apply_done)
+  );
+
+  task automatic compare_timebase();
+    bit same;
+    same = rt_tick == tb_tick && rt_subcycle == tb_subcycle && rt_sub_start == tb_sub_start
+        && rt_period_start == tb_period_start && rt_count == tb_count
+        && rt_apply_done == tb_apply_done;
+    for (int n = 1; n <= NumPhases; n++) begin
+      for (int j = 0; j < n; j++) begin
+        if (rt_ready && rt_starts[n-1][j] != tb_starts[n-1][j]) same = 1'b0;
+      end
+    end
+    check(same, $sformatf(
+          "timebase RTL tick %0d sub %0d start %0b period %0b count %0d done %0b, model %0d %0d %0b %0b %0d %0b",
+          rt_tick,
+          rt_subcycle,
+          rt_sub_start,
+          rt_period_start,
+          rt_count,
+          rt_apply_done,
+          tb_tick,
+          tb_subcycle,
+          tb_sub_start,
+          tb_period_start,
+          tb_count,
+          tb_apply_done
+          ));
+  endtask
+
+  // Register file stand-in: the apply request falls when the timebase applies
+  bit apply_kick;
+
+  always @(posedge clk) begin
+    if (!rst_n) regs_apply_req <= 1'b0;
+    else if (apply_kick) begin
+      regs_apply_req <= 1'b1;
+      apply_kick = 1'b0;
+    end else if (tb_apply_done) regs_apply_req <= 1'b0;
+  end
+
+  // PLANS
+  // Static plans hold the same edges in every subcycle. Dynamic plans are
+  // built per subcycle for the current tests and move from pending to active
+  // at each subcycle start, as the DPWM does.
+  bit dynamic_plans;
+  edge_t [NumPhases-1:0] static_plan;
+  int plan_index;  // subcycle count since run rose
+  int newest_off;  // off tick of the newest Mod pulse
+  bit chain_mode;
+  bit collide_mode;
+
+  function automatic edge_t make_edge(input phase_state_e state, input int off_tick,
+                                      input bit falling);
+    edge_t value;
+    value = '0;
+    value.state = state;
+    value.off_tick = tick_t'(off_tick);
+    value.falling = falling;
+    return value;
+  endfunction
+
+  function automatic edge_t [NumPhases-1:0] dynamic_plan(input int index, input int count);
+    edge_t [NumPhases-1:0] plan;
+    int k;
+    k = index % count;
+    for (int n = 0; n < NumPhases; n++) begin
+      plan[n] = make_edge(n < count ? PhOff : PhTri, 0, 1'b0);
+    end
+    if (chain_mode && count > 1) begin
+      plan[k] = make_edge(PhOn, 0, 1'b0);
+      plan[(k+count-1)%count] = make_edge(PhMod, newest_off, 1'b0);
+    end else begin
+      plan[k] = make_edge(PhMod, newest_off, 1'b1);
+      if (collide_mode && count > 2 && index % 3 == 0) begin
+        plan[(k+1)%count] = make_edge(PhOn, 0, 1'b0);
+      end
+    end
+    return plan;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!dynamic_plans) begin
+      pending <= static_plan;
+      active  <= static_plan;
+    end else if (!run) begin
+      plan_index <= 0;
+      pending <= dynamic_plan(0, int'(tb_count));
+      for (int n = 0; n < NumPhases; n++) active[n] <= make_edge(PhOff, 0, 1'b0);
+    end else if (tb_sub_start) begin
+      active <= pending;
+      pending <= dynamic_plan(plan_index + 1, int'(tb_count));
+      plan_index <= plan_index + 1;
+    end
+  end
+
+  // V ADC MODEL
+  // Each request draws a fault kind. Strobes due in the same clock merge.
+  typedef enum int {
+    FaultNone,
+    FaultInvalid,
+    FaultMissing,
+    FaultLate,
+    FaultDoubled,
+    FaultUnexpected
+  } fault_e;
+
+  int v_latency;
+  int fault_percent;  // share of requests with a fault
+  int ripple_amplitude;  // ADC codes over one subcycle
+  int v_base;
+  bit strobe_due[Ring];
+  bit strobe_valid[Ring];
+  int strobe_data[Ring];
+
+  function automatic int sample_value(input int tick_in_sub, input int sublen);
+    int value;
+    value = v_base + (ripple_amplitude * tick_in_sub) / (sublen > 0 ? sublen : 1);
+    if (fault_percent > 0) value += int'($urandom_range(0, 3));
+    return value > 4095 ? 4095 : value;
+  endfunction
+
+  task automatic schedule_strobe(input int at, input bit valid, input int data);
+    strobe_due[at%Ring]   = 1'b1;
+    strobe_valid[at%Ring] = valid;
+    strobe_data[at%Ring]  = data;
+  endtask
+
+  always @(posedge clk) begin
+    int next;
+    next = cyc + 1;
+    if (!rst_n) begin
+      vadc_strobe <= 1'b0;
+    end else begin
+      if (vadc_req) begin
+        fault_e kind;
+        int draw;
+        int data;
+        int sub_start_tick;
+        sub_start_tick = int'(tb_starts[legal(int'(tb_count))-1][tb_subcycle]);
+        data = sample_value(int'(tb_tick) - sub_start_tick, sublen_now());
+        kind = FaultNone;
+        if (fault_percent > 0 && int'($urandom_range(0, 99)) < fault_percent) begin
+          draw = int'($urandom_range(1, 5));
+          kind = fault_e'(draw);
+        end
+        case (kind)
+          FaultNone: schedule_strobe(cyc + v_latency, 1'b1, data);
+          FaultInvalid: schedule_strobe(cyc + v_latency, 1'b0, data);
+          FaultMissing: ;
+          FaultLate: schedule_strobe(cyc + v_latency + int'($urandom_range(1, 9)), 1'b1, data);
+          FaultDoubled: begin
+            schedule_strobe(cyc + v_latency, 1'b1, data);
+            schedule_strobe(cyc + v_latency + int'($urandom_range(1, 3)), 1'b1, data + 7);
+          end
+          default: begin
+            schedule_strobe(cyc + v_latency, 1'b1, data);
+            schedule_strobe(cyc + v_latency + 1, 1'b1, data + 11);
+          end
+        endcase
+      end
+      vadc_strobe <= strobe_due[next%Ring];
+      vadc_valid  <= strobe_valid[next%Ring];
+      vadc_data   <= VAdcW'(strobe_data[next%Ring]);
+      strobe_due[next%Ring] = 1'b0;
+    end
+  end
+
+  function automatic int sublen_now();
+    int count;
+    int k;
+    count = legal(int'(tb_count));
+    k = int'(tb_subcycle);
+    return grid(k + 1, int'(cfg.period), count) - grid(k, int'(cfg.period), count);
+  endfunction
+
+  // I ADC MODEL
+  int i_latency;
+  int i_invalid_percent;
+  bit i_due[Ring];
+  int i_due_phase[Ring];
+  bit i_due_valid[Ring];
+  int i_due_data[Ring];
+
+  always @(posedge clk) begin
+    int next;
+    next = cyc + 1;
+    if (!rst_n) begin
+      iadc_strobe <= 1'b0;
+    end else begin
+      if (iadc_req) begin
+        int at;
+        at = (cyc + i_latency) % Ring;
+        i_due[at] = 1'b1;
+        i_due_phase[at] = int'(iadc_req_phase);
+        i_due_valid[at] = int'($urandom_range(0, 99)) >= i_invalid_percent;
+        i_due_data[at] = int'($urandom_range(0, 1023));
+      end
+      iadc_strobe <= i_due[next%Ring];
+      iadc_phase  <= phase_t'(i_due_phase[next%Ring]);
+      iadc_valid  <= i_due_valid[next%Ring];
+      iadc_data   <= IAdcW'(i_due_data[next%Ring]);
+      i_due[next%Ring] = 1'b0;
+    end
+  end
+
+  // SLOW ADC MODEL
+  int s_due_at;
+  bit s_due_channel;
+  bit s_due_valid;
+  int s_due_data;
+  int slow_fault_percent;
+
+  always @(posedge clk) begin
+    int next;
+    next = cyc + 1;
+    if (!rst_n) begin
+      sadc_strobe <= 1'b0;
+      s_due_at = -1;
+    end else begin
+      if (sadc_req) begin
+        int draw;
+        draw = int'($urandom_range(0, 99));
+        s_due_at = cyc + int'($urandom_range(1, 5));
+        s_due_channel = sadc_req_channel;
+        s_due_valid = 1'b1;
+        s_due_data = int'($urandom_range(0, 4095));
+        if (draw < slow_fault_percent / 3) s_due_at = -1;
+        else if (draw < 2 * slow_fault_percent / 3) s_due_valid = 1'b0;
+        else if (draw < slow_fault_percent) s_due_channel = !sadc_req_channel;
+      end
+      sadc_strobe <= (s_due_at == next);
+      sadc_valid <= s_due_valid;
+      sadc_channel <= s_due_channel;
+      sadc_data <= SAdcW'(s_due_data);
+    end
+  end
+
+  // HISTORY OF THE PRESENT CLOCK
+  bit run_log[Ring];
+  bit apply_req_log[Ring];
+  bit out_log[Ring];  // a V request is outstanding in this clock
+  int last_close_log[Ring];  // latest close at or before this clock
+  int last_request_log[Ring];
+
+  // V PAIRING REFERENCE
+  bit ref_out;
+  int ref_age;
+  tag_t ref_out_tag;
+  int ref_last_close;
+  int ref_last_launch;
+  bit ref_hold;
+  tag_t ref_hold_tag;
+  int ref_hold_data;
+  int ref_missed;
+  int ref_unexpected;
+  int ref_miss_run;
+  bit ref_fault;
+  int ref_timeout;  // copies of the scheduling fields
+  int ref_miss_limit;
+
+  // Expected tokens, by clock
+  bit token_due[Ring];
+  tag_t token_tag[Ring];
+  int token_volt[Ring];
+
+  // Trim copies and model history
+  int trim_offset;
+  int trim_gain;
+  int trim_steps;
+  int trim_shift;
+  int trim_enable;
+  bit trim_have_last;
+  int trim_last_count;
+  int trim_last_steps;
+
+  // CURRENT REFERENCE
+  bit i_check;
+  int ref_current[NumPhases];
+  int ref_total_log[4];
+  bit i_waiting[NumPhases];
+  logic [NumPhases-1:0] i_due_at[Ring];
+  bit i_expect_req[Ring];
+  int i_expect_phase[Ring];
+  int ref_i_unblanked;
+  int i_requests;
+  int i_short_pulses;  // requests of pulses under four ticks
+  bit last_istrobe;
+  int last_iphase;
+  int last_idata;
+
+  // SLOW REFERENCE
+  bit slow_check;
+  int slow_sum[2];
+  int slow_count[2];
+  int slow_vin;
+  int slow_temp;
+  int slow_expected_channel;
+  int slow_last_request;
+  int slow_averages;
+  int slow_log2_last;
+
+  // SCHEDULER REFERENCE
+  bit v_check;  // compare request timing and tags
+  bit ref_loaded;
+  bit sched_locked;
+  bit sched_started;
+  int lock_cycle;
+  int period_count[MaxPeriods];
+  int target_period;
+  int target_sub;
+  int target_offset;
+  bit target_marked;
+  bit arm_pending;
+  int arm_expected_at;
+  int arm_expected_count;
+  bit apply_taken;
+  int sched_lead;
+  int sched_blank;
+  int sched_steps;
+  bit static_mod[NumPhases];
+  int static_off[NumPhases];
+  int ref_unblanked;
+  int expected_nominal;
+
+  function automatic int period_of(input int at);
+    return (at - lock_cycle) / int'(cfg.period);
+  endfunction
+
+  function automatic int start_abs(input int p, input int k);
+    return lock_cycle + p * int'(cfg.period) + grid(k, int'(cfg.period), period_count[p]);
+  endfunction
+
+  function automatic int sublen_of(input int p, input int k);
+    return grid(k + 1, int'(cfg.period), period_count[p]) -
+        grid(k, int'(cfg.period), period_count[p]);
+  endfunction
+
+  // EDGE KNOWLEDGE
+  // Logged every clock from the timebase and plan inputs, as the edge rules
+  // of the design note describe them.
+  bit own_edge_log[Ring];  // an edge at this tick, known in this tick
+  int present_start_log[Ring];
+  int next_start_log[Ring];
+  int future_start_log[Ring][3];
+  edge_t [NumPhases-1:0] present_plan_log[Ring];
+  edge_t [NumPhases-1:0] next_plan_log[Ring];
+  bit next_known_log[Ring];
+
+  task automatic log_edges();
+    int count;
+    int row;
+    int sub;
+    int present;
+    edge_t [NumPhases-1:0] plan;
+    count = legal(int'(tb_count));
+    row = count - 1;
+    sub = int'(tb_subcycle);
+    present = cyc - (int'(tb_tick) - int'(tb_starts[row][sub]));
+    present_start_log[cyc%Ring] = present;
+    next_start_log[cyc%Ring] = present - int'(tb_starts[row][sub])
+        + (sub + 1 < count ? int'(tb_starts[row][sub+1]) : int'(cfg.period));
+    for (int m = 1; m <= 3; m++) begin
+      int index;
+      int at;
+      index = sub + m;
+      at = -1000;
+      if (index < count) at = present - int'(tb_starts[row][sub]) + int'(tb_starts[row][index]);
+      else if (index < 2 * count)
+        at = present - int'(tb_starts[row][sub]) + int'(cfg.period)
+           + int'(tb_starts[row][index-count]);
+      future_start_log[cyc%Ring][m-1] = run ? at : -1000;
+    end
+    plan = tb_sub_start ? pending : active;
+    present_plan_log[cyc%Ring] = plan;
+    next_plan_log[cyc%Ring] = pending;
+    next_known_log[cyc%Ring] = !tb_sub_start;
+    own_edge_log[cyc%Ring] = run && tb_sub_start;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (run && plan[n].state == PhMod && present + int'(plan[n].off_tick) == cyc) begin
+        own_edge_log[cyc%Ring] = 1'b1;
+      end
+    end
+  endtask
+
+  // An edge at tick x as seen from the map registered in clock k
+  function automatic bit edge_seen(input int k, input int x);
+    if (x <= k) return own_edge_log[x%Ring];
+    if (!run_log[k%Ring]) return 1'b0;
+    for (int m = 0; m < 3; m++) if (future_start_log[k%Ring][m] == x) return 1'b1;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (present_plan_log[k%Ring][n].state == PhMod
+          && present_start_log[k%Ring] + int'(present_plan_log[k%Ring][n].off_tick) == x)
+        return 1'b1;
+      if (next_known_log[k%Ring] && next_plan_log[k%Ring][n].state == PhMod
+          && next_start_log[k%Ring] + int'(next_plan_log[k%Ring][n].off_tick) == x)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Tick t lies within blank ticks of an edge seen from clock k
+  function automatic bit blanked(input int k, input int t, input int blank);
+    for (int x = t - blank; x <= t + blank; x++) if (edge_seen(k, x)) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Start of the subcycle that contains clock y
+  function automatic int start_of_clock(input int y);
+    int p;
+    int best;
+    p = period_of(y);
+    best = start_abs(p, 0);
+    for (int k = 1; k < period_count[p]; k++) begin
+      if (start_abs(p, k) <= y) best = start_abs(p, k);
+    end
+    return best;
+  endfunction
+
+  function automatic int next_start_after(input int y);
+    int p;
+    p = period_of(y);
+    for (int k = 0; k < period_count[p]; k++) begin
+      if (start_abs(p, k) > y) return start_abs(p, k);
+    end
+    return start_abs(p + 1, 0);
+  endfunction
+
+  function automatic bit allowed(input int t);
+    if (out_log[t%Ring]) return 1'b0;
+    if (t - last_request_log[(t-1)%Ring] < 5) return 1'b0;
+    if (t - last_close_log[(t-1)%Ring] < 4) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic int expected_issue(input int p, input int k, input int offset_index,
+                                        output bit unblanked);
+    int sublen;
+    int shortest;
+    int advance_max;
+    int nominal;
+    sublen = sublen_of(p, k);
+    shortest = period_count[p] == 1 ? int'(cfg.period) : grid(1, int'(cfg.period), period_count[p]);
+    advance_max = shortest - 5 > 15 ? 15 : shortest - 5;
+    nominal = start_abs(p, k) - sched_lead - ((offset_index * sublen) >> sched_steps);
+    expected_nominal = nominal;
+    unblanked = 1'b0;
+    for (int t = nominal - advance_max; t < nominal; t++) begin
+      bit ok;
+      if (t <= last_request_log[(cyc-1)%Ring]) continue;
+      ok = allowed(t) && !blanked(t - 2, t, sched_blank);
+      for (int u = t + 1; ok && u <= nominal; u++) begin
+        if (!blanked(t - 2, u, sched_blank)) ok = 1'b0;
+      end
+      if (ok) return t;
+    end
+    if (nominal < last_request_log[(cyc-1)%Ring] + 5) nominal = last_request_log[(cyc-1)%Ring] + 5;
+    unblanked = blanked(nominal - 2, nominal, sched_blank);
+    return nominal;
+  endfunction
+
+  function automatic tag_t expected_tag(input int p, input int k, input int offset_index,
+                                        input bit mark);
+    tag_t tag;
+    tag = '0;
+    tag.apply = mark;
+    tag.count = count_t'(period_count[p]);
+    tag.bank = phase_t'(period_count[p] - 1);
+    tag.subcycle = phase_t'(k);
+    tag.sublen = tick_t'(sublen_of(p, k));
+    tag.ripple_offset = 3'(offset_index);
+    return tag;
+  endfunction
+
+  // Expected tag of the request now outstanding in the reference pairing
+  tag_t request_tag;
+
+  bit   first_at_nominal;
+
+  task automatic schedule_request();
+    bit unblanked;
+    int expected;
+    int offset_index;
+    offset_index = target_marked ? 0 : target_offset & ((1 << sched_steps) - 1);
+    if (!sched_started) begin
+      bit found;
+      found = 1'b0;
+      for (int p = 1; p <= 6 && !found; p++) begin
+        for (int k = 0; k < period_count[p] && !found; k++) begin
+          if (expected_issue(p, k, 0, unblanked) == cyc) begin
+            found = 1'b1;
+            target_period = p;
+            target_sub = k;
+          end
+        end
+      end
+      // The first request may also go at its nominal instant, when the
+      // scheduler was still walking its targets at the earlier clear tick.
+      for (int p = 1; p <= 6 && !found; p++) begin
+        for (int k = 0; k < period_count[p] && !found; k++) begin
+          void'(expected_issue(p, k, 0, unblanked));
+          if (expected_nominal == cyc) begin
+            found = 1'b1;
+            first_at_nominal = 1'b1;
+            target_period = p;
+            target_sub = k;
+          end
+        end
+      end
+      check(found, "first V request matches no subcycle");
+      sched_started = 1'b1;
+      offset_index  = 0;
+    end
+    expected = expected_issue(target_period, target_sub, offset_index, unblanked);
+    if (first_at_nominal) begin
+      expected = expected_nominal;
+      unblanked = blanked(cyc - 2, cyc, sched_blank);
+      first_at_nominal = 1'b0;
+    end
+    check(expected == cyc, $sformatf(
+          "V request for period %0d subcycle %0d at %0d, expected %0d (nominal %0d)",
+          target_period,
+          target_sub,
+          cyc,
+          expected,
+          expected_nominal
+          ));
+    if (debug && expected != cyc) begin
+      for (int t = cyc - 12; t <= cyc; t++) begin
+        $display("  t=%0d out=%0b last_req=%0d last_close=%0d allowed=%0b blank_self=%0b", t,
+                 out_log[t%Ring], last_request_log[t%Ring], last_close_log[t%Ring], allowed(t),
+                 blanked(t - 2, t, sched_blank));
+      end
+    end
+    if (unblanked) ref_unblanked++;
+    stat_requests++;
+    if (expected < expected_nominal) stat_early++;
+    request_tag = expected_tag(target_period, target_sub, offset_index, target_marked);
+
+    // Apply mark and arm
+    if (target_marked) begin
+      int boundary;
+      boundary = start_abs(target_period, 0);
+      arm_pending = 1'b1;
+      arm_expected_at = (boundary - cyc <= int'(cfg.period) - 1) ? cyc
+                      : boundary - (int'(cfg.period) - 1);
+      arm_expected_count = period_count[target_period];
+      stat_marks++;
+      if (arm_expected_at != cyc) stat_deferred_arms++;
+      sched_lead = int'(cfg.v_lead);
+      sched_blank = int'(cfg.v_blank);
+      sched_steps = int'(cfg.ripple_steps);
+      ref_timeout = int'(cfg.v_timeout);
+      ref_miss_limit = int'(cfg.v_miss_limit);
+    end
+
+    // Next target
+    target_offset = (offset_index + 1) & 7;
+    target_marked = 1'b0;
+    if (target_sub + 1 < period_count[target_period]) begin
+      target_sub++;
+    end else begin
+      target_sub = 0;
+      target_period++;
+      if (apply_req_log[(cyc-1)%Ring] && !apply_taken && !arm_pending) begin
+        target_marked = 1'b1;
+        for (int p = target_period; p < MaxPeriods; p++) period_count[p] = legal(int'(cfg.count));
+      end
+    end
+  endtask
+
+  task automatic reset_references();
+    ref_out = 1'b0;
+    ref_age = 0;
+    ref_last_close = -100;
+    ref_last_launch = -100;
+    ref_hold = 1'b0;
+    ref_missed = 0;
+    ref_unexpected = 0;
+    ref_miss_run = 0;
+    ref_fault = 1'b0;
+    ref_unblanked = 0;
+    ref_i_unblanked = 0;
+    sched_locked = 1'b0;
+    sched_started = 1'b0;
+    target_marked = 1'b0;
+    arm_pending = 1'b0;
+    apply_taken = 1'b0;
+    trim_have_last = 1'b0;
+    trim_offset = 0;
+    trim_gain = 0;
+    trim_steps = 0;
+    trim_shift = 0;
+    trim_enable = 0;
+    ref_timeout = 0;
+    ref_miss_limit = 0;
+    for (int i = 0; i < Ring; i++) begin
+      token_due[i] = 1'b0;
+      i_expect_req[i] = 1'b0;
+      i_due_at[i] = 8'd0;
+      last_close_log[i] = -100;
+      last_request_log[i] = -100;
+      out_log[i] = 1'b0;
+    end
+    for (int n = 0; n < NumPhases; n++) begin
+      ref_current[n] = 0;
+      i_waiting[n]   = 1'b0;
+    end
+    for (int i = 0; i < 4; i++) ref_total_log[i] = 0;
+    last_istrobe = 1'b0;
+    slow_sum[0] = 0;
+    slow_sum[1] = 0;
+    slow_count[0] = 0;
+    slow_count[1] = 0;
+    slow_vin = 0;
+    slow_temp = 0;
+    slow_expected_channel = 0;
+    slow_last_request = -1;
+    slow_log2_last = 0;
+    ref_loaded = 1'b0;
+    wvm_vtrim_reset();
+  endtask
+
+
+  // MONITOR
+  always @(negedge clk) begin
+    cyc++;
+    run_log[cyc%Ring] = run;
+    apply_req_log[cyc%Ring] = regs_apply_req;
+    if (!rst_n) begin
+      reset_references();
+    end else begin
+      if (use_real_timebase) compare_timebase();
+      log_edges();
+      monitor_v();
+      monitor_i();
+      monitor_slow();
+    end
+    if (cyc > watchdog_limit) begin
+      $display("RESULT FAIL watchdog expired at cycle %0d", cyc);
+      $finish;
+    end
+  end
+
+  task automatic monitor_v();
+    bit   paired;
+    bit   unexpected;
+    bit   timed_out;
+    bit   cut_short;
+    bit   close;
+    bit   close_ok;
+    bit   gap_ok;
+    tag_t event_tag;
+    int   event_data;
+
+    // Outstanding state of this clock, for the scheduler
+    out_log[cyc%Ring] = ref_out;
+
+    if (vadc_req) begin
+      if (debug)
+        $display(
+            "%0d vreq P=%0d N=%0d lead=%0d steps=%0d tgt %0d/%0d started %0b",
+            cyc,
+            cfg.period,
+            cfg.count,
+            sched_lead,
+            sched_steps,
+            target_period,
+            target_sub,
+            sched_started
+        );
+      check(run_log[(cyc-1)%Ring], "V request while stopped");
+      if (v_check && sched_locked) schedule_request();
+      else request_tag = '0;
+    end
+    last_request_log[cyc%Ring] = vadc_req ? cyc : last_request_log[(cyc-1)%Ring];
+
+    // Lock and scheduling fields follow cfg while stopped
+    if (!run || !ref_loaded) begin
+      ref_loaded = 1'b1;
+      sched_locked = 1'b0;
+      sched_started = 1'b0;
+      target_offset = 0;
+      target_marked = 1'b0;
+      arm_pending = 1'b0;
+      sched_lead = int'(cfg.v_lead);
+      sched_blank = int'(cfg.v_blank);
+      sched_steps = int'(cfg.ripple_steps);
+      ref_timeout = int'(cfg.v_timeout);
+      ref_miss_limit = int'(cfg.v_miss_limit);
+      trim_offset = int'(cfg.v_offset);
+      trim_gain = int'(cfg.v_gain);
+      trim_steps = int'(cfg.ripple_steps);
+      trim_shift = int'(cfg.ripple_shift);
+      trim_enable = int'(cfg.ripple_enable);
+    end else if (!sched_locked && tb_period_start) begin
+      sched_locked = 1'b1;
+      lock_cycle   = cyc;
+      for (int p = 0; p < MaxPeriods; p++) period_count[p] = int'(tb_count);
+    end
+    if (!regs_apply_req) apply_taken = 1'b0;
+
+    // Timebase arm
+    if (sense_tb_apply_arm) begin
+      if (run_log[(cyc-1)%Ring] && v_check) begin
+        check(arm_pending && cyc == arm_expected_at, $sformatf(
+              "timebase arm at %0d, expected %0d", cyc, arm_expected_at));
+        check(int'(sense_tb_apply_count) == arm_expected_count, "arm count");
+        arm_pending = 1'b0;
+      end
+      apply_taken = 1'b1;
+    end else if (arm_pending && v_check) begin
+      check(cyc < arm_expected_at, "timebase arm missing");
+      if (cyc >= arm_expected_at) arm_pending = 1'b0;
+    end
+
+    // Pairing
+    paired = vadc_strobe && ref_out;
+    unexpected = vadc_strobe && !ref_out;
+    timed_out = ref_out && !vadc_strobe && (ref_age == LatencyMax + ref_timeout);
+    cut_short = ref_out && !vadc_strobe && !timed_out && vadc_req;
+    close = paired || timed_out || cut_short;
+    close_ok = paired && vadc_valid;
+    event_tag = ref_out_tag;
+    event_tag.sample_ok = close_ok;
+    event_data = close_ok ? int'(vadc_data) : 0;
+    if (unexpected) ref_unexpected++;
+    if (close) begin
+      ref_last_close = cyc;
+      if (close_ok) ref_miss_run = 0;
+      else begin
+        ref_missed++;
+        if (ref_miss_run >= ref_miss_limit) ref_fault = 1'b1;
+        ref_miss_run++;
+      end
+    end
+    last_close_log[cyc%Ring] = ref_last_close;
+
+    gap_ok = cyc - ref_last_launch >= 5;
+    if (gap_ok && (ref_hold || close)) begin
+      launch_token(ref_hold ? ref_hold_tag : event_tag, ref_hold ? ref_hold_data : event_data);
+      ref_last_launch = cyc;
+      if (ref_hold && close) begin
+        ref_hold_tag  = event_tag;
+        ref_hold_data = event_data;
+      end else begin
+        ref_hold = 1'b0;
+      end
+    end else if (close) begin
+      check(!ref_hold, "reference hold overrun");
+      stat_holds++;
+      ref_hold = 1'b1;
+      ref_hold_tag = event_tag;
+      ref_hold_data = event_data;
+    end
+
+    if (vadc_req) begin
+      ref_out = 1'b1;
+      ref_age = 1;
+      ref_out_tag = request_tag;
+    end else begin
+      if (close) ref_out = 1'b0;
+      ref_age++;
+    end
+
+    // Tokens
+    if (v_check) begin
+      check(vtok.valid == token_due[cyc%Ring], $sformatf(
+            "token valid %0b, expected %0b", vtok.valid, token_due[cyc%Ring]));
+      if (vtok.valid && token_due[cyc%Ring]) begin
+        check(vtok.tag == token_tag[cyc%Ring], $sformatf(
+              "token tag %h, expected %h", vtok.tag, token_tag[cyc%Ring]));
+        check(int'(vtok.volt) == token_volt[cyc%Ring], $sformatf(
+              "token volt %0d, expected %0d", int'(vtok.volt), token_volt[cyc%Ring]));
+      end
+      token_due[cyc%Ring] = 1'b0;
+    end
+
+    // Missing request
+    if (v_check && sched_started && run && run_log[(cyc-1)%Ring]) begin
+      int nominal;
+      int sublen;
+      sublen = sublen_of(target_period, target_sub);
+      nominal = start_abs(target_period, target_sub) - sched_lead - (
+          ((target_marked ? 0 : target_offset & ((1 << sched_steps) - 1)) * sublen) >> sched_steps);
+      check(cyc <= nominal + 2 || target_period >= MaxPeriods - 2, $sformatf(
+            "no V request for period %0d subcycle %0d", target_period, target_sub));
+    end
+  endtask
+
+  // Trim copies follow cfg while stopped and at the marked token
+  task automatic launch_token(input tag_t tag, input int data);
+    bit copy;
+    int volt;
+    int steps_now;
+    copy = !run || tag.apply;
+    if (copy) begin
+      trim_offset = int'(cfg.v_offset);
+      trim_gain   = int'(cfg.v_gain);
+      trim_steps  = int'(cfg.ripple_steps);
+      trim_shift  = int'(cfg.ripple_shift);
+      trim_enable = int'(cfg.ripple_enable);
+    end
+    steps_now = trim_steps;
+    wvm_vtrim_config(trim_offset, trim_gain, trim_steps, trim_shift, trim_enable);
+    if (trim_have_last && (int'(tag.count) != trim_last_count || steps_now != trim_last_steps)) begin
+      wvm_vtrim_restart();
+    end
+    trim_have_last = 1'b1;
+    trim_last_count = int'(tag.count);
+    trim_last_steps = steps_now;
+    volt = 0;
+    if (tag.sample_ok) stat_tokens_ok++;
+    if (tag.sample_ok) volt = wvm_vtrim_step(data, int'(tag.ripple_offset), int'(!learn_freeze));
+    token_due[(cyc+2)%Ring]  = 1'b1;
+    token_tag[(cyc+2)%Ring]  = tag;
+    token_volt[(cyc+2)%Ring] = volt;
+  endtask
+
+  task automatic monitor_i();
+    logic [NumPhases-1:0] want;
+    int count;
+    count = legal(int'(tb_count));
+
+    // Pulse starts, read from the plans as the DUT sees them
+    if (run && tb_sub_start) begin
+      for (int n = 0; n < count; n++) begin
+        if ((pending[n].state == PhOn || pending[n].state == PhMod) && active[n].state != PhOn)
+        begin
+          int half;
+          half = pending[n].state == PhMod ? (int'(pending[n].off_tick) + 1) / 2
+                                           : (int'(last_ontime[n]) + 1) / 2;
+          if (half < 1) half = 1;
+          for (int d = 1; d < 512; d++) i_due_at[(cyc+d)%Ring][n] = 1'b0;
+          i_due_at[(cyc+half-1)%Ring][n] = 1'b1;
+          if (i_check && pending[n].state == PhMod && pending[n].off_tick < 4) i_short_pulses++;
+        end
+      end
+    end
+
+    // Pending set
+    for (int n = 0; n < NumPhases; n++) want[n] = i_waiting[n] || i_due_at[cyc%Ring][n];
+    i_due_at[cyc%Ring] = '0;
+    if (!run) begin
+      want = '0;
+      for (int d = 1; d < 512; d++) i_due_at[(cyc+d)%Ring] = '0;
+    end
+    if ($countones(want) > 1 && i_check) stat_collisions++;
+    for (int n = 0; n < NumPhases; n++) i_waiting[n] = want[n];
+    for (int n = 0; n < NumPhases; n++) begin
+      if (want[n]) begin
+        i_waiting[n] = 1'b0;
+        i_expect_req[(cyc+1)%Ring] = 1'b1;
+        i_expect_phase[(cyc+1)%Ring] = n;
+        if (i_check && blanked(cyc - 1, cyc + 1, int'(cfg.i_blank))) ref_i_unblanked++;
+        break;
+      end
+    end
+
+    if (i_check) begin
+      check(iadc_req == i_expect_req[cyc%Ring], $sformatf(
+            "I request %0b, expected %0b", iadc_req, i_expect_req[cyc%Ring]));
+      if (iadc_req && i_expect_req[cyc%Ring]) begin
+        check(int'(iadc_req_phase) == i_expect_phase[cyc%Ring], $sformatf(
+              "I request phase %0d, expected %0d", iadc_req_phase, i_expect_phase[cyc%Ring]));
+        i_requests++;
+      end
+    end
+    i_expect_req[cyc%Ring] = 1'b0;
+
+    // Currents, two clocks after each result, and the total two clocks later
+    if (i_check) begin
+      int total;
+      for (int n = 0; n < NumPhases; n++) begin
+        check(int'(phase_current[n]) == ref_current[n], $sformatf(
+              "phase %0d current %0d, expected %0d", n, int'(phase_current[n]), ref_current[n]));
+      end
+      check(int'(total_current) == ref_total_log[(cyc+2)%4], $sformatf(
+            "total current %0d, expected %0d", int'(total_current), ref_total_log[(cyc+2)%4]));
+      total = 0;
+      for (int n = 0; n < count; n++) total += ref_current[n];
+      ref_total_log[cyc%4] = total;
+    end
+    if (last_istrobe) begin
+      ref_current[last_iphase] =
+          wvm_itrim(last_idata, int'(cfg.i_offset[last_iphase]), int'(cfg.i_gain[last_iphase]));
+    end
+    last_istrobe = iadc_strobe && iadc_valid;
+    last_iphase  = int'(iadc_phase);
+    last_idata   = int'(iadc_data);
+
+  endtask
+
+  int slow_last_strobe;
+
+  task automatic monitor_slow();
+    bit restarted;
+    if (!slow_check) return;
+    restarted = int'(cfg.slow_avg_log2) != slow_log2_last;
+    if (restarted) begin
+      slow_sum[0]   = 0;
+      slow_sum[1]   = 0;
+      slow_count[0] = 0;
+      slow_count[1] = 0;
+    end
+    slow_log2_last = int'(cfg.slow_avg_log2);
+    if (sadc_req) begin
+      check(int'(sadc_req_channel) == slow_expected_channel, "slow channel order");
+      if (slow_last_request >= 0) begin
+        check(cyc - slow_last_strobe == 2 || cyc - slow_last_request == 65, $sformatf(
+              "slow request at %0d, previous %0d, strobe %0d",
+              cyc,
+              slow_last_request,
+              slow_last_strobe
+              ));
+      end
+      slow_expected_channel = 1 - slow_expected_channel;
+      slow_last_request = cyc;
+      slow_last_strobe = -1000;
+    end
+    check(int'(vin) == slow_vin && int'(temp) == slow_temp, $sformatf(
+          "slow outputs %0d %0d, expected %0d %0d", vin, temp, slow_vin, slow_temp));
+    if (sadc_strobe) begin
+      int channel;
+      slow_last_strobe = cyc;
+      channel = 1 - slow_expected_channel;
+      if (!restarted && sadc_valid && int'(sadc_channel) == channel) begin
+        slow_sum[channel] += int'(sadc_data);
+        slow_count[channel]++;
+        if (slow_count[channel] >= (1 << int'(cfg.slow_avg_log2))) begin
+          if (channel == 0) slow_vin = slow_sum[channel] >> int'(cfg.slow_avg_log2);
+          else slow_temp = slow_sum[channel] >> int'(cfg.slow_avg_log2);
+          slow_sum[channel]   = 0;
+          slow_count[channel] = 0;
+          slow_averages++;
+        end
+      end
+    end
+  endtask
+
+  // COUNTER CHECK
+  task automatic check_counters();
+    if (v_check) begin
+      check(int'(v_missed) == ref_missed, $sformatf(
+            "v_missed %0d, expected %0d", v_missed, ref_missed));
+      check(int'(v_unexpected) == ref_unexpected, $sformatf(
+            "v_unexpected %0d, expected %0d", v_unexpected, ref_unexpected));
+      check(int'(v_unblanked) == ref_unblanked, $sformatf(
+            "v_unblanked %0d, expected %0d", v_unblanked, ref_unblanked));
+      check(sense_fault == ref_fault, $sformatf(
+            "sense_fault %0b, expected %0b", sense_fault, ref_fault));
+    end
+    if (i_check) begin
+      check(int'(i_unblanked) == ref_i_unblanked, $sformatf(
+            "i_unblanked %0d, expected %0d", i_unblanked, ref_i_unblanked));
+    end
+  endtask
+
+  // STIMULUS
+  task automatic set_defaults();
+    cfg = '0;
+    cfg.enable = 1'b1;
+    cfg.populated = 4'd8;
+    cfg.count = 4'd1;
+    cfg.period = tick_t'(64);
+    cfg.min_on = 5'd3;
+    cfg.min_off = 5'd3;
+    cfg.v_lead = 7'd20;
+    cfg.v_blank = 3'd1;
+    cfg.v_timeout = 3'd2;
+    cfg.v_miss_limit = 8'd8;
+    cfg.v_gain = 16'd16384;
+    cfg.ripple_shift = 4'd4;
+    cfg.i_blank = 3'd1;
+    for (int n = 0; n < NumPhases; n++) begin
+      cfg.i_gain[n]  = gain_t'(16384);
+      static_mod[n]  = 1'b0;
+      static_off[n]  = 0;
+      static_plan[n] = make_edge(PhOff, 0, 1'b0);
+      last_ontime[n] = '0;
+    end
+    cfg.slow_avg_log2 = 4'd2;
+  endtask
+
+  task automatic set_static_plan();
+    for (int n = 0; n < NumPhases; n++) begin
+      static_plan[n] = make_edge(static_mod[n] ? PhMod : PhOff, static_off[n], 1'b0);
+    end
+  endtask
+
+  task automatic wait_clocks(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // The timebase rebuilds its start table after a new period
+  task automatic wait_ready();
+    wait_clocks(3);
+    while (use_real_timebase && !rt_ready) @(posedge clk);
+  endtask
+
+  // Stop, let every request close, and compare the counters
+  task automatic stop_and_drain();
+    @(posedge clk);
+    run <= 1'b0;
+    wait_clocks(30);
+    check_counters();
+  endtask
+
+  task automatic run_segment(input int count, input int period, input int lead, input int steps,
+                             input int periods);
+    @(posedge clk);
+    cfg.count <= count_t'(count);
+    cfg.period <= tick_t'(period);
+    cfg.v_lead <= LeadW'(lead);
+    cfg.ripple_steps <= RippleStepsW'(steps);
+    wait_ready();
+    @(posedge clk);
+    run <= 1'b1;
+    wait_clocks(periods * period + 4 * period);
+    stop_and_drain();
+  endtask
+
+  task automatic do_reset(input int clocks);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    wait_clocks(clocks);
+    @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  // TESTS
+  task automatic test_sched();
+    int counts [5] = '{1, 2, 3, 5, 8};
+    int periods[3] = '{64, 100, 256};
+    foreach (counts[c]) begin
+      foreach (periods[p]) begin
+        int sublen;
+        int lead;
+        sublen = periods[p] / counts[c];
+        // a lead inside one subcycle, one past several and one past the period
+        lead   = 19 + int'($urandom_range(0, 6));
+        cfg.v_blank <= 3'(c % 2);
+        run_segment(counts[c], periods[p], lead, int'($urandom_range(0, 3)), 12);
+        lead = sublen + 19 > 127 ? 127 : sublen + 19 + int'($urandom_range(0, 3));
+        run_segment(counts[c], periods[p], lead, int'($urandom_range(0, 3)), 8);
+        if (periods[p] < 127) run_segment(counts[c], periods[p], 120, 2, 8);
+      end
+    end
+  endtask
+
+  task automatic test_blank();
+    // Edges on the nominal instant, single and stacked
+    for (int round = 0; round < 40; round++) begin
+      int count;
+      int period;
+      int lead;
+      int sublen;
+      int pick;
+      pick   = int'($urandom_range(0, 5));
+      count  = pick == 0 ? 8 : int'($urandom_range(1, 8));
+      period = pick == 0 ? 64 : int'($urandom_range(64, 256));
+      sublen = period / count;
+      lead   = 19 + int'($urandom_range(0, 20));
+      cfg.v_blank <= 3'($urandom_range(1, 3));
+      for (int n = 0; n < NumPhases; n++) static_mod[n] = 1'b0;
+      // the nominal instant sits (-lead mod S) after a subcycle start
+      static_mod[0] = 1'b1;
+      static_off[0] = ((-lead % sublen) + sublen) % sublen;
+      if (static_off[0] == 0) static_off[0] = 1;
+      if (round % 2 == 1) begin
+        static_mod[1] = 1'b1;
+        static_off[1] = static_off[0] > 3 ? static_off[0] - int'(cfg.v_blank) * 2 - 1 : 2;
+        if (static_off[1] < 1) static_off[1] = 1;
+      end
+      if (round % 5 == 4) begin
+        static_mod[2] = 1'b1;
+        static_off[2] = int'($urandom_range(1, sublen - 1));
+      end
+      set_static_plan();
+      run_segment(count, period, lead, round % 3 == 0 ? int'($urandom_range(1, 3)) : 0, 6);
+    end
+  endtask
+
+  // Short subcycles with several off edges, where what is known in which
+  // clock decides the request tick
+  task automatic test_blank_dense();
+    for (int round = 0; round < 30; round++) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        static_mod[n] = n < 3;
+        static_off[n] = int'($urandom_range(1, 7));
+      end
+      cfg.v_blank <= 3'($urandom_range(0, 3));
+      set_static_plan();
+      run_segment(8, int'($urandom_range(64, 71)), 19 + int'($urandom_range(0, 30)),
+                  int'($urandom_range(0, 3)), 6);
+    end
+  endtask
+
+  // Subcycle starts alone, with the nominal instant swept over every tick of
+  // an 8-tick subcycle
+  task automatic test_blank_starts();
+    for (int n = 0; n < NumPhases; n++) static_mod[n] = 1'b0;
+    set_static_plan();
+    for (int lead = 19; lead < 27; lead++) begin
+      cfg.v_blank <= 3'(2 + lead % 2);
+      run_segment(8, 64, lead, 0, 4);
+    end
+  endtask
+
+  task automatic test_faults();
+    fault_percent = 30;
+    for (int round = 0; round < 24; round++) begin
+      cfg.v_timeout <= 3'($urandom_range(0, 7));
+      cfg.v_miss_limit <= 8'($urandom_range(0, 3));
+      v_latency = int'($urandom_range(round % 3 == 0 ? 1 : 4, 6));
+      cfg.v_blank <= 3'($urandom_range(0, 2));
+      run_segment(int'($urandom_range(1, 8)), int'($urandom_range(64, 256)),
+                  19 + int'($urandom_range(0, 40)), int'($urandom_range(0, 3)), 10);
+    end
+    // missing strobes at eight phases with a short latency close early and
+    // put the next token in the hold
+    for (int round = 0; round < 4; round++) begin
+      cfg.v_timeout <= 3'd7;
+      cfg.v_miss_limit <= 8'd200;
+      v_latency = 2;
+      run_segment(8, 64, 19 + int'($urandom_range(0, 10)), round % 2 == 0 ? 0 : 3, 10);
+    end
+    // a dead ADC raises the fault
+    fault_percent = 0;
+    cfg.v_miss_limit <= 8'd4;
+    v_latency = 40;
+    run_segment(2, 100, 30, 0, 6);
+    check(sense_fault, "dead ADC did not raise the sense fault");
+    v_latency = 5;
+  endtask
+
+  task automatic test_ripple();
+    int spread_raw;
+    fault_percent = 0;
+    ripple_amplitude = 60;
+    v_base = 1600;
+    cfg.ripple_enable <= 1'b1;
+    cfg.ripple_shift <= 4'd2;
+    cfg.v_offset <= 16'sd40;
+    cfg.v_gain <= 16'd17000;
+    for (int round = 0; round < 4; round++) begin
+      int count;
+      int period;
+      int low;
+      int high;
+      count  = round == 0 ? 1 : round == 1 ? 2 : round == 2 ? 4 : 8;
+      period = round == 0 ? 256 : round == 3 ? 64 : 128;
+      @(posedge clk);
+      cfg.count <= count_t'(count);
+      cfg.period <= tick_t'(period);
+      cfg.v_lead <= 7'd20;
+      cfg.ripple_steps <= 2'(round == 3 ? 2 : 3);
+      learn_freeze <= round == 1;
+      wait_ready();
+      @(posedge clk);
+      run <= 1'b1;
+      wait_clocks(200 * period / count + 4 * period);
+      // after learning, the trimmed samples no longer follow the ripple
+      low  = 1 << 20;
+      high = -(1 << 20);
+      for (int i = 0; i < 32; i++) begin
+        do @(negedge clk); while (!vtok.valid);
+        if (int'(vtok.volt) < low) low = int'(vtok.volt);
+        if (int'(vtok.volt) > high) high = int'(vtok.volt);
+      end
+      spread_raw = ripple_amplitude * 16;
+      if (round == 1) begin
+        check(high - low > spread_raw / 4, $sformatf(
+              "frozen table still removed the ripple (spread %0d)", high - low));
+      end else begin
+        check(high - low <= spread_raw / 8, $sformatf(
+              "ripple spread %0d after learning, raw %0d", high - low, spread_raw));
+      end
+      learn_freeze <= 1'b0;
+      stop_and_drain();
+    end
+  endtask
+
+  task automatic test_current();
+    int counts [5] = '{1, 2, 3, 5, 8};
+    int periods[3] = '{64, 100, 256};
+    dynamic_plans = 1'b1;
+    i_check = 1'b1;
+    i_invalid_percent = 10;
+    for (int n = 0; n < NumPhases; n++) begin
+      cfg.i_offset[n] <= ioffset_t'($urandom_range(0, 400)) - ioffset_t'(200);
+      cfg.i_gain[n]   <= gain_t'($urandom_range(12000, 20000));
+      last_ontime[n] = tick_t'($urandom_range(3, 40));
+    end
+    // the 3.7-tick pulse at P = 64 and eight phases
+    newest_off = 3;
+    cfg.i_blank <= 3'd2;
+    run_segment(8, 64, 20, 0, 20);
+    check(i_short_pulses > 0, "no short pulse was planned");
+    foreach (counts[c]) begin
+      foreach (periods[p]) begin
+        newest_off   = int'($urandom_range(3, periods[p] / counts[c] - 1));
+        chain_mode   = (c + p) % 3 == 1;
+        collide_mode = (c + p) % 3 == 2;
+        if (collide_mode) begin
+          for (int n = 0; n < NumPhases; n++) last_ontime[n] = tick_t'(newest_off);
+        end
+        cfg.i_blank <= 3'($urandom_range(0, 3));
+        run_segment(counts[c], periods[p], 20, 0, 10);
+        chain_mode   = 1'b0;
+        collide_mode = 1'b0;
+      end
+    end
+    check(i_requests > 200, $sformatf("only %0d current requests", i_requests));
+  endtask
+
+  task automatic test_slow();
+    slow_fault_percent = 20;
+    for (int round = 0; round < 6; round++) begin
+      @(posedge clk);
+      cfg.slow_avg_log2 <= 4'(round % 4);
+      run <= 1'b0;
+      wait_clocks(4000);
+    end
+    check(slow_averages > 20, $sformatf("only %0d slow averages", slow_averages));
+  endtask
+
+  task automatic test_apply();
+    // Count changes under switching, with a lead longer than one period and
+    // a learned ripple table that must restart at each change
+    int counts[6] = '{3, 8, 5, 1, 2, 7};
+    ripple_amplitude = 30;
+    cfg.ripple_enable <= 1'b1;
+    cfg.ripple_shift <= 4'd1;
+    cfg.count <= 4'd2;
+    cfg.period <= tick_t'(100);
+    cfg.v_lead <= 7'd120;
+    cfg.v_blank <= 3'd0;
+    cfg.ripple_steps <= 2'd1;
+    wait_ready();
+    @(posedge clk);
+    run <= 1'b1;
+    wait_clocks(600);
+    foreach (counts[i]) begin
+      @(posedge clk);
+      cfg.count <= count_t'(counts[i]);
+      cfg.v_offset <= 16'(int'($urandom_range(0, 200)) - 100);
+      cfg.ripple_steps <= 2'($urandom_range(0, 3));
+      apply_kick = 1'b1;
+      wait_clocks(700);
+      check(!regs_apply_req, "apply was not taken");
+      check(int'(tb_count) == counts[i], $sformatf("count %0d after apply", tb_count));
+    end
+    stop_and_drain();
+    // the same with a short lead, where the arm goes with the marked request
+    cfg.v_lead <= 7'd25;
+    cfg.period <= tick_t'(64);
+    wait_ready();
+    @(posedge clk);
+    run <= 1'b1;
+    wait_clocks(300);
+    foreach (counts[i]) begin
+      @(posedge clk);
+      cfg.count  <= count_t'(counts[5-i]);
+      cfg.v_gain <= gain_t'($urandom_range(15000, 18000));
+      apply_kick = 1'b1;
+      wait_clocks(300);
+      check(!regs_apply_req, "apply was not taken");
+      check(int'(tb_count) == counts[5-i], $sformatf("count %0d after apply", tb_count));
+    end
+    stop_and_drain();
+    // an apply while stopped goes straight to the timebase
+    @(posedge clk);
+    cfg.count <= 4'd6;
+    apply_kick = 1'b1;
+    wait_clocks(6);
+    check(!regs_apply_req && int'(tb_count) == 6, "apply while stopped");
+    run_segment(6, 100, 25, 0, 6);
+  endtask
+
+  task automatic test_reset();
+    fault_percent = 10;
+    dynamic_plans = 1'b0;
+    for (int round = 0; round < 10; round++) begin
+      int period;
+      period = int'($urandom_range(64, 256));
+      @(posedge clk);
+      cfg.count <= count_t'($urandom_range(1, 8));
+      cfg.period <= tick_t'(period);
+      cfg.v_lead <= LeadW'($urandom_range(19, 90));
+      cfg.ripple_steps <= 2'($urandom_range(0, 3));
+      cfg.ripple_enable <= 1'b1;
+      wait_ready();
+      @(posedge clk);
+      run <= 1'b1;
+      wait_clocks(int'($urandom_range(3, 12)) * period + int'($urandom_range(0, period)));
+      do_reset(int'($urandom_range(1, 5)));
+      // the first clock after reset already counts again
+      wait_clocks(int'($urandom_range(4, 10)) * period);
+      stop_and_drain();
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sched";
+    debug = $test$plusargs("debug");
+    use_real_timebase = $test$plusargs("real_timebase");
+    void'($urandom(seed));
+    cyc = 0;
+    checks = 0;
+    stat_requests = 0;
+    stat_early = 0;
+    stat_marks = 0;
+    stat_deferred_arms = 0;
+    stat_holds = 0;
+    stat_collisions = 0;
+    stat_tokens_ok = 0;
+    errors = 0;
+    watchdog_limit = 3_000_000;
+    v_check = 1'b1;
+    i_check = 1'b0;
+    slow_check = 1'b1;
+    dynamic_plans = 1'b0;
+    chain_mode = 1'b0;
+    collide_mode = 1'b0;
+    newest_off = 4;
+    plan_index = 0;
+    fault_percent = 0;
+    ripple_amplitude = 0;
+    v_base = 1500;
+    v_latency = 5;
+    i_latency = 3;
+    i_invalid_percent = 0;
+    slow_fault_percent = 0;
+    slow_averages = 0;
+    i_requests = 0;
+    i_short_pulses = 0;
+    slow_last_strobe = -1000;
+    learn_freeze = 1'b0;
+    apply_kick = 1'b0;
+    run = 1'b0;
+    set_defaults();
+    rst_n = 1'b0;
+    wait_clocks(4);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    wait_clocks(4);
+
+    case (test_name)
+      "sched": test_sched();
+      "blank": begin
+        test_blank();
+        test_blank_dense();
+        test_blank_starts();
+      end
+      "faults": test_faults();
+      "ripple": test_ripple();
+      "current": test_current();
+      "slow": test_slow();
+      "apply": test_apply();
+      "reset": test_reset();
+      default: check(1'b0, {"unknown test ", test_name});
+    endcase
+    wait_clocks(10);
+
+    $display("%s: %0d V requests (%0d moved earlier, %0d unblanked), %0d good samples", test_name,
+             stat_requests, stat_early, ref_unblanked, stat_tokens_ok);
+    $display("%s: %0d missed, %0d unexpected, %0d held, %0d marks (%0d arms deferred)", test_name,
+             ref_missed, ref_unexpected, stat_holds, stat_marks, stat_deferred_arms);
+    $display(
+        "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked), %0d slow averages",
+        test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, slow_averages);
+    case (test_name)
+      "sched": check(stat_requests > 1500, "too few V requests");
+      "blank": check(stat_early > 50 && ref_unblanked > 5, "blanking not exercised");
+      "faults":
+      check(ref_missed > 50 && ref_unexpected > 20 && stat_holds > 0, "faults not exercised");
+      "ripple": check(stat_tokens_ok > 500, "too few ripple samples");
+      "current":
+      check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10,
+            "currents not exercised");
+      "slow": check(slow_averages > 20, "too few slow averages");
+      "apply":
+      check(stat_marks >= 12 && stat_deferred_arms >= 3 && stat_deferred_arms < stat_marks,
+            "applies not exercised");
+      "reset": check(stat_requests > 200, "too few V requests around resets");
+      default: ;
+    endcase
+    $display("%s: %0d checks, %0d errors", test_name, checks, errors);
+    if (errors == 0 && checks > 0) $display("RESULT PASS");
+    else if (checks == 0) $display("RESULT FAIL no checks ran");
+    else $display("RESULT FAIL %0d of %0d checks failed", errors, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,42 @@
+SENSE_SOURCES := rtl/wv_pkg.sv rtl/wv_sense_edges.sv rtl/wv_sense_vsched.sv rtl/wv_sense_vpair.sv \
+                 rtl/wv_sense_vtrim.sv rtl/wv_sense_isample.sv rtl/wv_sense_slow.sv rtl/wv_sense.sv \
+                 rtl/wv_timebase.sv dv/checkers/wv_sense_chk.sv dv/unit/sense/tb_sense.sv \
+                 dv/model/wv_model_trim.c
+
+$(BUILD)/sense/tb: $(SENSE_SOURCES)
+	@mkdir -p $(BUILD)/sense
+	$(VERILATOR) $(VFLAGS) --top-module tb_sense -Mdir $(BUILD)/sense -o tb $(SENSE_SOURCES)
+
+SENSE_RUN = $(BUILD)/sense/tb +verilator+rand+reset+2
+
+TESTS += test-sense_sched test-sense_blank test-sense_faults test-sense_ripple \
+         test-sense_current test-sense_slow test-sense_apply test-sense_reset \
+         test-sense_timebase
+
+test-sense_sched: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_sched 60 $(SENSE_RUN) +verilator+seed+11 +seed=11 +test=sched
+
+test-sense_blank: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_blank 60 $(SENSE_RUN) +verilator+seed+12 +seed=12 +test=blank
+
+test-sense_faults: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_faults 60 $(SENSE_RUN) +verilator+seed+13 +seed=13 +test=faults
+
+test-sense_ripple: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_ripple 60 $(SENSE_RUN) +verilator+seed+14 +seed=14 +test=ripple
+
+test-sense_current: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_current 60 $(SENSE_RUN) +verilator+seed+15 +seed=15 +test=current
+
+test-sense_slow: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_slow 60 $(SENSE_RUN) +verilator+seed+16 +seed=16 +test=slow
+
+test-sense_apply: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_apply 60 $(SENSE_RUN) +verilator+seed+17 +seed=17 +test=apply
+
+test-sense_reset: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_reset 60 $(SENSE_RUN) +verilator+seed+18 +seed=18 +test=reset
+
+test-sense_timebase: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_timebase 60 $(SENSE_RUN) +verilator+seed+19 +seed=19 +test=apply \
+	  +real_timebase

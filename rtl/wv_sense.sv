@@ -1,0 +1,211 @@
+// Sense front end: V, I and slow-channel sampling and trim.
+module wv_sense
+  import wv_pkg::*;
+(
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    // The shared configuration carries every unit's fields and this unit
+    // reads only its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                                      cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      run,
+    input  logic                                      regs_apply_req,
+    output logic                                      sense_tb_apply_arm,
+    output count_t                                    sense_tb_apply_count,
+    input  tick_t                                     tb_tick,
+    input  phase_t                                    tb_subcycle,
+    input  logic                                      tb_sub_start,
+    input  logic                                      tb_period_start,
+    input  count_t                                    tb_count,
+    input  tick_t      [NumPhases-1:0][NumPhases-1:0] tb_starts,
+    input  edge_t      [NumPhases-1:0]                dpwm_sense_pending,
+    input  edge_t      [NumPhases-1:0]                dpwm_sense_active,
+    input  tick_t      [NumPhases-1:0]                dpwm_sense_last_ontime,
+    input  logic                                      learn_freeze,
+    output logic                                      vadc_req,
+    input  logic                                      vadc_strobe,
+    input  logic                                      vadc_valid,
+    input  logic       [    VAdcW-1:0]                vadc_data,
+    output logic                                      iadc_req,
+    output phase_t                                    iadc_req_phase,
+    input  logic                                      iadc_strobe,
+    input  logic                                      iadc_valid,
+    input  phase_t                                    iadc_phase,
+    input  logic       [    IAdcW-1:0]                iadc_data,
+    output logic                                      sadc_req,
+    output logic                                      sadc_req_channel,
+    input  logic                                      sadc_strobe,
+    input  logic                                      sadc_valid,
+    input  logic                                      sadc_channel,
+    input  logic       [    SAdcW-1:0]                sadc_data,
+    output vtok_t                                     sense_comp_vtok,
+    output cur_t       [NumPhases-1:0]                sense_phase_current,
+    output cur_total_t                                sense_total_current,
+    output logic                                      sense_current_update,
+    output logic       [    SAdcW-1:0]                sense_vin,
+    output logic       [    SAdcW-1:0]                sense_temp,
+    output logic       [         15:0]                sense_v_unblanked,
+    output logic       [         15:0]                sense_v_unexpected,
+    output logic       [         15:0]                sense_v_missed,
+    output logic       [         15:0]                sense_i_unblanked,
+    output logic                                      sense_fault
+);
+
+  localparam int unsigned Past = 7;
+  localparam int unsigned Ahead = 23;
+
+  // EDGE MAP
+  logic [Past+Ahead:0] edge_map;
+
+  wv_sense_edges #(
+      .Past (Past),
+      .Ahead(Ahead)
+  ) u_edges (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run               (run),
+      .period            (cfg.period),
+      .tb_tick           (tb_tick),
+      .tb_subcycle       (tb_subcycle),
+      .tb_sub_start      (tb_sub_start),
+      .tb_count          (tb_count),
+      .tb_starts         (tb_starts),
+      .dpwm_sense_pending(dpwm_sense_pending),
+      .dpwm_sense_active (dpwm_sense_active),
+      .edge_map          (edge_map)
+  );
+
+  // V REQUESTS
+  logic sched_copy;
+  logic pair_idle_next;
+  tag_t sched_tag;
+
+  wv_sense_vsched #(
+      .Past (Past),
+      .Ahead(Ahead)
+  ) u_vsched (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .run                 (run),
+      .regs_apply_req      (regs_apply_req),
+      .cfg_count           (cfg.count),
+      .cfg_period          (cfg.period),
+      .cfg_v_lead          (cfg.v_lead),
+      .cfg_v_blank         (cfg.v_blank),
+      .cfg_ripple_steps    (cfg.ripple_steps),
+      .tb_period_start     (tb_period_start),
+      .tb_count            (tb_count),
+      .tb_starts           (tb_starts),
+      .edge_map            (edge_map),
+      .pair_idle_next      (pair_idle_next),
+      .sched_copy          (sched_copy),
+      .vadc_req            (vadc_req),
+      .sched_tag           (sched_tag),
+      .sense_tb_apply_arm  (sense_tb_apply_arm),
+      .sense_tb_apply_count(sense_tb_apply_count),
+      .v_unblanked         (sense_v_unblanked)
+  );
+
+  // PAIRING
+  logic launch;
+  tag_t launch_tag;
+  logic [VAdcW-1:0] launch_data;
+  logic hold_overrun;
+
+  wv_sense_vpair u_vpair (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg_copy        (sched_copy),
+      .cfg_v_timeout   (cfg.v_timeout),
+      .cfg_v_miss_limit(cfg.v_miss_limit),
+      .vadc_req        (vadc_req),
+      .sched_tag       (sched_tag),
+      .vadc_strobe     (vadc_strobe),
+      .vadc_valid      (vadc_valid),
+      .vadc_data       (vadc_data),
+      .pair_idle_next  (pair_idle_next),
+      .launch          (launch),
+      .launch_tag      (launch_tag),
+      .launch_data     (launch_data),
+      .hold_overrun    (hold_overrun),
+      .v_unexpected    (sense_v_unexpected),
+      .v_missed        (sense_v_missed),
+      .sense_fault     (sense_fault)
+  );
+
+  // V TRIM
+  wv_sense_vtrim u_vtrim (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .run              (run),
+      .cfg_v_offset     (cfg.v_offset),
+      .cfg_v_gain       (cfg.v_gain),
+      .cfg_ripple_steps (cfg.ripple_steps),
+      .cfg_ripple_shift (cfg.ripple_shift),
+      .cfg_ripple_enable(cfg.ripple_enable),
+      .learn_freeze     (learn_freeze),
+      .launch           (launch),
+      .launch_tag       (launch_tag),
+      .launch_data      (launch_data),
+      .sense_comp_vtok  (sense_comp_vtok)
+  );
+
+  // CURRENT
+  logic [NumPhases-1:0] request_due;
+  logic [NumPhases-1:0] request_waiting;
+
+  wv_sense_isample #(
+      .Past (Past),
+      .Ahead(Ahead)
+  ) u_isample (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .run                   (run),
+      .cfg_copy              (sched_copy),
+      .cfg_i_blank           (cfg.i_blank),
+      .cfg_i_offset          (cfg.i_offset),
+      .cfg_i_gain            (cfg.i_gain),
+      .tb_sub_start          (tb_sub_start),
+      .tb_count              (tb_count),
+      .dpwm_sense_pending    (dpwm_sense_pending),
+      .dpwm_sense_active     (dpwm_sense_active),
+      .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .edge_map              (edge_map),
+      .iadc_req              (iadc_req),
+      .iadc_req_phase        (iadc_req_phase),
+      .iadc_strobe           (iadc_strobe),
+      .iadc_valid            (iadc_valid),
+      .iadc_phase            (iadc_phase),
+      .iadc_data             (iadc_data),
+      .sense_phase_current   (sense_phase_current),
+      .sense_total_current   (sense_total_current),
+      .sense_current_update  (sense_current_update),
+      .i_unblanked           (sense_i_unblanked),
+      .request_due           (request_due),
+      .request_waiting       (request_waiting)
+  );
+
+  // SLOW CHANNEL
+  wv_sense_slow u_slow (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_copy         (sched_copy),
+      .cfg_slow_avg_log2(cfg.slow_avg_log2),
+      .sadc_req         (sadc_req),
+      .sadc_req_channel (sadc_req_channel),
+      .sadc_strobe      (sadc_strobe),
+      .sadc_valid       (sadc_valid),
+      .sadc_channel     (sadc_channel),
+      .sadc_data        (sadc_data),
+      .sense_vin        (sense_vin),
+      .sense_temp       (sense_temp)
+  );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the checker reads these
+  logic unused_checker;
+  assign unused_checker = ^{hold_overrun, request_due, request_waiting};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

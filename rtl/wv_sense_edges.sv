@@ -1,0 +1,137 @@
+// Map of the switching edges around the present tick, used for blanking.
+module wv_sense_edges
+  import wv_pkg::*;
+#(
+    parameter int unsigned Past  = 7,
+    parameter int unsigned Ahead = 23
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input tick_t period,
+    input tick_t tb_tick,
+    input phase_t tb_subcycle,
+    input logic tb_sub_start,
+    input count_t tb_count,
+    input tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts,
+    input edge_t [NumPhases-1:0] dpwm_sense_pending,
+    input edge_t [NumPhases-1:0] dpwm_sense_active,
+    output logic [Past+Ahead:0] edge_map  // bit Past is the present tick
+);
+
+  localparam int unsigned PosW = TickW + 3;
+  localparam int unsigned StartsAhead = 3;
+
+  typedef logic signed [PosW-1:0] pos_t;
+
+  function automatic pos_t distance(input logic [TickW:0] at, input tick_t now);
+    distance = pos_t'({1'b0, at}) - pos_t'({1'b0, now});
+  endfunction
+
+  // ROW OF THE START TABLE
+  phase_t row;
+  tick_t present_start;
+  logic [TickW:0] next_start;
+
+  assign row = phase_t'(tb_count - count_t'(1));
+  assign present_start = tb_starts[row][tb_subcycle];
+
+  // UPCOMING SUBCYCLE STARTS
+  logic [StartsAhead:1] start_seen;
+  pos_t [StartsAhead:1] start_pos;
+
+  always_comb begin
+    for (int m = 1; m <= StartsAhead; m++) begin
+      logic [CountW:0] index;
+      logic [CountW:0] count_wide;
+      index = (CountW + 1)'(tb_subcycle) + (CountW + 1)'(m);
+      count_wide = (CountW + 1)'(tb_count);
+      start_seen[m] = 1'b1;
+      if (index < count_wide) begin
+        start_pos[m] = distance({1'b0, tb_starts[row][index[PhaseW-1:0]]}, tb_tick);
+      end else if (index < (count_wide << 1)) begin
+        start_pos[m] =
+            distance({1'b0, period} + {1'b0, tb_starts[row][PhaseW'(index-count_wide)]}, tb_tick);
+      end else begin
+        start_pos[m]  = '0;
+        start_seen[m] = 1'b0;
+      end
+    end
+  end
+
+  assign next_start = (CountW'(tb_subcycle) + CountW'(1) < tb_count)
+                    ? {1'b0, tb_starts[row][tb_subcycle+phase_t'(1)]}
+                    : {1'b0, period};
+
+  // OFF EDGES OF THE PRESENT AND NEXT PLANS
+  edge_t [NumPhases-1:0] present_plan;
+  pos_t  [NumPhases-1:0] present_off_pos;
+  pos_t  [NumPhases-1:0] next_off_pos;
+
+  assign present_plan = tb_sub_start ? dpwm_sense_pending : dpwm_sense_active;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      present_off_pos[n] =
+          distance({1'b0, present_start} + {1'b0, present_plan[n].off_tick}, tb_tick);
+      next_off_pos[n] = distance(next_start + {1'b0, dpwm_sense_pending[n].off_tick}, tb_tick);
+    end
+  end
+
+  // AHEAD MAP
+  logic [Ahead+1:0] ahead_map;  // seen from this clock
+
+  always_comb begin
+    ahead_map = '0;
+    ahead_map[0] = tb_sub_start;
+    for (int m = 1; m <= StartsAhead; m++) begin
+      for (int j = 0; j <= Ahead + 1; j++) begin
+        if (start_seen[m] && start_pos[m] == pos_t'(j)) begin
+          ahead_map[j] = 1'b1;
+        end
+      end
+    end
+    for (int n = 0; n < NumPhases; n++) begin
+      for (int j = 0; j <= Ahead + 1; j++) begin
+        if (present_plan[n].state == PhMod && present_off_pos[n] == pos_t'(j)) begin
+          ahead_map[j] = 1'b1;
+        end
+        if (!tb_sub_start && dpwm_sense_pending[n].state == PhMod
+            && next_off_pos[n] == pos_t'(j)) begin
+          ahead_map[j] = 1'b1;
+        end
+      end
+    end
+    if (!run) begin
+      ahead_map = '0;
+    end
+  end
+
+  // REGISTERED MAP
+  // The map is registered to keep the start table and plan arithmetic out of
+  // the request decision, so future edges are those known one clock earlier.
+  logic [ Ahead:0] future_q;  // bit j is tick j from the next clock
+  logic [Past-1:0] history_q;  // bit i is the edge i+1 ticks before the next clock
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      future_q  <= '0;
+      history_q <= '0;
+    end else if (!run) begin
+      future_q  <= '0;
+      history_q <= '0;
+    end else begin
+      future_q  <= ahead_map[Ahead+1:1];
+      history_q <= {history_q[Past-2:0], ahead_map[0]};
+    end
+  end
+
+  always_comb begin
+    edge_map = '0;
+    edge_map[Past+Ahead:Past] = future_q;
+    for (int i = 0; i < Past; i++) begin
+      edge_map[Past-1-i] = history_q[i];
+    end
+  end
+
+endmodule

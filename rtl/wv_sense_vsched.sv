@@ -1,0 +1,335 @@
+// V conversion request timing, blanking and request tags.
+module wv_sense_vsched
+  import wv_pkg::*;
+#(
+    parameter int unsigned Past  = 7,
+    parameter int unsigned Ahead = 23
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic run,
+    input logic regs_apply_req,
+    input count_t cfg_count,
+    input tick_t cfg_period,
+    input logic [LeadW-1:0] cfg_v_lead,
+    input logic [2:0] cfg_v_blank,
+    input logic [RippleStepsW-1:0] cfg_ripple_steps,
+    input logic tb_period_start,
+    input count_t tb_count,
+    input tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts,
+    input logic [Past+Ahead:0] edge_map,
+    input logic pair_idle_next,  // pairing allows a request next clock
+    output logic sched_copy,  // take the scheduling fields this clock
+    output logic vadc_req,
+    output tag_t sched_tag,  // tag of the request on vadc_req
+    output logic sense_tb_apply_arm,
+    output count_t sense_tb_apply_count,
+    output logic [15:0] v_unblanked
+);
+
+  localparam int unsigned DistW = TickW + 1;
+  localparam int unsigned Window = 16;  // latest tick looked at for an early request
+  localparam int unsigned AdvanceLimit = 15;
+  localparam int unsigned RequestGap = 5;
+
+  typedef logic [DistW-1:0] dist_t;
+  typedef logic signed [DistW:0] early_t;
+
+  function automatic count_t legal_count(input count_t value);
+    if (value == '0) begin
+      legal_count = count_t'(1);
+    end else if (value > count_t'(NumPhases)) begin
+      legal_count = count_t'(NumPhases);
+    end else begin
+      legal_count = value;
+    end
+  endfunction
+
+  // SCHEDULING FIELDS
+  logic [LeadW-1:0] lead_q;
+  logic [2:0] blank_q;
+  logic [RippleStepsW-1:0] steps_q;
+
+  // TARGET SUBCYCLE
+  logic locked_q;
+  logic started_q;
+  phase_t target_sub_q;
+  count_t target_count_q;
+  dist_t target_dist_q;  // ticks from this clock to the target start
+  logic [2:0] offset_index_q;
+  logic [2:0] since_request_q;
+  logic apply_taken_q;
+  logic loaded_q;
+
+  logic target_marked_q;  // target is subcycle 0 of a marked period
+  logic arm_pending_q;
+  dist_t arm_dist_q;
+
+  // TARGET VALUES
+  // The length of a new target is registered, then its offset and nominal
+  // lead, so the two clocks after every move of the target take no decision.
+  phase_t row;
+  logic last_sub;
+  tick_t sublen;
+  tick_t shortest;
+  logic [2:0] offset_index;
+  logic [TickW+2:0] offset_product;
+  tick_t offset_ticks;
+  tick_t sublen_q;
+
+  assign row = phase_t'(target_count_q - count_t'(1));
+  assign last_sub = (CountW'(target_sub_q) + CountW'(1)) >= target_count_q;
+  assign sublen = last_sub ? cfg_period - tb_starts[row][target_sub_q]
+                           : tb_starts[row][target_sub_q+phase_t'(1)] - tb_starts[row][target_sub_q];
+  assign shortest = (target_count_q == count_t'(1)) ? cfg_period : tb_starts[row][1];
+  // The marked request starts the offsets again at 0. A new N can stretch the
+  // subcycle, and a large offset would then fall before the previous request.
+  assign offset_index = target_marked_q ? '0 : offset_index_q & 3'((4'd1 << steps_q) - 4'd1);
+  assign offset_product = (TickW + 3)'(offset_index) * (TickW + 3)'(sublen_q);
+  assign offset_ticks = tick_t'(offset_product >> steps_q);
+
+  logic [1:0] settle_q;
+  logic settled;
+  logic last_sub_q;
+  dist_t nominal_q;
+  logic [4:0] advance_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_sub_q    <= 1'b0;
+      sublen_q      <= '0;
+      nominal_q     <= '0;
+      advance_max_q <= '0;
+    end else begin
+      last_sub_q <= last_sub;
+      sublen_q <= sublen;
+      nominal_q <= dist_t'(lead_q) + dist_t'(offset_ticks);
+      advance_max_q <= (shortest - tick_t'(RequestGap) > tick_t'(AdvanceLimit))
+                     ? 5'(AdvanceLimit) : 5'(shortest - tick_t'(RequestGap));
+    end
+  end
+
+  assign settled = settle_q[1];
+
+  early_t early;
+  dist_t  moved_dist;  // distance to the next target, ready before the decision
+
+  assign moved_dist = target_dist_q + dist_t'(sublen_q) - dist_t'(1);
+
+  assign early = early_t'({1'b0, target_dist_q}) - early_t'(1) - early_t'({1'b0, nominal_q});
+
+  // BLANKING
+  // blanked[j] is set when tick j after this clock lies within v_blank of an
+  // edge.
+  logic [Window:1] blanked;
+  logic [Window:1] blocked_through;  // ticks 2 to j all blanked
+
+  always_comb begin
+    for (int j = 1; j <= Window; j++) begin
+      blanked[j] = 1'b0;
+      for (int x = -7; x <= 7; x++) begin
+        if ((x < 0 ? -x : x) <= int'(blank_q)) begin
+          blanked[j] = blanked[j] | edge_map[Past+j+x];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    logic run_blocked;
+    run_blocked = 1'b1;
+    blocked_through = '0;
+    blocked_through[1] = 1'b1;
+    for (int j = 2; j <= Window; j++) begin
+      run_blocked = run_blocked & blanked[j];
+      blocked_through[j] = run_blocked;
+    end
+  end
+
+  // ISSUE DECISION
+  logic early_ok;
+  logic spaced;
+  logic nominal_now;
+  logic skip;
+  logic issue;
+  logic advance;
+  logic mark_now;
+  logic unblanked_now;
+  logic [4:0] early_index;
+
+  assign early_index = 5'(early + early_t'(1));
+  assign early_ok = (early >= early_t'(1)) && (early <= early_t'(advance_max_q))
+                  && !blanked[1] && blocked_through[early_index]
+                  && pair_idle_next && spaced;
+  // A request never follows the previous one by less than five ticks. At
+  // S = 8 and M = 2 the nominal instants are four ticks apart, and that
+  // request goes one tick late.
+  assign spaced = since_request_q >= 3'(RequestGap - 1);
+  assign nominal_now = spaced && (started_q ? (early <= early_t'(0)) : (early == early_t'(0)));
+  assign skip = !started_q && (early < early_t'(0));
+  assign issue = locked_q && settled && run && (nominal_now || early_ok);
+  assign advance = issue || (locked_q && settled && run && skip);
+  assign mark_now = issue && target_marked_q;
+  assign unblanked_now = issue && !early_ok && blanked[1];
+  assign sched_copy = !run || !loaded_q || mark_now;
+
+  // Next target, and the mark of a subcycle 0 entered while an apply waits
+  logic wrap;
+  logic mark_next;
+
+  assign wrap = last_sub_q;
+  assign mark_next = wrap && started_q && regs_apply_req && !apply_taken_q && !target_marked_q
+                   && !arm_pending_q;
+
+  // The fields are loaded in the first clock after reset, even under run
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_q  <= '0;
+      blank_q <= '0;
+      steps_q <= '0;
+    end else if (sched_copy) begin
+      lead_q  <= cfg_v_lead;
+      blank_q <= cfg_v_blank;
+      steps_q <= cfg_ripple_steps;
+    end
+  end
+
+  // TARGET STATE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q        <= 1'b0;
+      started_q       <= 1'b0;
+      settle_q        <= '0;
+      target_sub_q    <= '0;
+      target_count_q  <= count_t'(1);
+      target_dist_q   <= '0;
+      target_marked_q <= 1'b0;
+      offset_index_q  <= '0;
+    end else if (!run) begin
+      locked_q        <= 1'b0;
+      started_q       <= 1'b0;
+      settle_q        <= '0;
+      target_sub_q    <= '0;
+      target_dist_q   <= '0;
+      target_marked_q <= 1'b0;
+      offset_index_q  <= '0;
+    end else if (!locked_q) begin
+      if (tb_period_start) begin
+        locked_q       <= 1'b1;
+        settle_q       <= '0;
+        target_sub_q   <= '0;
+        target_count_q <= tb_count;
+        target_dist_q  <= dist_t'(cfg_period) - dist_t'(1);
+      end
+    end else begin
+      target_dist_q <= advance ? moved_dist : target_dist_q - dist_t'(1);
+      settle_q      <= advance ? 2'b00 : {settle_q[0], 1'b1};
+      if (advance) begin
+        target_sub_q    <= wrap ? '0 : target_sub_q + phase_t'(1);
+        target_marked_q <= mark_next;
+        if (mark_next) begin
+          target_count_q <= legal_count(cfg_count);
+        end
+      end
+      if (issue) begin
+        started_q      <= 1'b1;
+        offset_index_q <= offset_index + 3'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_request_q <= '1;
+    end else if (issue) begin
+      since_request_q <= '0;
+    end else if (since_request_q != '1) begin
+      since_request_q <= since_request_q + 3'd1;
+    end
+  end
+
+  // REQUEST AND TAG
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vadc_req  <= 1'b0;
+      sched_tag <= '0;
+    end else begin
+      vadc_req <= issue;
+      if (issue) begin
+        sched_tag.sample_ok     <= 1'b0;
+        sched_tag.apply         <= mark_now;
+        sched_tag.hold          <= 1'b0;
+        sched_tag.count         <= target_count_q;
+        sched_tag.bank          <= row;
+        sched_tag.subcycle      <= target_sub_q;
+        sched_tag.sublen        <= sublen_q;
+        sched_tag.ripple_offset <= offset_index;
+      end
+    end
+  end
+
+  // TIMEBASE ARM
+  // The arm must land inside the period that ends at the marked boundary,
+  // so a mark made more than a period ahead waits until P - 1 ticks remain.
+  logic arm_fits;
+
+  assign arm_fits = (target_dist_q - dist_t'(1)) <= (dist_t'(cfg_period) - dist_t'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apply_taken_q        <= 1'b0;
+      arm_pending_q        <= 1'b0;
+      arm_dist_q           <= '0;
+      sense_tb_apply_arm   <= 1'b0;
+      sense_tb_apply_count <= count_t'(1);
+    end else begin
+      sense_tb_apply_arm <= 1'b0;
+      if (!regs_apply_req) begin
+        apply_taken_q <= 1'b0;
+      end
+      if (!run) begin
+        // A stopped timebase applies an arm in the next clock
+        arm_pending_q <= 1'b0;
+        if (regs_apply_req && !apply_taken_q) begin
+          sense_tb_apply_arm   <= 1'b1;
+          sense_tb_apply_count <= legal_count(cfg_count);
+          apply_taken_q        <= 1'b1;
+        end
+      end else if (mark_now) begin
+        sense_tb_apply_count <= target_count_q;
+        arm_dist_q           <= target_dist_q - dist_t'(1);
+        if (arm_fits) begin
+          sense_tb_apply_arm <= 1'b1;
+          apply_taken_q      <= 1'b1;
+        end else begin
+          arm_pending_q <= 1'b1;
+        end
+      end else if (arm_pending_q) begin
+        arm_dist_q <= arm_dist_q - dist_t'(1);
+        if (arm_dist_q == dist_t'(cfg_period)) begin
+          sense_tb_apply_arm <= 1'b1;
+          apply_taken_q      <= 1'b1;
+          arm_pending_q      <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // UNBLANKED COUNT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      v_unblanked <= '0;
+    end else if (unblanked_now && v_unblanked != '1) begin
+      v_unblanked <= v_unblanked + 16'd1;
+    end
+  end
+
+endmodule
