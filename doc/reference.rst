@@ -1,0 +1,312 @@
+Reference
+=========
+
+The reference unit (``wv_ref``) holds the output-voltage target, moves a
+slew-limited ramp toward it, subtracts the load line and hands the result to
+the compensator as ``ref_comp_reference``. It also runs soft start, which
+decides when the outputs switch and presets the compensator integrator for a
+pre-biased output. Everything here is off the loop latency path. The
+compensator samples the reference at its clock 2.
+
+All voltages are in 1/16 ADC LSB (31.25 uV) unless stated otherwise. The ramp
+carries 8 more fraction bits, so one ramp LSB is 2^-8 of 1/16 ADC LSB.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - cfg
+     - in
+     - staging configuration from the register file
+   * - tb_apply_done
+     - in
+     - apply boundary, high for one clock
+   * - run
+     - in
+     - switching enabled and timebase ready
+   * - cmd_valid, cmd_ready
+     - in, out
+     - fast command handshake
+   * - cmd_target, cmd_slew
+     - in
+     - 10-bit target in 1.25 mV steps, 3-bit slew code
+   * - sense_ref_vtok
+     - in
+     - trimmed V token, read only during soft start
+   * - sense_ref_vin
+     - in
+     - averaged Vin code, 4 mV per code
+   * - sense_ref_current, sense_ref_current_update
+     - in
+     - total current and its update strobe
+   * - ref_comp_reference
+     - out
+     - reference after ramp and load line
+   * - ref_comp_preset, ref_comp_preset_value
+     - out
+     - integrator preset strobe and on-time in fine LSB
+   * - ref_switching
+     - out
+     - outputs enabled
+   * - ref_soft_start
+     - out
+     - soft start in progress
+   * - ref_ramping
+     - out
+     - ramp differs from the target
+   * - ref_settled
+     - out
+     - soft start finished
+   * - ref_target_clamped
+     - out
+     - requested target lies outside the limits
+
+Active copies
+-------------
+
+The unit keeps its own copies of ``target_min``, ``target_max``,
+``slew_rate[0..7]``, ``soft_start_slew`` and ``load_line``. They are loaded
+from ``cfg`` on every clock where ``tb_apply_done`` is high, and once on the
+first clock after reset, when ``cfg`` holds the register reset values. Other
+writes to the staging registers have no effect on the unit until they are
+applied.
+
+Target
+------
+
+We keep one requested target ``target_req`` and the slew code that goes with
+it. Two sources write it:
+
+* The fast command port. A command is accepted on a clock where
+  ``cmd_valid`` and ``cmd_ready`` are both high. It sets ``target_req`` to
+  ``cmd_target * 40`` and the slew code to ``cmd_slew``.
+* The APB target. On a clock where ``tb_apply_done`` is high and
+  ``cfg.target_written`` is set, ``target_req`` is set to ``cfg.target`` and
+  the slew code to 0, so an APB target always ramps at ``slew_rate[0]``.
+  An apply with ``target_written`` clear leaves the target and the code
+  alone. Applying an unrelated setting therefore never returns the rail to
+  an older APB target.
+
+The later write wins, and the APB target counts as written at its apply, not
+at its APB write. When a fast command is accepted on the same clock as an
+apply that carries a target, the fast command wins. The active copies still
+take the new limits and rates on that clock.
+
+On the first clock after reset ``target_req`` is loaded from ``cfg.target``
+(its reset value) with slew code 0.
+
+The fast port
+~~~~~~~~~~~~~
+
+``cmd_ready`` is a register. It is low while ``rst_n`` is low and on the
+first clock after the unit leaves reset, which is the clock that loads the
+active copies. It is high on every later clock, whether or not the outputs
+are switching, so a command given while stopped becomes the target of the
+next soft start. Because the unit takes the core reset, which is released
+through the reset synchronizer, ``cmd_ready`` stays low for the two
+synchronizer clocks after the pin ``rst_n`` rises and for one clock more.
+It is also low while the reset request is high, from the second clock after
+``rst_n`` falls, so no command is taken during the output hold that precedes
+the core reset.
+
+Clamping
+~~~~~~~~
+
+The ramp moves toward the clamped target::
+
+   target = min(max(target_req, target_min), target_max)
+
+If the limits cross, ``target_max`` wins. The clamp is registered, so
+``target`` and ``ref_target_clamped`` follow ``target_req`` and the active
+limits one clock later.
+
+``ref_target_clamped`` is a level, not a sticky bit. It is high for as long
+as the requested target lies outside the limits, and it falls when an
+in-range target is written or an apply widens the limits. The register file
+makes any latching or interrupt from it.
+
+Ramp
+----
+
+The ramp register ``ramp`` has 24 bits, 16 integer and 8 fraction bits.
+While the unit is in the soft-start ramp or in regulation (below), on every
+clock::
+
+   T = target << 8
+   if ramp < T:  ramp = min(ramp + rate, T)
+   if ramp > T:  ramp = max(ramp - rate, T)
+
+``rate`` is ``slew_rate[code]`` in 2^-8 of 1/16 ADC LSB per tick. The code is
+``soft_start_slew`` during the soft-start ramp and the code of the latest
+target in regulation. A rate of zero moves the ramp to ``T`` in one clock,
+because a ramp that never arrives would hold soft start forever. The ramp
+never passes the target, also when the target moves against it in mid-ramp.
+
+``ref_ramping`` is high whenever ``ramp`` differs from ``T``, in every state.
+In the other states the ramp holds, except for the soft-start load below.
+
+Useful figures: one ramp LSB per tick is 0.125 V/s, so a rate of 80 is
+10 mV/us and the largest rate of 65535 is about 8.2 V/ms.
+
+Load line
+---------
+
+The load line subtracts the total current times a programmed resistance::
+
+   drop      = (current * load_line) >>> 16
+   reference = min(max((ramp >> 8) - drop, 0), 65535)
+
+``current`` is the latest ``sense_ref_current`` (19 bits signed, 1/16 I-ADC
+LSB) and ``load_line`` is unsigned with 16 fraction bits, in 1/16 ADC LSB per
+1/16 I-ADC LSB. Both shifts floor. A negative current raises the reference.
+
+Timing is fixed, so a testbench can follow it clock by clock:
+
+* ``current`` is a register, loaded on every clock where
+  ``sense_ref_current_update`` is high. It resets to zero.
+* ``drop`` is recomputed on every clock from ``current`` and the active
+  ``load_line`` through two register stages. A new current therefore shows
+  in ``drop`` two clocks after the clock that captures it, and a new load
+  line two clocks after its apply.
+* ``ref_comp_reference`` is a register. On every clock it takes the value of
+  the formula from the ``ramp`` and ``drop`` of the previous clock.
+
+The product is split into two small multiplies, by the low 9 bits and the
+high 10 bits of the current, so no multiplier exceeds 18 by 18 bits.
+
+Soft start
+----------
+
+Soft start runs each time ``run`` rises and ends in regulation. Its states are
+Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
+
+#. Idle. The outputs are off. When ``run`` is high the unit goes to Wait.
+#. Wait. The unit waits for the first token of ``sense_ref_vtok`` with
+   ``valid`` and ``tag.sample_ok`` both high. On that clock it takes the
+   start voltage ``vstart = min(max(volt, 0), 65535)``, loads
+   ``ramp = vstart << 8`` and captures ``sense_ref_vin``. A pre-biased output
+   therefore starts the ramp at its own voltage and is never pulled down to
+   zero. An output at or below zero starts the ramp at zero.
+#. Scale and Divide. The preset on-time is the duty ``Vout / Vin`` times the
+   period in fine LSB. With ``vstart`` in 31.25 uV and Vin in 4 mV codes::
+
+      preset = (vstart * period * 4) / vin        (floor)
+
+   It is saturated to 2^18 - 1, and a Vin code of zero gives a preset of
+   zero. ``period`` is ``cfg.period`` on the Scale clock. The dividend is
+   formed by one multiply on the Scale clock and the division runs one
+   quotient bit per clock over 27 Divide clocks.
+#. Preset. ``ref_comp_preset`` is high for exactly one clock, with
+   ``ref_comp_preset_value`` holding the result. This is the only state in
+   which it is high, and the outputs are still off, so the compensator takes
+   presets only while switching is stopped.
+#. Settle. The unit waits 8 clocks, so the compensator has applied the
+   preset before any output switches.
+#. Ramp. ``ref_switching`` rises on entry. The ramp moves toward the target at
+   ``slew_rate[soft_start_slew]``. On the clock after ``ramp`` equals ``T``,
+   the unit goes to Regulate.
+#. Regulate. ``ref_settled`` is high and the ramp follows every new target at
+   the rate of that target's slew code.
+
+Counting the Wait clock that takes the sample as clock 0, the preset strobe
+is high on clock 29 and ``ref_switching`` is first high on clock 38.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - ref_switching
+     - ref_soft_start
+     - ref_settled
+     - ramp moves
+   * - Idle
+     - 0
+     - 0
+     - 0
+     - no
+   * - Wait, Scale, Divide, Preset, Settle
+     - 0
+     - 1
+     - 0
+     - no
+   * - Ramp
+     - 1
+     - 1
+     - 0
+     - yes, soft-start rate
+   * - Regulate
+     - 1
+     - 0
+     - 1
+     - yes, target rate
+
+When ``run`` is low on any clock, the unit returns to Idle on that clock's
+edge and ``ref_switching``, ``ref_soft_start`` and ``ref_settled`` fall with
+it. A divide in progress is dropped and no preset is given. The ramp holds
+its value in Idle, and the next soft start reloads it. A hiccup restart is
+therefore a full soft start from the voltage measured at that time.
+
+Compensator interface
+---------------------
+
+The compensator follows the bit-exact rules of the architecture document. The
+points below fix what those rules leave to the implementation.
+
+* Pipeline. A token that is valid on ``sense_comp_vtok`` in clock 1 appears on
+  ``comp_comb_utok`` exactly four clocks later, with its tag unchanged. The
+  reference is sampled on the token's clock (clock 2), and
+  ``dist_comp_saturated`` is sampled two clocks later (clock 4), where the
+  integrator is updated. Tokens must be at least 5 clocks apart.
+* Active copies. The banks, ``ontime_max``, ``period`` and ``min_off`` are
+  copied from ``cfg`` on the clock where a token with ``tag.apply`` is valid
+  at the input, whatever its ``sample_ok``, so that token already uses them.
+  They are also loaded once on the first clock after reset.
+* Previous bank. After reset the previous bank is 0, so a first token with
+  another bank is handled as a bank switch from an output of zero.
+* Preset. A preset strobe is held pending and written on the first clock on
+  which no token is in clocks 2 to 5, so a token never sees half of it. A
+  later strobe replaces a pending value.
+* Output limit. ``umax`` is computed on the copy clock. A period shorter than
+  the minimum off time gives ``umax = 0``.
+
+Verification
+------------
+
+Both units have their own testbench under ``dv/unit``. The compensator
+testbench compares every output token and the integrator after every token
+with the C reference model. The reference testbench runs its own clock-level
+model of this document, written with plain integers, and compares every
+output on every clock. It also checks the preset against the duty formula,
+the ramp time of each slew code against ``ceil(distance * 256 / rate)`` and
+the load line against a direct product. Assertions in the bound checkers
+cover the fast-port handshake, the ramp limits, the compensator latency,
+its output clamp and the preset wait.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - content
+   * - comp_random
+     - 11
+     - zero-error bin, saturation both ways, anti-windup, distributor
+       saturation, tag hold, invalid samples, every bank, bank switches,
+       presets in flight, apply marks, resets in mid-stream, random mix
+   * - comp_random_b, comp_random_c
+     - 23, 37
+     - the same sequence on other seeds
+   * - ref_random
+     - 13
+     - fast port after reset, soft start into pre-bias, zero and
+       over-range starts and a Vin of zero, target sources and the tie,
+       clamping, every slew code, load line, random traffic with run
+       toggles and resets
+   * - ref_random_b
+     - 31
+     - the same sequence on another seed

@@ -1,0 +1,79 @@
+// Assertions on the compensator, bound to every wv_comp instance.
+module wv_comp_chk
+  import wv_pkg::*;
+(
+    input logic    clk,
+    input logic    rst_n,
+    input vtok_t   sense_comp_vtok,
+    input utok_t   comp_comb_utok,
+    input ontime_t umax,
+    input logic    preset_pending
+);
+
+  // CLOCKS SINCE RESET AND SINCE THE LAST TOKEN
+  logic [2:0] age_q;
+  logic [2:0] since_token_q;
+  logic [2:0] preset_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (age_q != '1) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_token_q <= '1;
+    end else if (sense_comp_vtok.valid) begin
+      since_token_q <= 3'd1;
+    end else if (since_token_q != '1) begin
+      since_token_q <= since_token_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_wait_q <= '0;
+    end else if (preset_pending) begin
+      preset_wait_q <= preset_wait_q + 1'b1;
+    end else begin
+      preset_wait_q <= '0;
+    end
+  end
+
+  // INPUT SPACING
+  // The integrator and the saturation flags of one token are read by the
+  // next, so tokens must be at least five clocks apart.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sense_comp_vtok.valid |-> since_token_q >= 3'd5);
+
+  // FIXED LATENCY, ONE OUTPUT PER INPUT
+  assert property (@(posedge clk) disable iff (!rst_n)
+    age_q >= 3'd4 |-> comp_comb_utok.valid == $past(
+      sense_comp_vtok.valid, 4
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    age_q >= 3'd4 && comp_comb_utok.valid |-> comp_comb_utok.tag == $past(
+      sense_comp_vtok.tag, 4
+  ));
+
+  // OUTPUT CLAMP
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comp_comb_utok.valid && comp_comb_utok.tag.sample_ok |-> comp_comb_utok.ontime <= umax);
+
+  // A PRESET IS NEVER STARVED
+  assert property (@(posedge clk) disable iff (!rst_n) preset_wait_q <= 3'd4);
+
+endmodule
+
+bind wv_comp wv_comp_chk u_comp_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sense_comp_vtok(sense_comp_vtok),
+    .comp_comb_utok (comp_comb_utok),
+    .umax           (umax_q),
+    .preset_pending (preset_pending_q)
+);

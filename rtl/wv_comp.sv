@@ -1,0 +1,349 @@
+// Banked PID compensator with anti-windup, output clamp and bumpless bank switch.
+module wv_comp
+  import wv_pkg::*;
+(
+    input  logic    clk,
+    input  logic    rst_n,
+    // The shared configuration carries every unit's fields and this unit
+    // reads only its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t    cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  vtok_t   sense_comp_vtok,
+    input  ref_t    ref_comp_reference,
+    input  logic    ref_comp_preset,
+    input  ontime_t ref_comp_preset_value,
+    input  logic    dist_comp_saturated,
+    output utok_t   comp_comb_utok
+);
+
+  localparam int unsigned ShiftedW = ProdW + ShiftMax;  // product after the post-shift
+  localparam int unsigned AccW = ShiftedW + 2;  // integrator plus P and D
+  localparam int unsigned RawW = AccW - IntFracW;  // u before the clamp
+
+  typedef logic signed [ErrW-1:0] err_t;
+  typedef logic signed [ShiftedW-1:0] shifted_t;
+  typedef logic signed [AccW-1:0] acc_t;
+  typedef logic signed [IntW-1:0] integ_t;
+
+  // ACTIVE COPIES
+  bank_t [NumPhases-1:0] bank_q;
+  ontime_t umax_q;
+  logic loaded_q;
+  logic copy_en;
+  tick_t room_ticks;
+  fine_t room_fine;
+  ontime_t umax_next;
+
+  assign copy_en = !loaded_q || (sense_comp_vtok.valid && sense_comp_vtok.tag.apply);
+
+  // Chain room is P minus the minimum off time, never below zero
+  assign room_ticks = cfg.period - TickW'(cfg.min_off);
+  assign room_fine = (TickW'(cfg.min_off) > cfg.period) ? '0 : {room_ticks, {FineFracW{1'b0}}};
+  assign umax_next = (room_fine < cfg.ontime_max) ? room_fine : cfg.ontime_max;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (!loaded_q) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_q <= '0;
+      umax_q <= '0;
+    end else if (copy_en) begin
+      bank_q <= cfg.bank;
+      umax_q <= umax_next;
+    end
+  end
+
+  // LOOP STATE
+  err_t e_prev_q;
+  integ_t integ_q;
+  ontime_t u_prev_q;
+  logic sat_hi_q;
+  logic sat_lo_q;
+  phase_t bank_prev_q;
+
+  // PRESET
+  // A preset waits for a gap between tokens. Writing it while a token is in
+  // flight would mix old and new state inside one token.
+  logic preset_pending_q;
+  ontime_t preset_value_q;
+  logic pipe_idle;
+  logic preset_go;
+  ontime_t preset_value;
+
+  logic s2_valid_q;
+  logic s3_valid_q;
+  logic s4_valid_q;
+
+  assign pipe_idle = !(sense_comp_vtok.valid || s2_valid_q || s3_valid_q || s4_valid_q);
+  assign preset_go = (ref_comp_preset || preset_pending_q) && pipe_idle;
+  assign preset_value = ref_comp_preset ? ref_comp_preset_value : preset_value_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_pending_q <= 1'b0;
+    end else begin
+      preset_pending_q <= (ref_comp_preset || preset_pending_q) && !pipe_idle;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_value_q <= '0;
+    end else if (ref_comp_preset) begin
+      preset_value_q <= ref_comp_preset_value;
+    end
+  end
+
+  // CLOCK 2: ERROR AND DIFFERENCE
+  logic s1_ok;
+  logic signed [RefW+4:0] reference_wide;
+  logic signed [RefW+4:0] error_fine;
+  logic signed [RefW:0] error_full;
+  err_t error;
+  logic signed [ErrW:0] delta_full;
+  err_t delta;
+
+  phase_t entry_index;
+  logic signed [CoefW-1:0] entry_kp;
+  logic signed [CoefW-1:0] entry_ki;
+  logic signed [CoefW-1:0] entry_kd;
+  logic [ShiftW-1:0] entry_code;
+  logic [ShiftW-1:0] entry_shift;
+
+  tag_t s2_tag_q;
+  err_t s2_error_q;
+  err_t s2_delta_q;
+  logic signed [CoefW-1:0] s2_kp_q;
+  logic signed [CoefW-1:0] s2_ki_q;
+  logic signed [CoefW-1:0] s2_kd_q;
+  logic [ShiftW-1:0] s2_shift_q;
+
+  assign s1_ok = sense_comp_vtok.valid && sense_comp_vtok.tag.sample_ok;
+
+  assign reference_wide = {5'b0, ref_comp_reference};
+  assign error_fine = reference_wide - (RefW + 5)'(sense_comp_vtok.volt) + (RefW + 5)'(8);
+  assign error_full = (RefW + 1)'(error_fine >>> VFracW);
+  assign error = sat_err(error_full);
+  assign delta_full = (ErrW + 1)'(error) - (ErrW + 1)'(e_prev_q);
+  assign delta = sat_err((RefW + 1)'(delta_full));
+
+  // Coefficients are picked here, off the multiplier path. A marked token
+  // takes them straight from cfg because the copy lands on this same edge.
+  assign entry_index = sense_comp_vtok.tag.bank;
+  assign entry_kp = copy_en ? cfg.bank[entry_index].kp : bank_q[entry_index].kp;
+  assign entry_ki = copy_en ? cfg.bank[entry_index].ki : bank_q[entry_index].ki;
+  assign entry_kd = copy_en ? cfg.bank[entry_index].kd : bank_q[entry_index].kd;
+  assign entry_code = copy_en ? cfg.bank[entry_index].shift : bank_q[entry_index].shift;
+  assign entry_shift = (entry_code > ShiftW'(ShiftMax)) ? '0 : ShiftW'(ShiftMax) - entry_code;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= sense_comp_vtok.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_tag_q   <= '0;
+      s2_error_q <= '0;
+      s2_delta_q <= '0;
+      s2_kp_q    <= '0;
+      s2_ki_q    <= '0;
+      s2_kd_q    <= '0;
+      s2_shift_q <= '0;
+    end else if (sense_comp_vtok.valid) begin
+      s2_tag_q   <= sense_comp_vtok.tag;
+      s2_error_q <= error;
+      s2_delta_q <= delta;
+      s2_kp_q    <= entry_kp;
+      s2_ki_q    <= entry_ki;
+      s2_kd_q    <= entry_kd;
+      s2_shift_q <= entry_shift;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      e_prev_q <= '0;
+    end else if (preset_go) begin
+      e_prev_q <= '0;
+    end else if (s1_ok) begin
+      e_prev_q <= error;
+    end
+  end
+
+  // CLOCK 3: PRODUCTS
+  logic signed [ProdW-1:0] prod_p;
+  logic signed [ProdW-1:0] prod_i;
+  logic signed [ProdW-1:0] prod_d;
+
+  tag_t s3_tag_q;
+  shifted_t s3_p_q;
+  shifted_t s3_i_q;
+  shifted_t s3_d_q;
+
+  assign prod_p = ProdW'(s2_kp_q) * ProdW'(s2_error_q);
+  assign prod_i = ProdW'(s2_ki_q) * ProdW'(s2_error_q);
+  assign prod_d = ProdW'(s2_kd_q) * ProdW'(s2_delta_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_tag_q <= '0;
+      s3_p_q   <= '0;
+      s3_i_q   <= '0;
+      s3_d_q   <= '0;
+    end else if (s2_valid_q) begin
+      s3_tag_q <= s2_tag_q;
+      s3_p_q   <= ShiftedW'(prod_p) <<< s2_shift_q;
+      s3_i_q   <= ShiftedW'(prod_i) <<< s2_shift_q;
+      s3_d_q   <= ShiftedW'(prod_d) <<< s2_shift_q;
+    end
+  end
+
+  // CLOCK 4: INTEGRATOR
+  acc_t int_lo;
+  acc_t int_hi;
+  logic bank_switch;
+  logic int_hold;
+  acc_t u_prev_wide;
+  acc_t integ_bumpless;
+  acc_t integ_sum;
+  acc_t integ_raw;
+  integ_t integ_next;
+
+  tag_t s4_tag_q;
+  logic signed [ShiftedW:0] s4_pd_q;
+
+  assign int_lo = AccW'(bank_q[s3_tag_q.bank].int_min) <<< IntFracW;
+  assign int_hi = AccW'(bank_q[s3_tag_q.bank].int_max) <<< IntFracW;
+
+  assign bank_switch = s3_tag_q.bank != bank_prev_q;
+  assign int_hold = s3_tag_q.hold || dist_comp_saturated ||
+      (sat_hi_q && !s3_i_q[ShiftedW-1] && (s3_i_q != '0)) || (sat_lo_q && s3_i_q[ShiftedW-1]);
+
+  // The bank switch solves for the integrator that keeps u unchanged
+  assign u_prev_wide = AccW'({u_prev_q, {IntFracW{1'b0}}});
+  assign integ_bumpless = u_prev_wide - AccW'(s3_p_q) - AccW'(s3_d_q);
+  assign integ_sum = AccW'(integ_q) + AccW'(s3_i_q);
+  assign integ_raw = bank_switch ? integ_bumpless : integ_sum;
+  assign integ_next = IntW'(clamp_acc(integ_raw, int_lo, int_hi));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_tag_q <= '0;
+      s4_pd_q  <= '0;
+    end else if (s3_valid_q) begin
+      s4_tag_q <= s3_tag_q;
+      s4_pd_q  <= (ShiftedW + 1)'(s3_p_q) + (ShiftedW + 1)'(s3_d_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_q     <= '0;
+      bank_prev_q <= '0;
+    end else if (preset_go) begin
+      integ_q <= IntW'({preset_value, {IntFracW{1'b0}}});
+    end else if (s3_valid_q && s3_tag_q.sample_ok) begin
+      if (bank_switch || !int_hold) begin
+        integ_q <= integ_next;
+      end
+      bank_prev_q <= s3_tag_q.bank;
+    end
+  end
+
+  // CLOCK 5: SUM AND CLAMP
+  acc_t acc;
+  logic signed [RawW-1:0] u_raw;
+  logic over;
+  logic under;
+  ontime_t u_new;
+  ontime_t u_out;
+
+  utok_t utok_q;
+
+  assign acc   = AccW'(integ_q) + AccW'(s4_pd_q);
+  assign u_raw = RawW'(acc >>> IntFracW);
+  assign under = u_raw[RawW-1];
+  assign over  = !under && (u_raw > $signed({{(RawW - OnTimeW) {1'b0}}, umax_q}));
+  assign u_new = under ? '0 : over ? umax_q : ontime_t'(u_raw);
+  assign u_out = s4_tag_q.sample_ok ? u_new : u_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_prev_q <= '0;
+      sat_hi_q <= 1'b0;
+      sat_lo_q <= 1'b0;
+    end else if (preset_go) begin
+      u_prev_q <= preset_value;
+      sat_hi_q <= 1'b0;
+      sat_lo_q <= 1'b0;
+    end else if (s4_valid_q && s4_tag_q.sample_ok) begin
+      u_prev_q <= u_new;
+      sat_hi_q <= over;
+      sat_lo_q <= under;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      utok_q <= '0;
+    end else begin
+      utok_q.valid <= s4_valid_q;
+      if (s4_valid_q) begin
+        utok_q.tag    <= s4_tag_q;
+        utok_q.ontime <= u_out;
+      end
+    end
+  end
+
+  assign comp_comb_utok = utok_q;
+
+  // HELPERS
+  function automatic err_t sat_err(input logic signed [RefW:0] value);
+    logic fits;
+    fits = (value[RefW:ErrW-1] == '0) || (value[RefW:ErrW-1] == '1);
+    if (fits) begin
+      sat_err = err_t'(value);
+    end else begin
+      sat_err = {value[RefW], {(ErrW - 1) {!value[RefW]}}};
+    end
+  endfunction
+
+  // The upper limit is tested first, so it wins if the limits cross
+  function automatic acc_t clamp_acc(input acc_t value, input acc_t low, input acc_t high);
+    if (value > high) begin
+      clamp_acc = high;
+    end else if (value < low) begin
+      clamp_acc = low;
+    end else begin
+      clamp_acc = value;
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,367 @@
+// Voltage reference with DVID ramp, load line and soft start into pre-bias.
+module wv_ref
+  import wv_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // The shared configuration carries every unit's fields and this unit
+    // reads only its own.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                         cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                         tb_apply_done,
+    input  logic                         run,
+    input  logic                         rst_req,
+    input  logic                         cmd_valid,
+    output logic                         cmd_ready,
+    input  logic       [TargetCodeW-1:0] cmd_target,
+    input  logic       [      SlewW-1:0] cmd_slew,
+    // Only the sample and its valid bits are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  vtok_t                        sense_ref_vtok,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [      SAdcW-1:0] sense_ref_vin,
+    input  cur_total_t                   sense_ref_current,
+    input  logic                         sense_ref_current_update,
+    output ref_t                         ref_comp_reference,
+    output logic                         ref_comp_preset,
+    output ontime_t                      ref_comp_preset_value,
+    output logic                         ref_switching,
+    output logic                         ref_soft_start,
+    output logic                         ref_ramping,
+    output logic                         ref_settled,
+    output logic                         ref_target_clamped
+);
+
+  localparam int unsigned RampW = RefW + SlewFracW;
+  localparam int unsigned DividendW = RefW + TickW + 2;  // vstart * P * 4
+  localparam int unsigned RemW = SAdcW + 1;
+  localparam int unsigned DivCountW = $clog2(DividendW);
+  localparam int unsigned SettleClocks = 8;
+  localparam int unsigned CurLowW = 9;  // load-line product split
+  localparam int unsigned CurHighW = CurTotW - CurLowW;
+  localparam int unsigned LineProdW = CurTotW + LoadLineW;
+  localparam int unsigned DropW = LineProdW - LoadLineW;
+
+  typedef logic [RampW-1:0] ramp_t;
+
+  typedef enum logic [2:0] {
+    SsIdle,
+    SsWait,
+    SsScale,
+    SsDivide,
+    SsPreset,
+    SsSettle,
+    SsRamp,
+    SsRegulate
+  } ss_state_e;
+
+  // ACTIVE COPIES
+  logic loaded_q;
+  logic copy_en;
+  ref_t target_min_q;
+  ref_t target_max_q;
+  logic [7:0][SlewRateW-1:0] slew_rate_q;
+  logic [SlewW-1:0] soft_start_slew_q;
+  logic [LoadLineW-1:0] load_line_q;
+
+  assign copy_en = !loaded_q || tb_apply_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      loaded_q <= 1'b0;
+    end else if (!loaded_q) begin
+      loaded_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_min_q      <= '0;
+      target_max_q      <= '0;
+      slew_rate_q       <= '0;
+      soft_start_slew_q <= '0;
+      load_line_q       <= '0;
+    end else if (copy_en) begin
+      target_min_q      <= cfg.target_min;
+      target_max_q      <= cfg.target_max;
+      slew_rate_q       <= cfg.slew_rate;
+      soft_start_slew_q <= cfg.soft_start_slew;
+      load_line_q       <= cfg.load_line;
+    end
+  end
+
+  // TARGET REQUEST
+  // A fast command beats an apply on the same clock. An apply moves the
+  // target only when software staged one since the previous apply.
+  logic cmd_accept;
+  logic apb_take;
+  ref_t target_req_q;
+  logic [SlewW-1:0] slew_code_q;
+
+  // Ready drops as soon as rst_n is seen low, because a command taken
+  // during the output hold would be lost at the core reset.
+  assign cmd_ready  = loaded_q & ~rst_req;
+  assign cmd_accept = cmd_valid && cmd_ready;
+  assign apb_take   = tb_apply_done && cfg.target_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_req_q <= '0;
+      slew_code_q  <= '0;
+    end else if (cmd_accept) begin
+      target_req_q <= RefW'(cmd_target) * RefW'(TargetStep);
+      slew_code_q  <= cmd_slew;
+    end else if (!loaded_q || apb_take) begin
+      target_req_q <= cfg.target;
+      slew_code_q  <= '0;
+    end
+  end
+
+  // CLAMP
+  ref_t target_q;
+  logic clamped_q;
+  ref_t target_floor;
+
+  assign target_floor = (target_req_q < target_min_q) ? target_min_q : target_req_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q  <= '0;
+      clamped_q <= 1'b0;
+    end else begin
+      target_q  <= (target_floor > target_max_q) ? target_max_q : target_floor;
+      clamped_q <= (target_req_q < target_min_q) || (target_req_q > target_max_q);
+    end
+  end
+
+  assign ref_target_clamped = clamped_q;
+
+  // SOFT START SEQUENCE
+  ss_state_e state_q;
+  logic start_sample;
+  ref_t start_volt;
+  ref_t start_q;
+  logic [SAdcW-1:0] vin_q;
+  logic [DividendW-1:0] divide_q;  // dividend, shifted out as quotient bits come in
+  logic [SAdcW-1:0] remainder_q;
+  logic [DivCountW-1:0] divide_count_q;
+  logic [$clog2(SettleClocks)-1:0] settle_count_q;
+  logic [RemW-1:0] remainder_shift;
+  logic quotient_bit;
+  logic [DividendW-1:0] quotient;
+  logic divide_last;
+  ontime_t preset_next;
+  logic preset_q;
+  ontime_t preset_value_q;
+  ramp_t ramp_q;
+  ramp_t ramp_target;
+
+  assign start_sample = sense_ref_vtok.valid && sense_ref_vtok.tag.sample_ok;
+  assign start_volt = sense_ref_vtok.volt[VoltW-1] ? '0 :
+      (|sense_ref_vtok.volt[VoltW-2:RefW]) ? '1 : sense_ref_vtok.volt[RefW-1:0];
+
+  assign ramp_target = {target_q, {SlewFracW{1'b0}}};
+
+  // Restoring division, one quotient bit per clock
+  assign remainder_shift = {remainder_q, divide_q[DividendW-1]};
+  assign quotient_bit = remainder_shift >= RemW'(vin_q);
+  assign quotient = {divide_q[DividendW-2:0], quotient_bit};
+  assign divide_last = divide_count_q == DivCountW'(DividendW - 1);
+
+  // Vin of zero would divide by zero, so the preset falls back to zero
+  assign preset_next = (vin_q == '0) ? '0 :
+      (|quotient[DividendW-1:OnTimeW]) ? '1 : quotient[OnTimeW-1:0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= SsIdle;
+    end else if (!run) begin
+      state_q <= SsIdle;
+    end else begin
+      unique case (state_q)
+        SsIdle: state_q <= SsWait;
+        SsWait: begin
+          if (start_sample) begin
+            state_q <= SsScale;
+          end
+        end
+        SsScale: state_q <= SsDivide;
+        SsDivide: begin
+          if (divide_last) begin
+            state_q <= SsPreset;
+          end
+        end
+        SsPreset: state_q <= SsSettle;
+        SsSettle: begin
+          if (settle_count_q == $clog2(SettleClocks)'(SettleClocks - 1)) begin
+            state_q <= SsRamp;
+          end
+        end
+        SsRamp: begin
+          if (ramp_q == ramp_target) begin
+            state_q <= SsRegulate;
+          end
+        end
+        SsRegulate: state_q <= SsRegulate;
+        default: state_q <= SsIdle;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q <= '0;
+      vin_q   <= '0;
+    end else if (state_q == SsWait && start_sample) begin
+      start_q <= start_volt;
+      vin_q   <= sense_ref_vin;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      divide_q       <= '0;
+      remainder_q    <= '0;
+      divide_count_q <= '0;
+    end else if (state_q == SsScale) begin
+      divide_q       <= DividendW'(start_q) * DividendW'({cfg.period, 2'b00});
+      remainder_q    <= '0;
+      divide_count_q <= '0;
+    end else if (state_q == SsDivide) begin
+      divide_q       <= quotient;
+      remainder_q    <= SAdcW'(quotient_bit ? remainder_shift - RemW'(vin_q) : remainder_shift);
+      divide_count_q <= divide_count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+    end else if (state_q == SsSettle) begin
+      settle_count_q <= settle_count_q + 1'b1;
+    end else begin
+      settle_count_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_q <= 1'b0;
+    end else begin
+      preset_q <= run && state_q == SsDivide && divide_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preset_value_q <= '0;
+    end else if (state_q == SsDivide && divide_last) begin
+      preset_value_q <= preset_next;
+    end
+  end
+
+  assign ref_comp_preset       = preset_q;
+  assign ref_comp_preset_value = preset_value_q;
+  assign ref_switching         = state_q == SsRamp || state_q == SsRegulate;
+  assign ref_settled           = state_q == SsRegulate;
+  assign ref_soft_start        = state_q != SsIdle && state_q != SsRegulate;
+
+  // RAMP
+  logic ramp_moving;
+  logic [SlewW-1:0] ramp_code;
+  logic [SlewRateW-1:0] ramp_rate;
+  logic [RampW:0] ramp_up;
+  logic signed [RampW+1:0] ramp_down;
+  ramp_t ramp_next;
+
+  assign ramp_moving = state_q == SsRamp || state_q == SsRegulate;
+  assign ramp_code = (state_q == SsRamp) ? soft_start_slew_q : slew_code_q;
+  assign ramp_rate = slew_rate_q[ramp_code];
+  assign ramp_up = (RampW + 1)'(ramp_q) + (RampW + 1)'(ramp_rate);
+  assign ramp_down = $signed((RampW + 2)'(ramp_q)) - $signed((RampW + 2)'(ramp_rate));
+
+  // A zero rate steps straight to the target rather than never arriving
+  always_comb begin
+    if (ramp_rate == '0) begin
+      ramp_next = ramp_target;
+    end else if (ramp_q < ramp_target) begin
+      ramp_next = (ramp_up >= (RampW + 1)'(ramp_target)) ? ramp_target : ramp_t'(ramp_up);
+    end else begin
+      ramp_next = (ramp_down <= $signed((RampW + 2)'(ramp_target))) ? ramp_target :
+          ramp_t'(ramp_down);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ramp_q <= '0;
+    end else if (run && state_q == SsWait && start_sample) begin
+      ramp_q <= {start_volt, {SlewFracW{1'b0}}};
+    end else if (ramp_moving) begin
+      ramp_q <= ramp_next;
+    end
+  end
+
+  assign ref_ramping = ramp_q != ramp_target;
+
+  // LOAD LINE
+  // The current is split into a low and a high part so that neither
+  // multiplier exceeds 18 by 18 bits.
+  cur_total_t current_q;
+  logic [CurLowW+LoadLineW-1:0] line_low_q;
+  logic signed [CurHighW+LoadLineW:0] line_high_q;
+  logic signed [LineProdW-1:0] line_product;
+  logic signed [DropW-1:0] drop_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q <= '0;
+    end else if (sense_ref_current_update) begin
+      current_q <= sense_ref_current;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_low_q  <= '0;
+      line_high_q <= '0;
+    end else begin
+      line_low_q <= (CurLowW + LoadLineW)'(current_q[CurLowW-1:0]) *
+          (CurLowW + LoadLineW)'(load_line_q);
+      line_high_q <= (CurHighW + LoadLineW + 1)'($signed(
+          current_q[CurTotW-1:CurLowW]
+      )) * $signed(
+          (CurHighW + LoadLineW + 1)'(load_line_q)
+      );
+    end
+  end
+
+  assign line_product = (LineProdW'(line_high_q) <<< CurLowW) + $signed(LineProdW'(line_low_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_q <= '0;
+    end else begin
+      drop_q <= DropW'(line_product >>> LoadLineW);
+    end
+  end
+
+  // REFERENCE
+  logic signed [RefW+3:0] reference_raw;
+  ref_t reference_q;
+
+  assign reference_raw = $signed((RefW + 4)'(ramp_q[RampW-1:SlewFracW])) - (RefW + 4)'(drop_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_q <= '0;
+    end else begin
+      reference_q <= reference_raw[RefW+3] ? '0 : (|reference_raw[RefW+2:RefW]) ? '1 :
+          reference_raw[RefW-1:0];
+    end
+  end
+
+  assign ref_comp_reference = reference_q;
+
+endmodule
