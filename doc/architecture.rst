@@ -272,7 +272,7 @@ recip(N) is round(2^20/N), held in wv_pkg. The product is formed as a sum of
 shifted copies of ``sum``, one per nonzero digit of the constant's canonical
 signed-digit form, in a carry-save tree that also takes the rounding constant
 and ``r << 20``. The largest relative error of recip(N) against 1/N is
-3.3e-6 (N = 7), below 2^-16. The comb starts with h, sum and y_last at zero.
+2.9e-6 (N = 7), below 2^-16. The comb starts with h, sum and y_last at zero.
 
 Distributor
 ~~~~~~~~~~~
