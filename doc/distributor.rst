@@ -1,0 +1,386 @@
+Duty distributor
+================
+
+The distributor (``wv_dist``) turns the subcycle command c from the comb into
+one plan per subcycle for the DPWM. It follows the duty-cycle distribution
+scheme of the reference paper on multi-phase DPWM with duty-cycle
+distribution (section III, distribution rule (1), the input logic and the
+phase state machine). The command goes first to the newest phase, and an
+older phase is extended only while it was on for the whole previous
+subcycle. What the plan does not deliver is kept as a signed residue and
+added back by the comb to the next command.
+
+We keep one Off/On/Mod machine per phase (``wv_dist_phase``), a firing
+pointer that plays the part of the paper's cyclic counter, a serial divider
+(``wv_dist_div``) for the normalization by the subcycle length, and the fine
+fraction products (``wv_dist_fine``). The residue, the flags and the active
+configuration sit in ``wv_dist``.
+
+Pipeline
+--------
+
+The token on ``comb_dist_ctok`` is valid for one clock at the end of loop
+clock 7. The plan leaves on ``dist_dpwm_plan`` at the end of clock 10, three
+register stages later, with the token's own tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - clock
+     - work
+   * - 8
+     - quotient bits 3 and 2, the fraction products, taking
+       the trims and the active configuration
+   * - 9
+     - quotient bits 1 and 0 and the remainder m, positions, caps and
+       trim limits per phase, tap counts for every candidate fraction
+   * - 10
+     - Mod select, trim add and clip, state of every machine, firing
+       pointer, plan registers
+   * - 11
+     - delivered sum, residue, bound check, saturation flag
+
+The residue is registered one clock after the plan, because the trim clip and
+the delivered sum do not fit in clock 10 together. The comb reads it at clock
+7 of the next token, which is clock 12 of this one at the minimum token
+spacing of 5 ticks, so the extra clock adds no latency. Every stage is a
+plain register stage, and the machines read their own state from the plan
+before, so a new token can be taken every second clock.
+
+Plan rule
+---------
+
+Amounts are in fine LSB (1/512 tick). For a token with command c, phase
+count N and subcycle length S ticks, using the active copies of min_on,
+min_off and P::
+
+   Sf = S << 9       on_f = min_on << 9       off_f = min_off << 9
+
+The state kept between plans is the residue r, the firing pointer fp, and for
+each phase n its state st[n] (Off, On, Mod or Tri) and a bit last[n] that is
+set when phase n held the last position (N-1) in the plan before. Reset
+leaves r, fp and every last[n] at zero and every st[n] at Off.
+
+Division
+~~~~~~~~
+
+::
+
+   cp = max(c, 0)
+   q  = min(N, floor(cp / Sf))
+   m  = cp - q*Sf                      (used only when q < N)
+
+Because Sf is a whole tick count times 512, the divider works on
+``cp >> 9`` against S with a 4-bit quotient, and m keeps the 9 fraction bits
+of c. A quotient that would exceed 15 is taken as 15 before the clamp to N.
+
+Positions and the firing pointer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The firing pointer names the newest phase, the one that turns on at the start
+of the subcycle. If fp is not below the token's N (the first token after N
+falls), it is taken as 0 before it is used. Then every phase n < N has the
+position::
+
+   i = (fp - n) mod N
+
+so i = 0 is the newest phase and i = N-1 the oldest.
+
+Per-phase machine
+~~~~~~~~~~~~~~~~~
+
+Each phase n < N computes its amount from its position, its state in the
+plan before and the quotient. Position i corresponds to the paper's CAP and q
+to its number of fully loaded phases::
+
+   cap   = (i == N-1) ? Sf - off_f : Sf
+   ready = (i == 0) or (st[n] == On)
+   base  = !ready ? 0 : (i < q) ? cap : (i == q) ? min(m, cap) : 0
+
+The newest phase (i = 0) is skipped when it is not already on and its pulse
+would break a minimum time::
+
+   skip = (st[fp] != On) and (base < on_f or (st[fp] == Mod and !last[fp]))
+
+A skipped phase gets an amount of zero. The second term of ``skip`` extends
+the rule of the microarchitecture notes, and this rule overrides it. Outside
+an N change the newest phase either held the last position of the plan
+before, where its off edge was capped to leave min_off, or it was skipped and
+is Off. After an N change it can come from the middle of a chain with an off
+edge up to one tick before the subcycle start, so it waits for one subcycle.
+The phase is then Off for a whole subcycle, which is longer than min_off
+under the limits below.
+
+The state follows from the amount a (base, or zero when skipped)::
+
+   a == Sf   On
+   a == 0    Off
+   else      Mod
+
+In terms of transitions this gives:
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - position
+     - condition
+     - to
+   * - any
+     - 0
+     - a == Sf
+     - On
+   * - any
+     - 0
+     - 0 < a < Sf, not skipped
+     - Mod
+   * - any
+     - 0
+     - skipped or c <= 0
+     - Off
+   * - On
+     - 1 to N-1
+     - i < q and i < N-1
+     - On
+   * - On
+     - 1 to N-1
+     - i == q with m > 0, or i == N-1 and i < q
+     - Mod
+   * - On
+     - 1 to N-1
+     - otherwise
+     - Off
+   * - Off, Mod or Tri
+     - 1 to N-1
+     - always
+     - Off
+   * - any
+     - n >= N
+     - always
+     - Tri
+
+A phase in the last position can never be On, so every chain ends with an
+off edge at least min_off before the oldest phase becomes newest again. At
+most one phase is Mod in any plan, which the checker asserts.
+
+Trims
+~~~~~
+
+Only the Mod phase takes its balance trim (``bal_dist_trim``, signed fine
+LSB, sampled with the token). It is clipped so that the phase stays Mod and
+keeps the minimum times::
+
+   lo = (i == 0 and st[n] != On) ? on_f : 1
+   hi = (cap == Sf) ? Sf - 1 : cap
+   a  = clamp(a + trim[n], lo, hi)
+
+Trims of On, Off and Tri phases are ignored.
+
+Residue, pointer and flags
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+::
+
+   delivered = sum of a over all phases
+   d         = c - delivered
+   bound     = P << 11                  (four periods)
+   r         = clamp(d, -bound, bound)
+   reached   = (d >= bound) or (d <= -bound)
+   saturated = r > Sf
+   fp        = skip ? fp : (fp + 1) mod N
+   st[n]     = state of phase n, Tri for n >= N
+   last[n]   = (n < N) and (i == N-1)
+
+A skip therefore rotates slot ownership by one subcycle. The skipped phase
+stays newest, every later phase fires one subcycle later, every phase still
+takes its turn, and no phase period is shortened.
+
+``dist_comp_saturated`` is the saturated flag of the latest plan. A plan with
+``reached`` set raises ``dist_residue_error``, which stays high until reset,
+and adds one to ``dist_residue_errors``, which saturates at 65535. Note that
+``reached`` holds exactly when the stored residue equals plus or minus the
+bound.
+
+Fine fraction
+~~~~~~~~~~~~~
+
+The Mod phase carries its off edge in the plan, with ``ht`` and ``scale`` the
+active copies of the clock high time and the delay-line scale::
+
+   off_tick = a >> 9
+   f        = a & 511
+   f <  ht:   falling = 0,  x = f
+   f >= ht:   falling = 1,  x = f - ht
+   taps     = min(511, (x*scale + 2^14) >> 15)
+
+On, Off and Tri phases carry zero in off_tick, falling and taps.
+
+The tap count is computed from the final amount, trim and clip included, but
+without a multiplier after the clip. Clock 8 forms the products of scale with
+the fraction of c, with ht and with the fraction of every trim. Clock 9 adds
+them into the tap count of every fraction that the Mod phase can end with
+(the fraction of c plus the trim fraction, the trim fraction alone for a
+capped amount, and the clip values 1 and 511), and clock 10 only selects.
+
+Active configuration
+--------------------
+
+The distributor keeps active copies of min_on, min_off and P from ``cfg``,
+of the scale from ``cal_dist_scale`` and of the high time from
+``cal_dist_high_time``. They are copied when a token with ``tag.apply``
+arrives, and that token already uses the new values. They are also copied in
+every clock in which ``switching`` is low, so the first token after a start
+sees the programmed values.
+
+Limits
+~~~~~~
+
+The plan keeps the minimum times only when the configuration leaves room for
+them. Software must program min_on + min_off <= S for the shortest subcycle
+of every N in use (at P = 64 and N = 8 that is 8 ticks). The RTL is not
+checked outside this range.
+
+N change
+--------
+
+An N change is the first token whose ``tag.count`` differs from the token
+before. The residue is kept, so nothing commanded is lost.
+
+* The firing order of the remaining phases is kept. When N grows, fp is
+  unchanged and the added phases (N_old to N-1) take the positions just
+  before the newest in firing order, so they fire next after the present
+  rotation. When N falls and fp names a shed phase, the next remaining phase
+  in firing order is phase 0, so fp becomes 0.
+* Phases n >= N are Tri from the first plan of the new N and deliver nothing.
+  The DPWM keeps a shed phase low from the start of that subcycle and
+  tri-states it at the point where its next slot would have begun.
+* An added phase enters with st = Tri, which is not On, so it only fires as
+  the newest phase. It leaves tri-state at that first on edge (the DPWM does
+  this).
+* A remaining phase that was On continues in its new position under the
+  ordinary chain rule.
+
+Restart and switching low
+-------------------------
+
+The ``restart`` input ends every phase's present period. A clock with
+``restart`` high or ``switching`` low marks a restart as pending. The next
+token to arrive (a token arriving in that same clock included) takes it and
+is planned as if r, fp and every last[n] were zero and every st[n] were Off.
+A token already in the pipeline when the restart comes is planned and stored
+as usual. While a restart is pending or a restarted token is in the
+pipeline, ``dist_comb_residue`` reads zero and ``dist_comp_saturated`` is
+low, so the comb adds nothing of the old residue.
+
+A token that arrives while ``switching`` is low gets a plan with every phase
+n < N Off and every other phase Tri. It stores r = 0, fp = 0 and every phase
+Off, and it never sets the residue error.
+
+The hold bit of the tag is not used by the distributor.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - clk, rst_n
+     - in
+     - logic
+     - clock and core reset
+   * - cfg
+     - in
+     - cfg_t
+     - min_on, min_off and period are read
+   * - switching
+     - in
+     - logic
+     - low while switching is stopped
+   * - restart
+     - in
+     - logic
+     - grid restart, one clock
+   * - comb_dist_ctok
+     - in
+     - ctok_t
+     - command c with its tag, end of clock 7
+   * - bal_dist_trim
+     - in
+     - trim_t x 8
+     - balance trims, fine LSB
+   * - cal_dist_scale
+     - in
+     - 16 bits
+     - taps per tick, 10 fraction bits
+   * - cal_dist_high_time
+     - in
+     - 9 bits
+     - clock high time, fine LSB
+   * - dist_dpwm_plan
+     - out
+     - plan_t
+     - plan, valid one clock at the end of clock 10
+   * - dist_comb_residue
+     - out
+     - residue_t
+     - residue of the latest plan, from clock 11
+   * - dist_comp_saturated
+     - out
+     - logic
+     - residue above one subcycle, from clock 11
+   * - dist_residue_error
+     - out
+     - logic
+     - residue reached its bound, sticky until reset
+   * - dist_residue_errors
+     - out
+     - 16 bits
+     - number of plans that reached the bound, saturating
+
+Verification
+------------
+
+The testbench ``tb_dist`` drives tokens straight into ``wv_dist`` and
+compares every plan field, the residue, the firing pointer and the flags
+with the reference model's distributor step. The checker ``wv_dist_chk`` is
+bound to the unit and asserts:
+
+* residue conservation, r = clamp(c - delivered) for every plan, with the
+  delivered sum rebuilt from the plan states and the Mod amount, and the
+  saturation flag against it,
+* at most one Mod phase per plan, with an off tick inside the subcycle,
+* Tri exactly for the phases at or above N, and no On or Mod while stopped,
+* a newest pulse of at least min_on, or none,
+* an off edge of the last position at least min_off before the subcycle end,
+  and never On in the last position,
+* a phase that is On or Mod without being newest was On in the plan before,
+  so it turns on only as the newest phase and has one on edge and one off
+  edge per period,
+* a newest phase that was Mod in the plan before held the last position,
+* the firing pointer advances after every plan except a skip,
+* one plan per token, three clocks after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - dist_directed
+     - commands of 0 and of full N at every N from 1 to 8 and P of 64, 100
+       and 256, the residue fed back at N of 5 and 7, min-on skipping with
+       rotation at N of 2 and 8 (every phase must fire), trims at their clip
+       limits, the residue bound and saturation, N changes with chains in
+       flight, restart at every clock offset from a token, switching low,
+       tokens two and three clocks apart, apply of new minimum times and
+       calibration, reset at every clock offset from a token, followed by
+       random traffic
+   * - dist_random
+     - 60000 random tokens mixing all of the above on a second seed
+
+Both runs count the special cases they reach (skips, skips after an N
+change, low and high trim clips, full chains, restarts, stopped tokens, N
+changes, saturation, bound) and fail if any count is zero.

@@ -1,0 +1,218 @@
+// Assertions on the distributor, bound to every wv_dist instance.
+module wv_dist_chk
+  import wv_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input ctok_t                    comb_dist_ctok,
+    input plan_t                    dist_dpwm_plan,
+    input residue_t                 residue,         // stored residue, before the restart mask
+    input logic                     saturated,
+    input cmd_t                     command,         // stage 10, same clock as the plan
+    input logic                     running,
+    input logic                     restart,
+    input fine_t                    sublen,
+    input tick_t                    period,
+    input fine_t    [NumPhases-1:0] amount,
+    input phase_t                   pointer_used,    // stage 9, one clock before the plan
+    input phase_t                   pointer,
+    input logic     [ MinTimeW-1:0] min_on,          // as the token found them
+    input logic     [ MinTimeW-1:0] min_off
+);
+
+  localparam int unsigned DiffW = CmdW + 2;
+
+  typedef logic signed [DiffW-1:0] diff_t;
+
+  logic                       plan_valid;
+  count_t                     count;
+  phase_t                     newest;
+  fine_t                      min_on_plan;
+  fine_t                      min_off_plan;
+
+  // Minimum times of the token, three clocks before its plan
+  phase_t                     pointer_used_q;
+  logic   [2:0][MinTimeW-1:0] min_on_q;
+  logic   [2:0][MinTimeW-1:0] min_off_q;
+
+  always_ff @(posedge clk) begin
+    pointer_used_q <= pointer_used;
+    min_on_q       <= {min_on_q[1:0], min_on};
+    min_off_q      <= {min_off_q[1:0], min_off};
+  end
+
+  assign plan_valid   = dist_dpwm_plan.valid;
+  assign count        = dist_dpwm_plan.tag.count;
+  assign newest       = pointer_used_q;
+  assign min_on_plan  = fine_t'({min_on_q[2], FineFracW'(0)});
+  assign min_off_plan = fine_t'({min_off_q[2], FineFracW'(0)});
+
+  // ONE PLAN PER TOKEN, FIXED LATENCY
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_dist_ctok.valid |=> !comb_dist_ctok.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_dist_ctok.valid |-> ##3 dist_dpwm_plan.valid);
+
+  assert property (@(posedge clk) disable iff (!rst_n) dist_dpwm_plan.valid |-> $past(
+      comb_dist_ctok.valid, 3
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_dist_ctok.valid |-> ##3 dist_dpwm_plan.tag == $past(
+      comb_dist_ctok.tag, 3
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    comb_dist_ctok.valid |-> comb_dist_ctok.tag.count inside {[1 : NumPhases]});
+
+  // PREVIOUS PLAN
+  phase_state_e [NumPhases-1:0] previous_q;
+  logic         [NumPhases-1:0] previous_last_q;
+  phase_state_e [NumPhases-1:0] previous;
+  logic         [NumPhases-1:0] previous_last;
+  count_t       [NumPhases-1:0] position;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      previous[n] = restart ? PhOff : previous_q[n];
+      previous_last[n] = restart ? 1'b0 : previous_last_q[n];
+      position[n] = count_t'((int'(newest) - n + int'(count)) % (count == 0 ? 1 : int'(count)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_q      <= {NumPhases{PhOff}};
+      previous_last_q <= '0;
+    end else if (plan_valid) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        previous_q[n] <= running ? dist_dpwm_plan.phase[n].state : PhOff;
+        previous_last_q[n] <= running && n < int'(count) && position[n] == count - 1'b1;
+      end
+    end
+  end
+
+  // PLAN SHAPE
+  int unsigned mod_count;
+
+  always_comb begin
+    mod_count = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      mod_count += int'(dist_dpwm_plan.phase[n].state == PhMod);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) plan_valid |-> mod_count <= 1);
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_phase
+    phase_plan_t plan;
+    logic        on_now;
+    logic        is_newest;
+    logic        is_last;
+
+    assign plan = dist_dpwm_plan.phase[n];
+    assign on_now = plan.state inside {PhOn, PhMod};
+    assign is_newest = n == int'(newest);
+    assign is_last = position[n] == count - 1'b1;
+
+    // shed and stopped phases
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid |-> (n >= int'(count)) == (plan.state == PhTri));
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && !running |-> plan.state inside {PhOff, PhTri});
+
+    // off edge fields
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && plan.state != PhMod |-> plan.off_tick == '0 && !plan.falling && plan.taps == '0);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && plan.state == PhMod |->
+        plan.off_tick == amount[n][FineW-1:FineFracW] && amount[n] > '0 && amount[n] < sublen);
+
+    // Two-edge rule: a phase turns on only as the newest phase.
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && on_now && !is_newest |-> previous[n] == PhOn);
+
+    // newest pulse at least min on, or skipped
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && running && is_newest && plan.state == PhMod && previous[n] != PhOn |->
+        amount[n] >= min_on_plan);
+
+    // newest phase off long enough since its last off edge
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && running && is_newest && on_now && previous[n] == PhMod |-> previous_last[n]);
+
+    // last position leaves min off before the next slot
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && running && is_last && plan.state == PhMod |->
+        amount[n] <= sublen - min_off_plan);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid && running && is_last |-> plan.state != PhOn);
+  end
+
+  // RESIDUE CONSERVATION
+  diff_t delivered;
+  diff_t difference;
+  diff_t bound;
+  diff_t expected;
+
+  always_comb begin
+    delivered = '0;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (dist_dpwm_plan.phase[n].state == PhOn) delivered += diff_t'(sublen);
+      if (dist_dpwm_plan.phase[n].state == PhMod) delivered += diff_t'(amount[n]);
+    end
+    difference = diff_t'(command) - delivered;
+    bound = diff_t'(period) <<< (FineFracW + 2);
+    expected = difference > bound ? bound : difference < -bound ? -bound : difference;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && running |=> diff_t'(residue) == $past(
+      expected
+  ));
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && !running |=> residue == '0 && !saturated);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && running |=> saturated == (diff_t'(residue) > diff_t'($past(
+      sublen
+  ))));
+
+  // ROTATION
+  // A skipped newest phase keeps the pointer, any other plan advances it.
+  logic newest_fired;
+
+  assign newest_fired = dist_dpwm_plan.phase[newest].state != PhOff;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && running && !newest_fired && previous[newest] != PhOn |-> pointer == newest);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    plan_valid && running && newest_fired |->
+      count_t'(pointer) == ((count_t'(newest) + 1'b1 == count) ? '0 : count_t'(newest) + 1'b1));
+
+endmodule
+
+bind wv_dist wv_dist_chk u_dist_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .comb_dist_ctok(comb_dist_ctok),
+    .dist_dpwm_plan(dist_dpwm_plan),
+    .residue       (residue_q),
+    .saturated     (saturated_q),
+    .command       (command_s10),
+    .running       (running_s10),
+    .restart       (restart_s10),
+    .sublen        (sublen_s10),
+    .period        (period_s10),
+    .amount        (phase_amount_s10),
+    .pointer_used  (pointer_s9),
+    .pointer       (pointer_q),
+    .min_on        (min_on_now),
+    .min_off       (min_off_now)
+);

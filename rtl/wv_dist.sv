@@ -1,0 +1,415 @@
+// Duty distributor: division, per-phase plan, residue and flags.
+module wv_dist
+  import wv_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  cfg_t                     cfg,
+    input  logic                     switching,
+    input  logic                     restart,
+    input  ctok_t                    comb_dist_ctok,
+    input  trim_t    [NumPhases-1:0] bal_dist_trim,
+    input  logic     [   ScaleW-1:0] cal_dist_scale,
+    input  logic     [FineFracW-1:0] cal_dist_high_time,
+    output plan_t                    dist_dpwm_plan,
+    output residue_t                 dist_comb_residue,
+    output logic                     dist_comp_saturated,
+    output logic                     dist_residue_error,
+    output logic     [         15:0] dist_residue_errors
+);
+
+  localparam int unsigned DiffW = CmdW + 1;  // c minus delivered
+  localparam int unsigned BoundShift = FineFracW + 2;  // four periods
+
+  typedef logic signed [DiffW-1:0] diff_t;
+
+  // ACTIVE CONFIGURATION
+  logic                  load_config;
+  logic  [ MinTimeW-1:0] min_on_q;
+  logic  [ MinTimeW-1:0] min_off_q;
+  tick_t                 period_q;
+  logic  [   ScaleW-1:0] scale_q;
+  logic  [FineFracW-1:0] high_time_q;
+
+  // The apply token itself plans with the values it brings.
+  assign load_config = !switching || (comb_dist_ctok.valid && comb_dist_ctok.tag.apply);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_on_q    <= '0;
+      min_off_q   <= '0;
+      period_q    <= '0;
+      scale_q     <= '0;
+      high_time_q <= '0;
+    end else if (load_config) begin
+      min_on_q    <= cfg.min_on;
+      min_off_q   <= cfg.min_off;
+      period_q    <= cfg.period;
+      scale_q     <= cal_dist_scale;
+      high_time_q <= cal_dist_high_time;
+    end
+  end
+
+  logic  [ MinTimeW-1:0] min_on_now;
+  logic  [ MinTimeW-1:0] min_off_now;
+  tick_t                 period_now;
+  logic  [   ScaleW-1:0] scale_now;
+  logic  [FineFracW-1:0] high_time_now;
+
+  assign min_on_now    = load_config ? cfg.min_on : min_on_q;
+  assign min_off_now   = load_config ? cfg.min_off : min_off_q;
+  assign period_now    = load_config ? cfg.period : period_q;
+  assign scale_now     = load_config ? cal_dist_scale : scale_q;
+  assign high_time_now = load_config ? cal_dist_high_time : high_time_q;
+
+  // RESTART
+  logic restart_event;
+  logic restart_pending_q;
+  logic restart_now;
+
+  assign restart_event = restart || !switching;
+  assign restart_now   = restart_pending_q || restart_event;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+    end else begin
+      restart_pending_q <= comb_dist_ctok.valid ? 1'b0 : restart_now;
+    end
+  end
+
+  // CLOCK 8: TAKE THE TOKEN
+  logic [NumPhases-1:0][FineFracW-1:0] trim_frac;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      trim_frac[n] = bal_dist_trim[n][FineFracW-1:0];
+    end
+  end
+
+  logic                  valid_s8;
+  tag_t                  tag_s8;
+  cmd_t                  command_s8;
+  logic                  running_s8;
+  logic                  restart_s8;
+  fine_t                 sublen_s8;
+  fine_t                 min_on_s8;
+  fine_t                 last_cap_s8;
+  tick_t                 period_s8;
+  trim_t [NumPhases-1:0] trim_s8;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s8 <= 1'b0;
+    end else begin
+      valid_s8 <= comb_dist_ctok.valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_s8      <= '0;
+      command_s8  <= '0;
+      running_s8  <= 1'b0;
+      restart_s8  <= 1'b0;
+      sublen_s8   <= '0;
+      min_on_s8   <= '0;
+      last_cap_s8 <= '0;
+      period_s8   <= '0;
+      trim_s8     <= '0;
+    end else if (comb_dist_ctok.valid) begin
+      tag_s8      <= comb_dist_ctok.tag;
+      command_s8  <= comb_dist_ctok.command;
+      running_s8  <= switching;
+      restart_s8  <= restart_now;
+      sublen_s8   <= {comb_dist_ctok.tag.sublen, FineFracW'(0)};
+      min_on_s8   <= fine_t'({min_on_now, FineFracW'(0)});
+      last_cap_s8 <= {comb_dist_ctok.tag.sublen - tick_t'(min_off_now), FineFracW'(0)};
+      period_s8   <= period_now;
+      trim_s8     <= bal_dist_trim;
+    end
+  end
+
+  // CLOCKS 8 AND 9: DIVISION AND FINE PRODUCTS
+  count_t                               quotient_s9;
+  fine_t                                remainder_s9;
+  logic   [NumPhases-1:0][TapFineW-1:0] taps_sum_s9;
+  logic   [NumPhases-1:0]               falling_sum_s9;
+  logic   [NumPhases-1:0][TapFineW-1:0] taps_trim_s9;
+  logic   [NumPhases-1:0]               falling_trim_s9;
+  logic   [ TapFineW-1:0]               taps_one_s9;
+  logic                                 falling_one_s9;
+  logic   [ TapFineW-1:0]               taps_max_s9;
+  logic                                 falling_zero_s9;
+
+  wv_dist_div u_div (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .div_in_valid    (comb_dist_ctok.valid),
+      .div_in_command  (comb_dist_ctok.command),
+      .div_in_sublen   (comb_dist_ctok.tag.sublen),
+      .div_in_count    (comb_dist_ctok.tag.count),
+      .div_quotient_s9 (quotient_s9),
+      .div_remainder_s9(remainder_s9)
+  );
+
+  wv_dist_fine u_fine (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .fine_in_valid       (comb_dist_ctok.valid),
+      .fine_in_fraction    (comb_dist_ctok.command[FineFracW-1:0]),
+      .fine_in_trim_frac   (trim_frac),
+      .fine_in_scale       (scale_now),
+      .fine_in_high_time   (high_time_now),
+      .fine_taps_sum_s9    (taps_sum_s9),
+      .fine_falling_sum_s9 (falling_sum_s9),
+      .fine_taps_trim_s9   (taps_trim_s9),
+      .fine_falling_trim_s9(falling_trim_s9),
+      .fine_taps_one_s9    (taps_one_s9),
+      .fine_falling_one_s9 (falling_one_s9),
+      .fine_taps_max_s9    (taps_max_s9),
+      .fine_falling_zero_s9(falling_zero_s9)
+  );
+
+  // CLOCK 9: FIRING POINTER IN USE
+  phase_t pointer_q;
+  phase_t pointer_s8;
+
+  // A pointer at or above a smaller N names a shed phase, and the next
+  // remaining phase in firing order is phase 0.
+  assign pointer_s8 = (restart_s8 || count_t'(pointer_q) >= tag_s8.count) ? '0 : pointer_q;
+
+  logic   valid_s9;
+  tag_t   tag_s9;
+  cmd_t   command_s9;
+  logic   running_s9;
+  logic   restart_s9;
+  fine_t  sublen_s9;
+  tick_t  period_s9;
+  phase_t pointer_s9;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s9 <= 1'b0;
+    end else begin
+      valid_s9 <= valid_s8;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_s9     <= '0;
+      command_s9 <= '0;
+      running_s9 <= 1'b0;
+      restart_s9 <= 1'b0;
+      sublen_s9  <= '0;
+      period_s9  <= '0;
+      pointer_s9 <= '0;
+    end else if (valid_s8) begin
+      tag_s9     <= tag_s8;
+      command_s9 <= command_s8;
+      running_s9 <= running_s8;
+      restart_s9 <= restart_s8;
+      sublen_s9  <= sublen_s8;
+      period_s9  <= period_s8;
+      pointer_s9 <= pointer_s8;
+    end
+  end
+
+  // PHASE MACHINES
+  logic [NumPhases-1:0] phase_skip;
+  logic [NumPhases-1:0] phase_full;
+  phase_plan_t [NumPhases-1:0] phase_plan_s10;
+  fine_t [NumPhases-1:0] phase_amount_s10;
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_phase
+    wv_dist_phase #(
+        .Index(n)
+    ) u_phase (
+        .clk                     (clk),
+        .rst_n                   (rst_n),
+        .phase_in_valid_s8       (valid_s8),
+        .phase_in_restart_s8     (restart_s8),
+        .phase_in_count_s8       (tag_s8.count),
+        .phase_in_pointer_s8     (pointer_s8),
+        .phase_in_sublen_s8      (sublen_s8),
+        .phase_in_min_on_s8      (min_on_s8),
+        .phase_in_last_cap_s8    (last_cap_s8),
+        .phase_in_trim_s8        (trim_s8[n]),
+        .phase_in_valid_s9       (valid_s9),
+        .phase_in_running_s9     (running_s9),
+        .phase_in_quotient_s9    (quotient_s9),
+        .phase_in_remainder_s9   (remainder_s9),
+        .phase_in_taps_sum_s9    (taps_sum_s9[n]),
+        .phase_in_falling_sum_s9 (falling_sum_s9[n]),
+        .phase_in_taps_trim_s9   (taps_trim_s9[n]),
+        .phase_in_falling_trim_s9(falling_trim_s9[n]),
+        .phase_in_taps_one_s9    (taps_one_s9),
+        .phase_in_falling_one_s9 (falling_one_s9),
+        .phase_in_taps_max_s9    (taps_max_s9),
+        .phase_in_falling_zero_s9(falling_zero_s9),
+        .phase_skip              (phase_skip[n]),
+        .phase_full              (phase_full[n]),
+        .phase_plan_s10          (phase_plan_s10[n]),
+        .phase_amount_s10        (phase_amount_s10[n])
+    );
+  end
+
+  // CLOCK 10: POINTER, ON COUNT, PLAN
+  logic skip;
+  count_t full_count;
+  phase_t pointer_next;
+  logic [CountW+TickW-1:0] full_ticks;
+
+  assign skip = |phase_skip;
+
+  always_comb begin
+    full_count = '0;
+    for (int n = 0; n < NumPhases; n++) begin
+      full_count = full_count + count_t'(phase_full[n]);
+    end
+  end
+
+  assign full_ticks = full_count * sublen_s9[FineW-1:FineFracW];
+
+  always_comb begin
+    if (!running_s9) begin
+      pointer_next = '0;
+    end else if (skip) begin
+      pointer_next = pointer_s9;
+    end else if (count_t'(pointer_s9) + 1'b1 >= tag_s9.count) begin
+      pointer_next = '0;
+    end else begin
+      pointer_next = pointer_s9 + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (valid_s9) begin
+      pointer_q <= pointer_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dist_dpwm_plan.valid <= 1'b0;
+    end else begin
+      dist_dpwm_plan.valid <= valid_s9;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dist_dpwm_plan.tag <= '0;
+    end else if (valid_s9) begin
+      dist_dpwm_plan.tag <= tag_s9;
+    end
+  end
+
+  assign dist_dpwm_plan.phase = phase_plan_s10;
+
+  logic                     valid_s10;
+  cmd_t                     command_s10;
+  logic                     running_s10;
+  logic                     restart_s10;
+  fine_t                    sublen_s10;
+  tick_t                    period_s10;
+  logic  [CountW+TickW-1:0] full_ticks_s10;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s10 <= 1'b0;
+    end else begin
+      valid_s10 <= valid_s9;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      command_s10    <= '0;
+      running_s10    <= 1'b0;
+      restart_s10    <= 1'b0;
+      sublen_s10     <= '0;
+      period_s10     <= '0;
+      full_ticks_s10 <= '0;
+    end else if (valid_s9) begin
+      command_s10    <= command_s9;
+      running_s10    <= running_s9;
+      restart_s10    <= restart_s9;
+      sublen_s10     <= sublen_s9;
+      period_s10     <= period_s9;
+      full_ticks_s10 <= full_ticks;
+    end
+  end
+
+  // CLOCK 11: RESIDUE AND FLAGS
+  // At most one phase is Mod, so the OR of the amounts is their sum. The
+  // bound is always above Sf, so the saturation compare can skip the clamp.
+  fine_t    modulated;
+  diff_t    difference;
+  diff_t    bound;
+  logic     reached_high;
+  logic     reached_low;
+  residue_t residue;
+
+  always_comb begin
+    modulated = '0;
+    for (int n = 0; n < NumPhases; n++) begin
+      modulated = modulated | phase_amount_s10[n];
+    end
+  end
+
+  assign difference = diff_t'(command_s10) - diff_t'({full_ticks_s10, FineFracW'(0)})
+      - diff_t'(modulated);
+  assign bound = diff_t'({period_s10, BoundShift'(0)});
+  assign reached_high = difference >= bound;
+  assign reached_low = difference <= -bound;
+  assign residue = reached_high ? residue_t'(bound) : reached_low ? residue_t'(-bound)
+                 : residue_t'(difference);
+
+  residue_t residue_q;
+  logic     saturated_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      residue_q   <= '0;
+      saturated_q <= 1'b0;
+    end else if (valid_s10) begin
+      residue_q   <= running_s10 ? residue : '0;
+      saturated_q <= running_s10 && difference > diff_t'(sublen_s10);
+    end
+  end
+
+  logic reached;
+
+  assign reached = valid_s10 && running_s10 && (reached_high || reached_low);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dist_residue_error  <= 1'b0;
+      dist_residue_errors <= '0;
+    end else if (reached) begin
+      dist_residue_error  <= 1'b1;
+      dist_residue_errors <= dist_residue_errors + {15'd0, dist_residue_errors != '1};
+    end
+  end
+
+  // OUTPUTS
+  // The comb must not add the old residue once a restart is on its way.
+  logic clear_outputs;
+
+  assign clear_outputs = restart_pending_q || (valid_s8 && restart_s8) ||
+      (valid_s9 && restart_s9) || (valid_s10 && restart_s10);
+
+  assign dist_comb_residue = clear_outputs ? '0 : residue_q;
+  assign dist_comp_saturated = !clear_outputs && saturated_q;
+
+  // Only the timing fields of the configuration are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cfg;
+  assign unused_cfg = ^cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
