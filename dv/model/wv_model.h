@@ -37,11 +37,16 @@ int wvm_comb_last_output(void);
 void wvm_dist_reset(void);
 void wvm_dist_config(int min_on, int min_off, int period, int scale, int high_time);
 // One plan. state: 0 Off, 1 On, 2 Mod, 3 Tri. Returns the new residue.
+// error is high when this plan reached the residue bound.
 int wvm_dist_step(int command, int count, int sublen, int switching, int restart,
                   const int *trim, int *state, int *off_tick, int *falling, int *taps,
                   int *saturated, int *error);
 int wvm_dist_residue(void);
 int wvm_dist_firing_pointer(void);
+// Residue errors counted since reset, and one phase's on-time in the latest
+// plan in fine LSB after trim.
+int wvm_dist_error_count(void);
+int wvm_dist_ontime(int phase);
 
 // Dither
 void wvm_dither_reset(void);

@@ -1,0 +1,9 @@
+MODEL_SOURCES := dv/model/wv_model_trim.c dv/model/wv_model_comp.c dv/model/wv_model_comb.c \
+                 dv/model/wv_model_dither.c dv/model/wv_model_dist.c
+
+TESTS += test-model_selftest
+test-model_selftest:
+	@mkdir -p $(BUILD)/model_selftest
+	gcc -std=c11 -O2 -Wall -Wextra -Idv/model -o $(BUILD)/model_selftest/test_model \
+	  dv/model/test_model.c $(MODEL_SOURCES)
+	dv/scripts/run_test.sh model_selftest 60 $(BUILD)/model_selftest/test_model

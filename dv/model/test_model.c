@@ -1,0 +1,605 @@
+#include <stdio.h>
+
+#include "wv_model.h"
+
+static int checks;
+static int failures;
+
+static void check(const char *what, long long got, long long want) {
+  checks++;
+  if (got != want) {
+    failures++;
+    printf("FAIL %s: got %lld, want %lld\n", what, got, want);
+  }
+}
+
+// V TRIM
+static void test_vtrim(void) {
+  wvm_vtrim_reset();
+
+  // unity gain, offset and rounding
+  wvm_vtrim_config(0, 16384, 0, 0, 0);
+  check("vtrim unity", wvm_vtrim_step(100, 0, 0), 1600);
+  wvm_vtrim_config(32, 24576, 0, 0, 0);
+  check("vtrim gain 1.5", wvm_vtrim_step(100, 0, 0), 2352);
+  wvm_vtrim_config(0, 1, 0, 0, 0);
+  check("vtrim round down", wvm_vtrim_step(1, 0, 0), 0);
+  wvm_vtrim_config(17, 8192, 0, 0, 0);
+  check("vtrim half at -1", wvm_vtrim_step(1, 0, 0), 0);
+  wvm_vtrim_config(17, 8193, 0, 0, 0);
+  check("vtrim floor below -1/2", wvm_vtrim_step(1, 0, 0), -1);
+  wvm_vtrim_config(0xFFFF, 16384, 0, 0, 0);  // 16-bit pattern of -1
+  check("vtrim offset sign", wvm_vtrim_step(2, 0, 0), 33);
+
+  // saturation at 18 bits
+  wvm_vtrim_config(-32768, 65535, 0, 0, 0);
+  check("vtrim sat high", wvm_vtrim_step(4095, 0, 0), 131071);
+  wvm_vtrim_config(32767, 65535, 0, 0, 0);
+  check("vtrim large negative", wvm_vtrim_step(0, 0, 0), -131066);
+
+  // two-entry table converging on the mean of 100 and 90
+  wvm_vtrim_reset();
+  wvm_vtrim_config(0, 16384, 1, 0, 1);
+  check("ripple s1", wvm_vtrim_step(100, 0, 1), 1600);
+  check("ripple t0 s1", wvm_vtrim_ripple(0), 800);
+  check("ripple s2", wvm_vtrim_step(90, 1, 1), 1440);
+  check("ripple t1 s2", wvm_vtrim_ripple(1), -80);
+  check("ripple s3", wvm_vtrim_step(100, 0, 1), 800);
+  check("ripple t0 s3", wvm_vtrim_ripple(0), 80);
+  check("ripple s4", wvm_vtrim_step(90, 1, 1), 1520);
+  check("ripple t1 s4", wvm_vtrim_ripple(1), -80);
+  check("ripple s5", wvm_vtrim_step(100, 0, 1), 1520);
+  check("ripple s6", wvm_vtrim_step(90, 1, 1), 1520);
+
+  // frozen learning keeps the table
+  check("frozen sample", wvm_vtrim_step(50, 0, 0), 720);
+  check("frozen table", wvm_vtrim_ripple(0), 80);
+
+  // restart clears table and history
+  wvm_vtrim_restart();
+  check("restart t0", wvm_vtrim_ripple(0), 0);
+  check("restart t1", wvm_vtrim_ripple(1), 0);
+  check("restart sample", wvm_vtrim_step(100, 0, 0), 1600);
+
+  // learning filter with shift 2, odd average floors
+  wvm_vtrim_reset();
+  wvm_vtrim_config(0, 16384, 1, 2, 1);
+  check("shift2 s1", wvm_vtrim_step(100, 0, 1), 1600);
+  check("shift2 t0", wvm_vtrim_ripple(0), 200);
+  wvm_vtrim_step(90, 1, 1);
+  check("shift2 t1", wvm_vtrim_ripple(1), -20);
+  check("shift2 s3", wvm_vtrim_step(99, 0, 1), 1384);
+  check("shift2 t0 again", wvm_vtrim_ripple(0), 168);
+  wvm_vtrim_step(91, 1, 1);  // avg (1584 + 1456) / 2 = 1520, (-44) >>> 2
+  check("shift2 t1 again", wvm_vtrim_ripple(1), -31);
+  wvm_vtrim_step(90, 1, 1);  // avg floor(3024 / 2) = 1512, (-72 + 31) >>> 2 = -11
+  check("shift2 floor", wvm_vtrim_ripple(1), -42);
+
+  // table entry saturates at 12 bits
+  wvm_vtrim_reset();
+  wvm_vtrim_config(0, 16384, 1, 0, 1);
+  wvm_vtrim_step(4095, 0, 1);
+  check("ripple sat high", wvm_vtrim_ripple(0), 2047);
+  wvm_vtrim_reset();
+  wvm_vtrim_config(32767, 16384, 1, 0, 1);
+  wvm_vtrim_step(0, 0, 1);  // avg floor(-32767 / 2) = -16384
+  check("ripple sat low", wvm_vtrim_ripple(0), -2048);
+
+  // one-entry table stays zero
+  wvm_vtrim_reset();
+  wvm_vtrim_config(0, 16384, 0, 0, 1);
+  wvm_vtrim_step(100, 0, 1);
+  wvm_vtrim_step(37, 0, 1);
+  check("single entry", wvm_vtrim_ripple(0), 0);
+  check("single entry sample", wvm_vtrim_step(37, 0, 1), 592);
+
+  // learning disabled
+  wvm_vtrim_reset();
+  wvm_vtrim_config(0, 16384, 1, 0, 0);
+  wvm_vtrim_step(100, 0, 1);
+  check("learning off", wvm_vtrim_ripple(0), 0);
+}
+
+// I TRIM
+static void test_itrim(void) {
+  check("itrim unity", wvm_itrim(512, 0, 16384), 8192);
+  check("itrim offset", wvm_itrim(0, 100, 16384), -100);
+  check("itrim offset sign", wvm_itrim(0, 0x3FFF, 16384), 1);
+  check("itrim gain 0.75", wvm_itrim(3, 4, 12288), 33);
+  check("itrim sat high", wvm_itrim(1023, -8192, 65535), 32767);
+  check("itrim large negative", wvm_itrim(0, 8191, 65535), -32764);
+}
+
+
+// COMPENSATOR
+static void comp_setup(int kp, int ki, int kd, int shift, int int_min, int int_max) {
+  wvm_comp_reset();
+  wvm_comp_bank(0, kp, ki, kd, shift, int_min, int_max);
+  wvm_comp_limits(100000, 64, 3);
+}
+
+static void test_comp(void) {
+  // P, I and D with shift 0, reference 100 ADC LSB
+  comp_setup(2, 1, 3, 0, 0, 100000);
+  check("comp e5", wvm_comp_step(1600, 1520, 1, 0, 0, 0), 30);
+  check("comp integ", wvm_comp_integrator(), 5LL << 16);
+  check("comp e5 again", wvm_comp_step(1600, 1520, 1, 0, 0, 0), 20);
+  check("comp e2", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 7);
+  check("comp e-2 low clamp", wvm_comp_step(1600, 1640, 1, 0, 0, 0), 0);
+  check("comp integ after e-2", wvm_comp_integrator(), 10LL << 16);
+  check("comp sat_lo holds", wvm_comp_step(1600, 1640, 1, 0, 0, 0), 6);
+  check("comp integ held", wvm_comp_integrator(), 10LL << 16);
+  check("comp runs again", wvm_comp_step(1600, 1640, 1, 0, 0, 0), 4);
+  check("comp invalid", wvm_comp_step(1600, 0, 0, 0, 0, 0), 4);
+  check("comp invalid integ", wvm_comp_integrator(), 8LL << 16);
+  check("comp zero bin +7", wvm_comp_step(1600, 1593, 1, 0, 0, 0), 14);
+  check("comp zero bin -8", wvm_comp_step(1600, 1608, 1, 0, 0, 0), 8);
+  check("comp -9 rounds to -1", wvm_comp_step(1600, 1609, 1, 0, 0, 0), 2);
+  check("comp integ -1", wvm_comp_integrator(), 7LL << 16);
+
+  // holds from the tag and the distributor
+  check("comp tag hold", wvm_comp_step(1600, 1520, 1, 0, 1, 0), 35);
+  check("comp tag hold integ", wvm_comp_integrator(), 7LL << 16);
+  check("comp dist hold", wvm_comp_step(1600, 1520, 1, 0, 0, 1), 17);
+  check("comp dist hold integ", wvm_comp_integrator(), 7LL << 16);
+
+  // output clamp at the smaller limit, integrator hold on sat_hi
+  comp_setup(2, 1, 3, 0, 0, 100000);
+  wvm_comp_limits(100, 64, 3);
+  check("comp clamp ontime_max", wvm_comp_step(1600, 0, 1, 0, 0, 0), 100);
+  check("comp clamp integ", wvm_comp_integrator(), 100LL << 16);
+  check("comp sat_hi holds", wvm_comp_step(1600, 0, 1, 0, 0, 0), 100);
+  check("comp sat_hi integ", wvm_comp_integrator(), 100LL << 16);
+  check("comp sat_hi lets I < 0", wvm_comp_step(1600, 1640, 1, 0, 0, 0), 0);
+  check("comp sat_hi I < 0 integ", wvm_comp_integrator(), 98LL << 16);
+  comp_setup(0, 0, 0, 0, -500000, 500000);
+  wvm_comp_limits(200000, 64, 3);
+  wvm_comp_preset(40000);
+  check("comp clamp period", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 31232);
+  wvm_comp_preset(150000);
+  wvm_comp_limits(200000, 256, 31);
+  check("comp clamp P 256", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 115200);
+
+  // integrator limits, negative limit given as a 20-bit pattern
+  comp_setup(0, 100, 0, 0, 50, 150);
+  check("comp int_max first", wvm_comp_step(1600, 1520, 1, 0, 0, 0), 150);
+  check("comp int_max", wvm_comp_step(1600, 1520, 1, 0, 0, 0), 150);
+  check("comp int_max integ", wvm_comp_integrator(), 150LL << 16);
+  for (int n = 0; n < 4; n++) wvm_comp_step(1600, 1760, 1, 0, 0, 0);
+  check("comp int_min integ", wvm_comp_integrator(), 50LL << 16);
+
+  // post-shift with floor
+  comp_setup(3, 0, 0, 2, -100000, 100000);
+  wvm_comp_preset(1000);
+  check("comp preset integ", wvm_comp_integrator(), 1000LL << 16);
+  check("comp shift 2 e5", wvm_comp_step(1600, 1520, 1, 0, 0, 0), 1003);
+  check("comp shift 2 e-5", wvm_comp_step(1600, 1680, 1, 0, 0, 0), 996);
+  comp_setup(65536 - 1, 0, 0, 20, -100000, 100000);  // shift above 16 counts as 16
+  wvm_comp_preset(1000);
+  check("comp shift 20", wvm_comp_step(1600, 0, 1, 0, 0, 0), 1099);
+
+  // error and difference saturate at 14 bits
+  comp_setup(1, 0, 1, 0, -100000, 100000);
+  wvm_comp_limits(262143, 256, 3);
+  wvm_comp_preset(20000);
+  check("comp e sat", wvm_comp_step(65535, 0x20000, 1, 0, 0, 0), 20000 + 8191 + 8191);
+  check("comp de sat", wvm_comp_step(0, 0x1FFFF, 1, 0, 0, 0), 20000 - 8192 - 8192);
+
+  // bumpless bank switch
+  comp_setup(2, 1, 3, 0, 0, 100000);
+  wvm_comp_bank(1, 10, 1, 0, 0, 0, 100000);
+  wvm_comp_step(1600, 1520, 1, 0, 0, 0);
+  check("comp before switch", wvm_comp_step(1600, 1520, 1, 0, 0, 0), 20);
+  check("comp switch keeps u", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 20);
+  check("comp switch integ", wvm_comp_integrator(), 0);
+  check("comp after switch", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 22);
+  check("comp switch ignores hold", wvm_comp_step(1600, 1520, 1, 0, 1, 1), 22);
+  check("comp switch ignores hold integ", wvm_comp_integrator(), 3LL << 16);
+  check("comp switch clamps integ", wvm_comp_step(1600, 1520, 1, 1, 0, 0), 50);
+  check("comp switch clamped integ", wvm_comp_integrator(), 0);
+  wvm_comp_reset();
+  wvm_comp_bank(2, 4, 0, 0, 0, 0xFFFF6, 10);
+  wvm_comp_limits(1000, 64, 3);
+  check("comp first token bank 2", wvm_comp_step(1600, 1568, 1, 2, 0, 0), 0);
+  check("comp first token integ", wvm_comp_integrator(), -(8LL << 16));
+
+  // random switches stay bumpless while the integrator is inside its limits
+  unsigned seed = 7;
+  int switches = 0;
+  int bumps = 0;
+  int bank_prev = 0;
+  int u_prev = 50000;
+  wvm_comp_reset();
+  wvm_comp_limits(262143, 256, 3);
+  for (int b = 0; b < 8; b++) wvm_comp_bank(b, 30 * b + 5, b + 1, 40 - b, b, -500000, 500000);
+  wvm_comp_preset(50000);
+  for (int n = 0; n < 4000; n++) {
+    seed = seed * 1103515245u + 12345u;
+    int bank = (seed >> 28) < 3 ? (int)((seed >> 16) & 7) : bank_prev;
+    int volt = 1600 + (int)((seed >> 4) % 161) - 80;
+    int u = wvm_comp_step(1600, volt, 1, bank, 0, 0);
+    long long integ = wvm_comp_integrator();
+    if (bank != bank_prev && integ > -(500000LL << 16) && integ < (500000LL << 16)) {
+      switches++;
+      bumps += u != u_prev;
+    }
+    bank_prev = bank;
+    u_prev = u;
+  }
+  check("comp random bumpless switches", bumps, 0);
+  check("comp random switches seen", switches > 500, 1);
+}
+
+
+// COMB
+static void test_comb(void) {
+  wvm_comb_reset();
+  check("comb N1", wvm_comb_step(1000, 1, 0, -5), 995);
+  check("comb N1 residue sign", wvm_comb_step(1000, 1, 0, 0x1FFFFF), 999);
+
+  // N = 2 rounds half up
+  wvm_comb_reset();
+  check("comb N2 first", wvm_comb_step(1000, 2, 0, 0), 500);
+  check("comb N2 half", wvm_comb_step(1001, 2, 0, 0), 1001);
+
+  // N = 3 window of three
+  wvm_comb_reset();
+  check("comb N3 s1", wvm_comb_step(300, 3, 0, 0), 100);
+  check("comb N3 s2", wvm_comb_step(600, 3, 0, 0), 300);
+  check("comb N3 s3", wvm_comb_step(900, 3, 0, 7), 607);
+  check("comb N3 s4", wvm_comb_step(1200, 3, 0, 0), 900);
+  check("comb N3 hold", wvm_comb_step(5000, 3, 1, 0), 900);
+  check("comb N3 after hold", wvm_comb_step(1500, 3, 0, 0), 1200);
+  check("comb last", wvm_comb_last_output(), 1200);
+
+  // N change refills with the last output
+  check("comb N3 to 2", wvm_comb_step(1000, 2, 0, 0), 1100);
+  check("comb N2 next", wvm_comb_step(1000, 2, 0, 0), 1000);
+  check("comb N2 to 8 held", wvm_comb_step(0, 8, 1, 0), 1000);
+  check("comb N8 step", wvm_comb_step(1800, 8, 0, 0), 1100);
+  check("comb N8 to 5", wvm_comb_step(1100, 5, 0, 0), 1100);
+
+  // N = 7 constant is 3 parts in 2^20 high
+  wvm_comb_reset();
+  int y = 0;
+  for (int n = 0; n < 7; n++) y = wvm_comb_step(262143, 7, 0, 0);
+  check("comb N7 largest", y, 262144);
+
+  // constant input settles to itself within N tokens
+  unsigned seed = 11;
+  int wrong = 0;
+  for (int trial = 0; trial < 400; trial++) {
+    seed = seed * 1103515245u + 12345u;
+    int count = 1 + (int)((seed >> 16) % 8);
+    int ontime = (int)((seed >> 3) % 131072);
+    wvm_comb_step(wvm_comb_last_output(), count, 0, 0);
+    for (int n = 0; n < count; n++) y = wvm_comb_step(ontime, count, 0, 0);
+    wrong += y != ontime;
+  }
+  check("comb settles", wrong, 0);
+}
+
+
+// DITHER
+static void test_dither(void) {
+  wvm_dither_reset();
+  check("dither whole taps", wvm_dither_step(0, 5 << 4), 5);
+  check("dither 1/2 first", wvm_dither_step(1, (7 << 4) | 8), 7);
+  check("dither 1/2 second", wvm_dither_step(1, (7 << 4) | 8), 8);
+  check("dither 1/2 third", wvm_dither_step(1, (7 << 4) | 8), 7);
+  check("dither phases apart", wvm_dither_step(2, (7 << 4) | 8), 7);
+  wvm_dither_step(3, 511);
+  check("dither code limit", wvm_dither_step(3, 511), 31);
+  wvm_dither_reset();
+  check("dither 30 no carry", wvm_dither_step(4, (30 << 4) | 15), 30);
+  check("dither 30 plus carry", wvm_dither_step(4, (30 << 4) | 15), 31);
+
+  // carries in every 16 steps equal the fraction
+  int wrong = 0;
+  for (int fraction = 0; fraction < 16; fraction++) {
+    wvm_dither_reset();
+    for (int n = 0; n < 5; n++) wvm_dither_step(6, (3 << 4) | (n * 5 % 16));
+    for (int window = 0; window < 3; window++) {
+      int carries = 0;
+      for (int n = 0; n < 16; n++) carries += wvm_dither_step(6, (3 << 4) | fraction) - 3;
+      wrong += carries != fraction;
+    }
+  }
+  check("dither carries", wrong, 0);
+}
+
+
+// DISTRIBUTOR
+static int plan_state[8];
+static int plan_tick[8];
+static int plan_falling[8];
+static int plan_taps[8];
+static int plan_saturated;
+static int plan_error;
+static const int no_trim[8];
+
+static int plan_switching(int command, int count, int sublen, int switching, int restart, const int *trim) {
+  return wvm_dist_step(command, count, sublen, switching, restart, trim, plan_state, plan_tick, plan_falling,
+                       plan_taps, &plan_saturated, &plan_error);
+}
+
+static int plan(int command, int count, int sublen, const int *trim) {
+  return plan_switching(command, count, sublen, 1, 0, trim);
+}
+
+static void check_states(const char *what, const char *want) {
+  char got[9];
+  for (int n = 0; n < 8; n++) got[n] = "0+M-"[plan_state[n] & 3];
+  got[8] = 0;
+  checks++;
+  for (int n = 0; n < 8; n++) {
+    if (got[n] != want[n]) {
+      failures++;
+      printf("FAIL %s: states %s, want %s\n", what, got, want);
+      return;
+    }
+  }
+}
+
+static void test_dist_directed(void) {
+  int trim[8] = {0};
+
+  // N = 2 at P = 64, S = 32 ticks (16384 fine), 42 taps per tick, high time half a tick
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  check("dist newest", plan(5000, 2, 32, no_trim), 0);
+  check_states("dist newest states", "M0------");
+  check("dist newest tick", plan_tick[0], 9);
+  check("dist newest falling", plan_falling[0], 1);
+  check("dist newest taps", plan_taps[0], 179);
+  check("dist newest ontime", wvm_dist_ontime(0), 5000);
+  check("dist pointer", wvm_dist_firing_pointer(), 1);
+
+  check("dist full subcycle", plan(20000, 2, 32, no_trim), 3616);
+  check_states("dist full states", "0+------");
+  check("dist full taps zero", plan_taps[1] + plan_tick[1] + plan_falling[1], 0);
+
+  check("dist chain", plan(20000, 2, 32, no_trim), 0);
+  check_states("dist chain states", "+M------");
+  check("dist chain tick", plan_tick[1], 7);
+  check("dist chain rising", plan_falling[1], 0);
+  check("dist chain taps", plan_taps[1], 42);
+
+  check("dist chain cap", plan(40000, 2, 32, no_trim), 8768);
+  check_states("dist chain cap states", "M+------");
+  check("dist cap tick", plan_tick[0], 29);
+  check("dist cap taps", plan_taps[0], 0);
+  check("dist cap not saturated", plan_saturated, 0);
+
+  // pulse below the minimum on time stays in the residue and keeps the pointer
+  check("dist skip", plan(1000, 2, 32, no_trim), 1000);
+  check_states("dist skip states", "00------");
+  check("dist skip pointer", wvm_dist_firing_pointer(), 0);
+  check("dist after skip", plan(2000, 2, 32, no_trim), 0);
+  check_states("dist after skip states", "M0------");
+  check("dist after skip pointer", wvm_dist_firing_pointer(), 1);
+  check("dist no pulse", plan(0, 2, 32, no_trim), 0);
+  check("dist no pulse pointer", wvm_dist_firing_pointer(), 1);
+
+  // balance trim on the modulated phase, clipped to the minimum on time and the subcycle
+  trim[1] = -1000;
+  check("dist trim low clip", plan(2000, 2, 32, trim), 464);
+  check("dist trim low ontime", wvm_dist_ontime(1), 1536);
+  trim[0] = 0x7FFFF;  // 19-bit pattern of -1
+  check("dist trim sign", plan(3000, 2, 32, trim), 1);
+  trim[1] = 20000;
+  check("dist trim high clip", plan(16000, 2, 32, trim), -383);
+  check_states("dist trim high states", "0M------");
+  trim[0] = 500;
+  trim[1] = 0;
+  check("dist chain broken by Mod", plan(20000, 2, 32, trim), 3616);
+  check_states("dist chain broken states", "+0------");
+  check("dist trim on chain", plan(20000, 2, 32, trim), -500);
+  check_states("dist trim on chain states", "M+------");
+  check("dist trim chain ontime", wvm_dist_ontime(0), 4116);
+  trim[0] = 20000;
+  plan(16384, 2, 32, no_trim);
+  check("dist trim chain cap", plan(30000, 2, 32, trim), 30000 - 16384 - 14848);
+
+  // one phase: cap at the minimum off time, residue bound and error
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  check("dist N1 cap", plan(32768, 1, 64, no_trim), 1536);
+  check_states("dist N1 cap states", "M-------");
+  check("dist N1 pointer", wvm_dist_firing_pointer(), 0);
+  plan(50000, 1, 64, no_trim);
+  check("dist N1 not saturated", plan_saturated, 0);
+  check("dist N1 no error", plan_error + wvm_dist_error_count(), 0);
+  check("dist bound high", plan(200000, 1, 64, no_trim), 131072);
+  check("dist bound saturated", plan_saturated, 1);
+  check("dist bound error", plan_error, 1);
+  check("dist bound count", wvm_dist_error_count(), 1);
+  check("dist bound low", plan(-150000, 1, 64, no_trim), -131072);
+  check("dist bound low count", wvm_dist_error_count(), 2);
+  plan(100, 1, 64, no_trim);
+  check("dist error per plan", plan_error, 0);
+  check("dist error count kept", wvm_dist_error_count(), 2);
+
+  // stopped switching clears residue and pointer
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  plan(5000, 4, 16, no_trim);
+  plan(20000, 4, 16, no_trim);
+  check("dist stop", plan_switching(20000, 4, 16, 0, 0, no_trim), 0);
+  check_states("dist stop states", "0000----");
+  check("dist stop pointer", wvm_dist_firing_pointer(), 0);
+  check("dist restart", plan_switching(20000, 4, 16, 1, 1, no_trim), 11808);
+  check_states("dist restart states", "+000----");
+  check("dist restart pointer", wvm_dist_firing_pointer(), 1);
+
+  // full N: the last position keeps the minimum off time
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  plan(16384, 2, 32, no_trim);
+  check("dist full N", plan(32768, 2, 32, no_trim), 1536);
+  check_states("dist full N states", "M+------");
+  check("dist full N last", wvm_dist_ontime(0), 14848);
+
+  // N falls with the newest phase in mid-chain: it waits one subcycle
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  plan(10752, 3, 21, no_trim);
+  check("dist N3 chain", plan(15752, 3, 21, no_trim), 0);
+  check_states("dist N3 chain states", "M+0-----");
+  check("dist N3 to 2", plan(20000, 2, 32, no_trim), 16384);
+  check_states("dist N3 to 2 states", "0M------");
+  check("dist N3 to 2 pointer", wvm_dist_firing_pointer(), 0);
+  check("dist N3 to 2 not saturated", plan_saturated, 0);
+  check("dist N2 after wait", plan(16384, 2, 32, no_trim), 0);
+  check_states("dist N2 after wait states", "+0------");
+
+  // N grows: added phases fire after the present rotation
+  check("dist N2 to 4", plan(10000, 4, 16, no_trim), 0);
+  check_states("dist N2 to 4 states", "M+00----");
+  check("dist N2 to 4 pointer", wvm_dist_firing_pointer(), 2);
+  check("dist N4 next", plan(10000, 4, 16, no_trim), 0);
+  check_states("dist N4 next states", "0M+0----");
+
+  // switching low never reports the bound
+  check("dist stopped", wvm_dist_step(2000000, 3, 21, 0, 0, no_trim, plan_state, plan_tick, plan_falling,
+                                      plan_taps, &plan_saturated, &plan_error), 0);
+  check("dist stopped flags", plan_error + plan_saturated, 0);
+  check_states("dist stopped states", "000-----");
+}
+
+
+static unsigned draw(unsigned *seed, unsigned range) {
+  *seed = *seed * 1103515245u + 12345u;
+  return (*seed >> 8) % range;
+}
+
+static int sublen(int period, int count, int subcycle) {
+  return (subcycle + 1) * period / count - subcycle * period / count;
+}
+
+// Comb and distributor in a loop with random commands, trims and N changes.
+// Every comb output must come out as on-time or stay in the residue.
+static void test_dist_random(void) {
+  unsigned seed = 5;
+  int trim[8];
+  int prev_state[8];
+  int breaks = 0;
+  int mods = 0;
+  int restarts = 0;
+  long long commanded = 0;
+  long long delivered = 0;
+  long long dropped = 0;
+
+  wvm_comb_reset();
+  wvm_dist_reset();
+  wvm_dist_config(3, 4, 100, 42 << 10, 260);
+  for (int n = 0; n < 8; n++) prev_state[n] = 0;
+  int count = 3;
+  int residue = 0;
+  int tokens = 0;
+  int reported = 0;
+  for (int period = 0; period < 4000; period++) {
+    if (draw(&seed, 8) == 0) count = 1 + (int)draw(&seed, 8);
+    int level = (int)draw(&seed, 100 * 512 - 5 * 512);
+    for (int k = 0; k < count; k++) {
+      int s = sublen(100, count, k);
+      int ontime = level + (int)draw(&seed, 2049) - 1024;
+      int switching = draw(&seed, 200) != 0;
+      int restart = draw(&seed, 100) == 0;
+      for (int n = 0; n < 8; n++) trim[n] = draw(&seed, 4) ? 0 : (int)draw(&seed, 4001) - 2000;
+
+      // A restart or a stopped token drops the old residue.
+      int fp = wvm_dist_firing_pointer();
+      if (restart || !switching) {
+        dropped += residue;
+        residue = 0;
+        fp = 0;
+        restarts++;
+        for (int n = 0; n < 8; n++) prev_state[n] = 0;
+      }
+      fp = fp < count ? fp : 0;
+      int command = wvm_comb_step(ontime < 0 ? 0 : ontime, count, draw(&seed, 16) == 0, residue);
+      commanded += command - residue;
+      residue = plan_switching(command, count, s, switching, restart, trim);
+      tokens++;
+
+      long long sum = 0;
+      int mod_phases = 0;
+      for (int n = 0; n < 8; n++) {
+        int a = wvm_dist_ontime(n);
+        int position = n < count ? (fp - n + count) % count : -1;
+        sum += a;
+        mod_phases += plan_state[n] == 2;
+        if (n >= count) breaks += plan_state[n] != 3 || a != 0;
+        else if (position > 0 && a != 0) breaks += prev_state[n] != 1;
+        if (position == 0 && a != 0 && prev_state[n] != 1) breaks += a < 3 * 512;
+        if (position == count - 1) breaks += a > s * 512 - 4 * 512;
+        breaks += (plan_state[n] == 1) != (a == s * 512);
+        breaks += (plan_state[n] == 0) != (a == 0 && n < count);
+        prev_state[n] = plan_state[n];
+      }
+      if (!switching) {
+        breaks += sum != 0 || residue != 0;
+        dropped += command;
+      }
+      mods += mod_phases;
+      breaks += mod_phases > 1;
+      delivered += sum;
+      breaks += switching && command - sum != residue;
+      if (breaks && !reported) {
+        reported = 1;
+        printf("dist random: first broken rule at token %d, N %d, pointer %d\n", tokens, count, fp);
+      }
+    }
+  }
+  check("dist random rules", breaks, 0);
+  check("dist random conservation", commanded, delivered + residue + dropped);
+  check("dist random no residue error", wvm_dist_error_count(), 0);
+  printf("dist random: %d tokens, %d Mod plans, %d restarts\n", tokens, mods, restarts);
+  check("dist random tokens", tokens > 8000 && mods > 4000 && restarts > 50, 1);
+
+  // Light load at N = 8: skipped pulses rotate the slots, so every phase fires in turn.
+  int fired[8] = {0};
+  int short_pulses = 0;
+  wvm_comb_reset();
+  wvm_dist_reset();
+  wvm_dist_config(4, 3, 64, 42 << 10, 256);
+  residue = 0;
+  for (int token = 0; token < 8 * 500; token++) {
+    int command = wvm_comb_step(1638, 8, 0, residue);
+    residue = plan(command, 8, 8, no_trim);
+    for (int n = 0; n < 8; n++) {
+      fired[n] += plan_state[n] == 2;
+      short_pulses += plan_state[n] == 2 && wvm_dist_ontime(n) < 2048;
+    }
+  }
+  int least = fired[0];
+  int most = fired[0];
+  for (int n = 1; n < 8; n++) {
+    least = fired[n] < least ? fired[n] : least;
+    most = fired[n] > most ? fired[n] : most;
+  }
+  check("dist rotation every phase fires", least > 0, 1);
+  check("dist rotation even", most - least <= 1, 1);
+  check("dist rotation no short pulse", short_pulses, 0);
+}
+
+int main(void) {
+  test_vtrim();
+  test_itrim();
+  test_comp();
+  test_comb();
+  test_dither();
+  test_dist_directed();
+  test_dist_random();
+
+  printf("%d checks, %d failed\n", checks, failures);
+  if (checks == 0) {
+    printf("RESULT FAIL no checks ran\n");
+  } else if (failures) {
+    printf("RESULT FAIL %d of %d checks\n", failures, checks);
+  } else {
+    printf("RESULT PASS\n");
+  }
+  return failures || !checks;
+}

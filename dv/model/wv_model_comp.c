@@ -1,0 +1,137 @@
+#include <stdint.h>
+
+#include "wv_model.h"
+
+// HELPERS
+static int64_t asr(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : ~(~value >> shift);
+}
+
+static int64_t sat(int64_t value, int width) {
+  int64_t high = ((int64_t)1 << (width - 1)) - 1;
+  int64_t low = -((int64_t)1 << (width - 1));
+  return value > high ? high : value < low ? low : value;
+}
+
+static int64_t clamp(int64_t value, int64_t low, int64_t high) {
+  return value > high ? high : value < low ? low : value;
+}
+
+static int64_t sext(int64_t value, int width) {
+  int64_t mask = ((int64_t)1 << width) - 1;
+  value &= mask;
+  return value & ((int64_t)1 << (width - 1)) ? value - mask - 1 : value;
+}
+
+static int64_t zext(int64_t value, int width) {
+  return value & (((int64_t)1 << width) - 1);
+}
+
+// BANKS AND LIMITS
+typedef struct {
+  int64_t kp;
+  int64_t ki;
+  int64_t kd;
+  int shift;
+  int64_t int_min;
+  int64_t int_max;
+} bank_t;
+
+static bank_t banks[8];
+static int64_t ontime_max;
+static int64_t period;
+static int64_t min_off;
+
+// LOOP STATE
+static int64_t integ;
+static int64_t u_prev;
+static int64_t e_prev;
+static int bank_prev;
+static int sat_hi;
+static int sat_lo;
+
+// Open point: the bank before the first token. We take 0, the reset value,
+// so a first token on another bank is a bank switch.
+void wvm_comp_reset(void) {
+  static const bank_t cleared = {0, 0, 0, 0, 0, 0};
+  for (int b = 0; b < 8; b++) banks[b] = cleared;
+  ontime_max = 0;
+  period = 0;
+  min_off = 0;
+  integ = 0;
+  u_prev = 0;
+  e_prev = 0;
+  bank_prev = 0;
+  sat_hi = 0;
+  sat_lo = 0;
+}
+
+void wvm_comp_bank(int bank, int kp, int ki, int kd, int shift, int int_min, int int_max) {
+  bank_t *entry = &banks[bank & 7];
+  entry->kp = sext(kp, 18);
+  entry->ki = sext(ki, 18);
+  entry->kd = sext(kd, 18);
+  entry->shift = (int)zext(shift, 5);
+  entry->int_min = sext(int_min, 20);
+  entry->int_max = sext(int_max, 20);
+}
+
+void wvm_comp_limits(int ontime, int period_ticks, int min_off_ticks) {
+  ontime_max = zext(ontime, 18);
+  period = zext(period_ticks, 9);
+  min_off = zext(min_off_ticks, 5);
+}
+
+void wvm_comp_preset(int ontime) {
+  integ = (int64_t)zext(ontime, 18) * 65536;
+  u_prev = zext(ontime, 18);
+  e_prev = 0;
+  sat_hi = 0;
+  sat_lo = 0;
+}
+
+long long wvm_comp_integrator(void) { return integ; }
+
+// PID STEP
+// Open point: which I the anti-windup test reads. We take this token's own
+// product next to the previous token's flags.
+int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, int dist_saturated) {
+  if (!sample_ok) return (int)u_prev;
+
+  int b = bank & 7;
+  const bank_t *k = &banks[b];
+  int sh = 16 - (k->shift < 16 ? k->shift : 16);
+  int64_t low = k->int_min * 65536;
+  int64_t high = k->int_max * 65536;
+
+  // error and products
+  int64_t e = sat(asr(zext(reference, 16) - sext(volt, 18) + 8, 4), 14);
+  int64_t de = sat(e - e_prev, 14);
+  int64_t p = k->kp * e;
+  int64_t i = k->ki * e;
+  int64_t d = k->kd * de;
+  int64_t p16 = p * ((int64_t)1 << sh);
+  int64_t i16 = i * ((int64_t)1 << sh);
+  int64_t d16 = d * ((int64_t)1 << sh);
+
+  // integrator
+  if (b != bank_prev) {
+    integ = clamp(u_prev * 65536 - p16 - d16, low, high);
+  } else {
+    int held = hold || dist_saturated || (sat_hi && i > 0) || (sat_lo && i < 0);
+    if (!held) integ = clamp(integ + i16, low, high);
+  }
+
+  // output clamp
+  int64_t u_raw = asr(integ + p16 + d16, 16);
+  int64_t umax = (period - min_off) * 512;
+  if (ontime_max < umax) umax = ontime_max;
+  int64_t u = clamp(u_raw, 0, umax);
+  sat_hi = u_raw > umax;
+  sat_lo = u_raw < 0;
+
+  e_prev = e;
+  u_prev = u;
+  bank_prev = b;
+  return (int)u;
+}

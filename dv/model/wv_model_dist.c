@@ -1,0 +1,168 @@
+#include <stdint.h>
+
+#include "wv_model.h"
+
+enum { PH_OFF = 0, PH_ON = 1, PH_MOD = 2, PH_TRI = 3 };
+
+// HELPERS
+static int64_t clamp(int64_t value, int64_t low, int64_t high) {
+  return value > high ? high : value < low ? low : value;
+}
+
+static int64_t sext(int64_t value, int width) {
+  int64_t mask = ((int64_t)1 << width) - 1;
+  value &= mask;
+  return value & ((int64_t)1 << (width - 1)) ? value - mask - 1 : value;
+}
+
+static int64_t zext(int64_t value, int width) {
+  return value & (((int64_t)1 << width) - 1);
+}
+
+// ACTIVE CONFIGURATION
+static int64_t min_on;
+static int64_t min_off;
+static int64_t period;
+static int64_t scale;
+static int64_t high_time;
+
+// PLAN STATE
+static int phase_state[8];
+static int last_position[8];  // held position N-1 in the plan before
+static int64_t amount[8];      // on-time of the latest plan, fine LSB
+static int64_t residue;
+static int firing;
+static int error_count;
+
+static void clear_plan_state(void) {
+  for (int n = 0; n < 8; n++) {
+    phase_state[n] = PH_OFF;
+    last_position[n] = 0;
+  }
+  residue = 0;
+  firing = 0;
+}
+
+void wvm_dist_reset(void) {
+  clear_plan_state();
+  for (int n = 0; n < 8; n++) amount[n] = 0;
+  error_count = 0;
+  min_on = 0;
+  min_off = 0;
+  period = 0;
+  scale = 0;
+  high_time = 0;
+}
+
+void wvm_dist_config(int min_on_ticks, int min_off_ticks, int period_ticks, int taps_scale, int high) {
+  min_on = zext(min_on_ticks, 5);
+  min_off = zext(min_off_ticks, 5);
+  period = zext(period_ticks, 9);
+  scale = zext(taps_scale, 16);
+  high_time = zext(high, 9);
+}
+
+int wvm_dist_residue(void) { return (int)residue; }
+
+int wvm_dist_firing_pointer(void) { return firing; }
+
+int wvm_dist_error_count(void) { return error_count; }
+
+int wvm_dist_ontime(int phase) { return (int)amount[phase & 7]; }
+
+// PLAN
+int wvm_dist_step(int command, int count, int sublen, int switching, int restart,
+                  const int *trim, int *state, int *off_tick, int *falling, int *taps,
+                  int *saturated, int *error) {
+  int n_count = count < 1 ? 1 : count > 8 ? 8 : count;
+  int64_t c = sext(command, 22);
+  int64_t sf = zext(sublen, 9) * 512;
+  int64_t on_f = min_on * 512;
+  int64_t off_f = min_off * 512;
+
+  for (int n = 0; n < 8; n++) {
+    amount[n] = 0;
+    off_tick[n] = 0;
+    falling[n] = 0;
+    taps[n] = 0;
+  }
+  *saturated = 0;
+  *error = 0;
+
+  // Switching stopped. Clearing last[] too is our choice, because the notes
+  // name only r, fp and st, and the pending restart hides the difference.
+  if (!switching) {
+    clear_plan_state();
+    for (int n = 0; n < 8; n++) state[n] = n < n_count ? PH_OFF : PH_TRI;
+    return 0;
+  }
+  if (restart) clear_plan_state();
+
+  // division
+  int64_t cp = c > 0 ? c : 0;
+  int64_t q = sublen > 0 ? (cp >> 9) / zext(sublen, 9) : 15;
+  q = q > 15 ? 15 : q;
+  q = q < n_count ? q : n_count;
+  int64_t m = cp - q * sf;
+
+  // newest phase
+  if (firing >= n_count) firing = 0;
+  int newest_state = phase_state[firing];
+  int64_t newest_cap = n_count == 1 ? sf - off_f : sf;
+  int64_t newest_base = q > 0 ? newest_cap : (m < newest_cap ? m : newest_cap);
+  int skip = newest_state != PH_ON &&
+             (newest_base < on_f || (newest_state == PH_MOD && !last_position[firing]));
+
+  // machines and trim
+  int next_state[8];
+  int next_last[8];
+  for (int n = 0; n < 8; n++) {
+    next_state[n] = PH_TRI;
+    next_last[n] = 0;
+  }
+  for (int n = 0; n < n_count; n++) {
+    int position = (firing - n + n_count) % n_count;
+    int ready = position == 0 || phase_state[n] == PH_ON;
+    int64_t cap = position == n_count - 1 ? sf - off_f : sf;
+    int64_t a = !ready ? 0 : position < q ? cap : position == q ? (m < cap ? m : cap) : 0;
+
+    if (position == 0 && skip) a = 0;
+    next_state[n] = a == sf ? PH_ON : a == 0 ? PH_OFF : PH_MOD;
+    if (next_state[n] == PH_MOD) {
+      int64_t low = position == 0 && phase_state[n] != PH_ON ? on_f : 1;
+      int64_t high = cap == sf ? sf - 1 : cap;
+      a = clamp(a + sext(trim[n], 19), low, high);
+    }
+    amount[n] = a;
+    next_last[n] = position == n_count - 1;
+  }
+
+  // residue, pointer and flags
+  int64_t delivered = 0;
+  for (int n = 0; n < n_count; n++) delivered += amount[n];
+  int64_t bound = period * 2048;
+  int64_t d = c - delivered;
+  residue = clamp(d, -bound, bound);
+  *error = d >= bound || d <= -bound;
+  if (*error && error_count < 65535) error_count++;
+  *saturated = residue > sf;
+  if (!skip) firing = (firing + 1) % n_count;
+
+  // fine fraction
+  for (int n = 0; n < 8; n++) {
+    phase_state[n] = next_state[n];
+    last_position[n] = next_last[n];
+    state[n] = next_state[n];
+    if (next_state[n] != PH_MOD) continue;
+    int64_t fraction = amount[n] & 511;
+    int64_t x = fraction;
+    off_tick[n] = (int)(amount[n] >> 9);
+    if (fraction >= high_time) {
+      falling[n] = 1;
+      x = fraction - high_time;
+    }
+    int64_t fine = (x * scale + (1 << 14)) >> 15;
+    taps[n] = (int)(fine < 511 ? fine : 511);
+  }
+  return (int)residue;
+}

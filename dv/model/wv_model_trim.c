@@ -1,0 +1,88 @@
+#include <stdint.h>
+
+#include "wv_model.h"
+
+// HELPERS
+static int64_t asr(int64_t value, int shift) {
+  return value >= 0 ? value >> shift : ~(~value >> shift);
+}
+
+static int64_t sat(int64_t value, int width) {
+  int64_t high = ((int64_t)1 << (width - 1)) - 1;
+  int64_t low = -((int64_t)1 << (width - 1));
+  return value > high ? high : value < low ? low : value;
+}
+
+static int64_t sext(int64_t value, int width) {
+  int64_t mask = ((int64_t)1 << width) - 1;
+  value &= mask;
+  return value & ((int64_t)1 << (width - 1)) ? value - mask - 1 : value;
+}
+
+static int64_t zext(int64_t value, int width) {
+  return value & (((int64_t)1 << width) - 1);
+}
+
+// V TRIM STATE
+static int64_t v_offset;
+static int64_t v_gain;
+static int ripple_steps;
+static int ripple_shift;
+static int ripple_enable;
+static int64_t ripple[8];
+static int64_t raw[8];  // last raw value per offset
+
+void wvm_vtrim_restart(void) {
+  for (int o = 0; o < 8; o++) {
+    ripple[o] = 0;
+    raw[o] = 0;
+  }
+}
+
+void wvm_vtrim_reset(void) {
+  v_offset = 0;
+  v_gain = 0;
+  ripple_steps = 0;
+  ripple_shift = 0;
+  ripple_enable = 0;
+  wvm_vtrim_restart();
+}
+
+void wvm_vtrim_config(int offset, int gain, int steps, int shift, int enable) {
+  v_offset = sext(offset, 16);
+  v_gain = zext(gain, 16);
+  ripple_steps = steps & 3;
+  ripple_shift = shift & 15;
+  ripple_enable = enable & 1;
+}
+
+int wvm_vtrim_ripple(int offset_index) {
+  return (int)ripple[offset_index & 7];
+}
+
+// V TRIM
+int wvm_vtrim_step(int adc, int offset_index, int learn) {
+  // Open point: an index at or above M (the marked token after M shrinks).
+  // We use the entry as given and leave its raw value out of the average.
+  int o = offset_index & 7;
+  int64_t d0 = (zext(adc, 12) << 4) - v_offset;
+  int64_t d = d0 - ripple[o];
+  int64_t v = sat(asr(d * v_gain + (1 << 13), 14), 18);
+
+  // Open point: whether avg sees this sample's own h[o]. We take the listed
+  // order (write first), which also keeps a one-entry table at zero.
+  if (ripple_enable && learn) {
+    int64_t sum = 0;
+    raw[o] = d0;
+    for (int n = 0; n < (1 << ripple_steps); n++) sum += raw[n];
+    int64_t avg = asr(sum, ripple_steps);
+    ripple[o] = sat(ripple[o] + asr(d0 - avg - ripple[o], ripple_shift), 12);
+  }
+  return (int)v;
+}
+
+// I TRIM
+int wvm_itrim(int adc, int i_offset, int i_gain) {
+  int64_t d = (zext(adc, 10) << 4) - sext(i_offset, 14);
+  return (int)sat(asr(d * zext(i_gain, 16) + (1 << 13), 14), 16);
+}
