@@ -8,7 +8,7 @@ VFLAGS    := --binary --timing --assert -j 0 -O2 -Wno-fatal \
              --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
 JOBS      ?= $(shell nproc)
-MUTANT_UNITS :=
+MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants synth pnr clean
 all: lint test elab
@@ -54,7 +54,7 @@ pnr:
 	$(ORFS)
 
 mutants:
-	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)"
+	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --scratch $(BUILD)/mutants
 
 clean:
 	rm -rf $(BUILD)
