@@ -135,9 +135,15 @@ clear tick. After that, a target whose nominal instant has already passed
 at once.
 
 ``v_lead`` must be at least 13 plus the ADC latency, and one more in the
-case above. A lead longer than a subcycle, or longer than a period, is
-allowed. The request then belongs to a subcycle two or more ahead, and the
+case above. The request may belong to a subcycle two or more ahead, and the
 tag names that subcycle.
+
+The DPWM holds one pending plan, so a plan must not arrive before the
+subcycle ahead of its own has started. With L the ADC latency and S the
+shortest subcycle, software must keep ``v_lead`` plus the largest ripple
+offset ``((M - 1) * S) >> ripple_steps`` at or below ``11 + L + S``. At
+P = 64 and N = 8 this leaves only M = 1 or 2, and M = 4 with
+``v_lead = 13 + L``. Blanking advances count against the same limit.
 
 When ``run`` falls the scheduler drops its target and a pending arm. The next
 rise of ``run`` starts again as above.

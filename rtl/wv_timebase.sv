@@ -16,7 +16,8 @@ module wv_timebase
     output count_t                                tb_count,
     output tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
     output logic                                  tb_ready,
-    output logic                                  tb_apply_done
+    output logic                                  tb_apply_done,
+    output tick_t                                 tb_period
 );
 
   // j*P for j up to 7 and P up to 256
@@ -152,6 +153,9 @@ module wv_timebase
   tick_t  tick_next;
   phase_t subcycle_next;
   logic   sub_next;
+
+  // Period in force, for units that must not follow a staged change
+  assign tb_period = table_period_q;
 
   assign wrap = running_q && (tb_tick == table_period_q - tick_t'(1));
   assign apply_now = armed_q && (!running_q || wrap);

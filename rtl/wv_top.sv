@@ -115,6 +115,7 @@ module wv_top
   count_t tb_count;
   tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts;
   logic tb_ready;
+  tick_t tb_period;
 
   // Switching enable is a direct control bit, not a staged field
   assign run = regs_cfg.enable & tb_ready;
@@ -134,7 +135,8 @@ module wv_top
       .tb_count            (tb_count),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
-      .tb_apply_done       (tb_apply_done)
+      .tb_apply_done       (tb_apply_done),
+      .tb_period           (tb_period)
   );
 
   // SENSE FRONT END
@@ -162,6 +164,7 @@ module wv_top
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
+      .tb_period             (tb_period),
       .tb_count              (tb_count),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (dpwm_sense_pending),
@@ -241,6 +244,7 @@ module wv_top
       .ref_comp_preset      (ref_comp_preset),
       .ref_comp_preset_value(ref_comp_preset_value),
       .dist_comp_saturated  (dist_comp_saturated),
+      .switching            (ref_switching),
       .comp_comb_utok       (comp_comb_utok)
   );
 

@@ -88,6 +88,7 @@ module tb_sense;
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
+      .tb_period             (cfg.period),
       .tb_count              (tb_count),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (pending),
@@ -244,7 +245,8 @@ module tb_sense;
       .tb_count            (rt_count),
       .tb_starts           (rt_starts),
       .tb_ready            (rt_ready),
-      .tb_apply_done       (rt_apply_done)
+      .tb_apply_done       (rt_apply_done),
+      .tb_period           ()
   );
 
   task automatic compare_timebase();

@@ -40,7 +40,8 @@ module tb_timebase;
       .tb_count            (tb_count),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
-      .tb_apply_done       (tb_apply_done)
+      .tb_apply_done       (tb_apply_done),
+      .tb_period           ()
   );
 
   // BOOKKEEPING
