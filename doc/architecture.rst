@@ -251,7 +251,9 @@ when it had sat_lo and I < 0. A token with an invalid sample outputs u_prev
 and changes no state. A preset, accepted only while switching is stopped,
 sets integ to ``preset << 16``, u_prev to the preset, e_prev to zero and clears
 both saturation flags. Integrator limits and umax are taken from the active
-copies, which the marked token updates.
+copies, which the marked token updates. While the outputs are stopped the
+active copies follow the staging registers, because an apply then takes
+effect without a marked token.
 
 Comb
 ~~~~
@@ -391,6 +393,21 @@ name. They are part of the specification and keep their names.
    * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start
      - timebase
      - tick in period, subcycle index, subcycle and period start strobes
+   * - tb_apply_done
+     - logic
+     - one-clock pulse at the period boundary where an apply took effect
+   * - run
+     - logic
+     - switching enabled and timebase ready, tokens flowing
+   * - core_rst_n
+     - logic
+     - clock-aligned core reset
+   * - ref_switching, ref_soft_start, ref_ramping
+     - logic
+     - outputs enabled, soft start ramp, any ramp in progress
+   * - ref_comp_preset, ref_comp_preset_value
+     - logic, ontime_t
+     - integrator preset strobe and value at soft start
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its

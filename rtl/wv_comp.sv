@@ -14,6 +14,7 @@ module wv_comp
     input  logic    ref_comp_preset,
     input  ontime_t ref_comp_preset_value,
     input  logic    dist_comp_saturated,
+    input  logic    switching,
     output utok_t   comp_comb_utok
 );
 
@@ -35,7 +36,9 @@ module wv_comp
   fine_t room_fine;
   ontime_t umax_next;
 
-  assign copy_en = !loaded_q || (sense_comp_vtok.valid && sense_comp_vtok.tag.apply);
+  // While the outputs are stopped an apply lands without a marked token, so
+  // the copies follow the staging registers until switching starts.
+  assign copy_en = !loaded_q || !switching || (sense_comp_vtok.valid && sense_comp_vtok.tag.apply);
 
   // Chain room is P minus the minimum off time, never below zero
   assign room_ticks = cfg.period - TickW'(cfg.min_off);

@@ -55,6 +55,7 @@ module tb_comp;
       .ref_comp_preset      (preset),
       .ref_comp_preset_value(preset_value),
       .dist_comp_saturated  (dist_saturated),
+      .switching            (1'b1),
       .comp_comb_utok       (utok)
   );
 
