@@ -19,6 +19,12 @@ module wv_ref_chk
     input logic        ref_settled
 );
 
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // FAST PORT HANDSHAKE
   // A reset held low from time zero gives the flops no falling edge, so they
   // take it on the first clock. The check starts after that clock.
@@ -29,29 +35,29 @@ module wv_ref_chk
   assert property (@(posedge clk) armed && !rst_n |-> !cmd_ready);
   assert property (@(posedge clk) rst_req |-> !cmd_ready);
 
-  assert property (@(posedge clk) disable iff (!rst_n) !loaded |-> !cmd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !loaded |-> !cmd_ready);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     loaded && !(cmd_valid && cmd_ready) && !(tb_apply_done && target_written) |=>
       $stable(
       target_req
   ));
 
   // RAMP NEVER OVERSHOOTS
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ramp_moving && ramp <= ramp_target |=> ramp <= $past(
       ramp_target
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ramp_moving && ramp >= ramp_target |=> ramp >= $past(
       ramp_target
   ));
 
   // SOFT START ORDER
-  assert property (@(posedge clk) disable iff (!rst_n) ref_comp_preset |-> !ref_switching);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ref_comp_preset |-> !ref_switching);
 
-  assert property (@(posedge clk) disable iff (!rst_n) ref_settled |-> ref_switching);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ref_settled |-> ref_switching);
 
 endmodule
 
