@@ -11,24 +11,30 @@ module wv_comb_chk
     input count_t              last_count
 );
 
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // TOKEN SPACING AND RANGE
   // The refill of one token reads y_last, which the token before writes at
   // clock 7, so two tokens may never arrive on consecutive clocks.
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comp_comb_utok.valid |=> !comp_comb_utok.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comp_comb_utok.valid |-> comp_comb_utok.tag.count inside {[1 : NumPhases]});
 
   // LATENCY AND ONE OUTPUT PER INPUT
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comp_comb_utok.valid |-> ##2 comb_dist_ctok.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) comb_dist_ctok.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) comb_dist_ctok.valid |-> $past(
       comp_comb_utok.valid, 2
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comp_comb_utok.valid |-> ##2 comb_dist_ctok.tag == $past(
       comp_comb_utok.tag, 2
   ));
@@ -43,7 +49,7 @@ module wv_comb_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     last_count inside {[1 : NumPhases]} |-> sum == history_total);
 
 endmodule

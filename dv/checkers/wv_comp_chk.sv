@@ -10,6 +10,12 @@ module wv_comp_chk
     input logic    preset_pending
 );
 
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // CLOCKS SINCE RESET AND SINCE THE LAST TOKEN
   logic [2:0] age_q;
   logic [2:0] since_token_q;
@@ -46,26 +52,26 @@ module wv_comp_chk
   // INPUT SPACING
   // The integrator and the saturation flags of one token are read by the
   // next, so tokens must be at least five clocks apart.
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sense_comp_vtok.valid |-> since_token_q >= 3'd5);
 
   // FIXED LATENCY, ONE OUTPUT PER INPUT
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     age_q >= 3'd4 |-> comp_comb_utok.valid == $past(
       sense_comp_vtok.valid, 4
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     age_q >= 3'd4 && comp_comb_utok.valid |-> comp_comb_utok.tag == $past(
       sense_comp_vtok.tag, 4
   ));
 
   // OUTPUT CLAMP
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comp_comb_utok.valid && comp_comb_utok.tag.sample_ok |-> comp_comb_utok.ontime <= umax);
 
   // A PRESET IS NEVER STARVED
-  assert property (@(posedge clk) disable iff (!rst_n) preset_wait_q <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) preset_wait_q <= 3'd4);
 
 endmodule
 

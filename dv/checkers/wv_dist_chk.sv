@@ -20,6 +20,12 @@ module wv_dist_chk
     input logic     [ MinTimeW-1:0] min_off
 );
 
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int unsigned DiffW = CmdW + 2;
 
   typedef logic signed [DiffW-1:0] diff_t;
@@ -48,22 +54,22 @@ module wv_dist_chk
   assign min_off_plan = fine_t'({min_off_q[2], FineFracW'(0)});
 
   // ONE PLAN PER TOKEN, FIXED LATENCY
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comb_dist_ctok.valid |=> !comb_dist_ctok.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comb_dist_ctok.valid |-> ##3 dist_dpwm_plan.valid);
 
-  assert property (@(posedge clk) disable iff (!rst_n) dist_dpwm_plan.valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dist_dpwm_plan.valid |-> $past(
       comb_dist_ctok.valid, 3
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comb_dist_ctok.valid |-> ##3 dist_dpwm_plan.tag == $past(
       comb_dist_ctok.tag, 3
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comb_dist_ctok.valid |-> comb_dist_ctok.tag.count inside {[1 : NumPhases]});
 
   // PREVIOUS PLAN
@@ -103,7 +109,7 @@ module wv_dist_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) plan_valid |-> mod_count <= 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) plan_valid |-> mod_count <= 1);
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     phase_plan_t plan;
@@ -117,39 +123,39 @@ module wv_dist_chk
     assign is_last = position[n] == count - 1'b1;
 
     // shed and stopped phases
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid |-> (n >= int'(count)) == (plan.state == PhTri));
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && !running |-> plan.state inside {PhOff, PhTri});
 
     // off edge fields
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && plan.state != PhMod |-> plan.off_tick == '0 && !plan.falling && plan.taps == '0);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && plan.state == PhMod |->
         plan.off_tick == amount[n][FineW-1:FineFracW] && amount[n] > '0 && amount[n] < sublen);
 
     // Two-edge rule: a phase turns on only as the newest phase.
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && on_now && !is_newest |-> previous[n] == PhOn);
 
     // newest pulse at least min on, or skipped
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && is_newest && plan.state == PhMod && previous[n] != PhOn |->
         amount[n] >= min_on_plan);
 
     // newest phase off long enough since its last off edge
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && is_newest && on_now && previous[n] == PhMod |-> previous_last[n]);
 
     // last position leaves min off before the next slot
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && is_last && plan.state == PhMod |->
         amount[n] <= sublen - min_off_plan);
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && is_last |-> plan.state != PhOn);
   end
 
@@ -170,15 +176,15 @@ module wv_dist_chk
     expected = difference > bound ? bound : difference < -bound ? -bound : difference;
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && running |=> diff_t'(residue) == $past(
       expected
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && !running |=> residue == '0 && !saturated);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && running |=> saturated == (diff_t'(residue) > diff_t'($past(
       sublen
   ))));
@@ -189,10 +195,10 @@ module wv_dist_chk
 
   assign newest_fired = dist_dpwm_plan.phase[newest].state != PhOff;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && running && !newest_fired && previous[newest] != PhOn |-> pointer == newest);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && running && newest_fired |->
       count_t'(pointer) == ((count_t'(newest) + 1'b1 == count) ? '0 : count_t'(newest) + 1'b1));
 

@@ -17,6 +17,12 @@ module wv_dpwm_chk
     input logic  [NumPhases-1:0][TapW-1:0] fine_code
 );
 
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int unsigned PinDelay = 2;  // clocks from decision to pin
 
   // PIN SAMPLES
@@ -54,11 +60,11 @@ module wv_dpwm_chk
   assign min_off_pin = min_off_delay[PinDelay-1];
 
   // EDGE REGISTERS
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && pending_valid |-> tb_sub_start);
 
   // RESET HOLD
-  assert property (@(posedge clk) disable iff (!rst_n) dpwm_rst_safe |-> pwm_oe == '0 && pwm == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dpwm_rst_safe |-> pwm_oe == '0 && pwm == '0);
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     int unsigned high_clocks;
@@ -97,38 +103,38 @@ module wv_dpwm_chk
     end
 
     // two-edge rule, one on edge per period
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rose |-> (period_delay[PinDelay-1] || period_rises == 0));
 
     // minimum on and off times at the pin
-    assert property (@(posedge clk) disable iff (!rst_n) fell |-> high_clocks >= int'(min_on_pin));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fell |-> high_clocks >= int'(min_on_pin));
 
-    assert property (@(posedge clk) disable iff (!rst_n) rose && pwm_oe[n] && $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose && pwm_oe[n] && $past(
         pwm_oe[n]
     ) |-> low_clocks >= int'(min_off_pin) + int'(fine_off));
 
     // code stable from a tick before to a tick after every coarse edge
-    assert property (@(posedge clk) disable iff (!rst_n) (rose || fell) |-> $stable(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (rose || fell) |-> $stable(
         fine_code[n]
     ) ##1 $stable(
         fine_code[n]
     ));
 
-    assert property (@(posedge clk) disable iff (!rst_n) rose |-> fine_code[n] == '0);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose |-> fine_code[n] == '0);
 
     // tri-state
-    assert property (@(posedge clk) disable iff (!rst_n) !pwm_oe[n] |-> !pwm[n] && !pwm_mid[n]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pwm_oe[n] |-> !pwm[n] && !pwm_mid[n]);
 
-    assert property (@(posedge clk) disable iff (!rst_n) !$past(pwm_oe[n]) && pwm_oe[n] |-> rose);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(pwm_oe[n]) && pwm_oe[n] |-> rose);
 
-    assert property (@(posedge clk) disable iff (!rst_n) $past(
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         pwm_oe[n]
     ) && !pwm_oe[n] |-> !$past(
         pwm[n]
     ));
 
     // no on edge decided under the reset hold
-    assert property (@(posedge clk) disable iff (!rst_n) rose |-> !$past(rst_req, PinDelay));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose |-> !$past(rst_req, PinDelay));
   end
 
 endmodule

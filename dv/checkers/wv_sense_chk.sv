@@ -19,10 +19,16 @@ module wv_sense_chk
     input logic   [NumPhases-1:0]                request_waiting
 );
 
-  // V REQUESTS
-  assert property (@(posedge clk) disable iff (!rst_n) vadc_req |-> $past(run));
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
 
-  assert property (@(posedge clk) disable iff (!rst_n) vadc_req |-> !$past(
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // V REQUESTS
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vadc_req |-> $past(run));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vadc_req |-> !$past(
       vadc_req, 1
   ) && !$past(
       vadc_req, 2
@@ -50,8 +56,8 @@ module wv_sense_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= 16'd2);
-  assert property (@(posedge clk) disable iff (!rst_n) !hold_overrun);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_flight <= 16'd2);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !hold_overrun);
 
   // REQUEST TAG
   tick_t  expected_sublen;
@@ -68,14 +74,14 @@ module wv_sense_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     vadc_req |-> sched_tag.count inside {[1 : NumPhases]}
                  && CountW'(sched_tag.bank) == sched_tag.count - count_t'(1)
                  && CountW'(sched_tag.subcycle) < sched_tag.count
                  && sched_tag.sublen == expected_sublen);
 
   // TOKENS
-  assert property (@(posedge clk) disable iff (!rst_n) sense_comp_vtok.valid |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sense_comp_vtok.valid |-> !$past(
       sense_comp_vtok.valid, 1
   ) && !$past(
       sense_comp_vtok.valid, 2
@@ -85,7 +91,7 @@ module wv_sense_chk
       sense_comp_vtok.valid, 4
   ));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sense_comp_vtok.valid && !sense_comp_vtok.tag.sample_ok |-> sense_comp_vtok.volt == '0);
 
   // One token per subcycle while run stays high
@@ -108,15 +114,15 @@ module wv_sense_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     run && seen_q && sense_comp_vtok.valid |-> sense_comp_vtok.tag.subcycle == expected_subcycle);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     run && seen_q && sense_comp_vtok.valid && !sense_comp_vtok.tag.apply
     |-> sense_comp_vtok.tag.count == last_tag_q.count);
 
   // TIMEBASE ARM
-  assert property (@(posedge clk) disable iff (!rst_n) sense_tb_apply_arm |-> !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sense_tb_apply_arm |-> !$past(
       sense_tb_apply_arm
   ) && sense_tb_apply_count inside {[1 : NumPhases]});
 
@@ -134,11 +140,11 @@ module wv_sense_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) (request_due & request_waiting) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) iadc_req |-> $past(run));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (request_due & request_waiting) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) iadc_req |-> $past(run));
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_wait
-    assert property (@(posedge clk) disable iff (!rst_n) wait_age_q[n] < 4'd8);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wait_age_q[n] < 4'd8);
   end
 
 endmodule

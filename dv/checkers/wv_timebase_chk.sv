@@ -17,43 +17,49 @@ module wv_timebase_chk
     input logic                                  tb_apply_done
 );
 
-  // COUNTER SEQUENCE
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> tb_tick < table_period);
+  // POWER-UP
+  // State is random until the first reset, so nothing is checked before it.
+  logic reset_seen = 1'b0;
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // COUNTER SEQUENCE
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running |-> tb_tick < table_period);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_count inside {[1 : NumPhases]} && count_t'(tb_subcycle) < tb_count);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_period_start |-> tb_sub_start && tb_tick == '0 && tb_subcycle == '0);
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_sub_start |-> tb_tick == tb_starts[phase_t'(tb_count-count_t'(1))][tb_subcycle]);
 
-  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
       running
   ) && !tb_period_start |-> tb_tick == $past(
       tb_tick
   ) + tick_t'(1));
 
-  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
       running
   ) && tb_sub_start && !tb_period_start |-> tb_subcycle == $past(
       tb_subcycle
   ) + phase_t'(1));
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     !running |-> !tb_sub_start && !tb_period_start && tb_tick == '0);
 
   // N AND THE TABLE HOLD WHILE RUNNING
-  assert property (@(posedge clk) disable iff (!rst_n) running && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
       running
   ) && tb_count != $past(
       tb_count
   ) |-> tb_period_start && tb_apply_done);
 
-  assert property (@(posedge clk) disable iff (!rst_n) running |-> tb_ready && $stable(tb_starts));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running |-> tb_ready && $stable(tb_starts));
 
-  assert property (@(posedge clk) disable iff (!rst_n) !enable |=> !running);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |=> !running);
 
 endmodule
 

@@ -1,0 +1,121 @@
+// Invariants of the top level at its pins, bound to wv_top.
+module wv_top_chk
+  import wv_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            core_rst_n,
+    input logic                            apb_rst_n,
+    input logic                            psel,
+    input logic                            penable,
+    input logic                            pwrite,
+    input logic  [         31:0]           prdata,
+    input logic                            pready,
+    input logic                            pslverr,
+    input logic                            vadc_req,
+    input logic                            iadc_req,
+    input logic                            cmd_ready,
+    input logic  [NumPhases-1:0]           pwm,
+    input logic  [NumPhases-1:0]           pwm_oe,
+    input logic  [NumPhases-1:0]           stage_en,
+    input logic  [NumPhases-1:0][TapW-1:0] fine_code,
+    input logic                            ring_en,
+    input logic                            fault,
+    input logic                            alert_n,
+    input vtok_t                           sense_comp_vtok,
+    input utok_t                           comp_comb_utok,
+    input plan_t                           dist_dpwm_plan,
+    input logic                            dpwm_edge_write
+);
+
+  function automatic int mod_phases(input plan_t plan);
+    int count;
+    count = 0;
+    for (int n = 0; n < NumPhases; n++) if (plan.phase[n].state == PhMod) count++;
+    return count;
+  endfunction
+
+  // Flops come up random, so nothing is checked before the first core reset.
+  logic started;
+  initial started = 1'b0;
+  always @(posedge clk) if (!core_rst_n) started <= 1'b1;
+
+  // APB
+  apb_ready_in_access :
+  assert property (@(posedge clk) disable iff (!started) (psel && penable) |-> pready);
+  apb_ready_only_in_access :
+  assert property (@(posedge clk) disable iff (!started) !(psel && penable) |-> !pready);
+  apb_error_only_with_ready :
+  assert property (@(posedge clk) disable iff (!started) pslverr |-> pready);
+  apb_read_data_zero :
+  assert property (@(posedge clk) disable iff (!started) !(psel && penable && !pwrite && !pslverr) |-> prdata == '0);
+
+  // OUTPUT STAGE
+  // Both clock edges, because an off edge may launch on the falling one.
+  for (genvar n = 0; n < NumPhases; n++) begin : g_phase
+    pwm_high_needs_enable_rise :
+    assert property (@(posedge clk) disable iff (!started) pwm[n] |-> pwm_oe[n]);
+    pwm_high_needs_enable_fall :
+    assert property (@(negedge clk) disable iff (!started) pwm[n] |-> pwm_oe[n]);
+  end
+
+  reset_outputs_safe :
+  assert property (@(posedge clk) disable iff (!started) !core_rst_n |-> (pwm_oe == '0 && stage_en == '0 && pwm == '0
+                                                   && fine_code == '0));
+
+  // RESET WINDOW
+  command_port_closed_in_reset :
+  assert property (@(posedge clk) disable iff (!started) !rst_n |-> !cmd_ready);
+  command_port_closed_in_core_reset :
+  assert property (@(posedge clk) disable iff (!started) !core_rst_n |-> !cmd_ready);
+
+  // SENSE REQUESTS
+  vadc_request_one_clock :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !started) vadc_req |=> !vadc_req);
+  no_requests_in_reset :
+  assert property (@(posedge clk) disable iff (!started) !core_rst_n |-> !vadc_req && !iadc_req);
+
+  // LOOP TOKENS
+  vtok_reaches_comb_in_four :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !started)
+                   sense_comp_vtok.valid |-> ##4 comp_comb_utok.valid);
+  edge_write_with_plan :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !started) dpwm_edge_write == dist_dpwm_plan.valid);
+  one_mod_phase_per_plan :
+  assert property (@(posedge clk) disable iff (!core_rst_n || !started)
+                   dist_dpwm_plan.valid |-> mod_phases(
+      dist_dpwm_plan
+  ) <= 1);
+
+  // OUTPUTS HELD IN THIS RELEASE
+  held_outputs :
+  assert property (@(posedge clk) disable iff (!started) !ring_en && !fault && alert_n);
+
+endmodule
+
+bind wv_top wv_top_chk u_wv_top_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .core_rst_n     (core_rst_n),
+    .apb_rst_n      (apb_rst_n),
+    .psel           (psel),
+    .penable        (penable),
+    .pwrite         (pwrite),
+    .prdata         (prdata),
+    .pready         (pready),
+    .pslverr        (pslverr),
+    .vadc_req       (vadc_req),
+    .iadc_req       (iadc_req),
+    .cmd_ready      (cmd_ready),
+    .pwm            (pwm),
+    .pwm_oe         (pwm_oe),
+    .stage_en       (stage_en),
+    .fine_code      (fine_code),
+    .ring_en        (ring_en),
+    .fault          (fault),
+    .alert_n        (alert_n),
+    .sense_comp_vtok(sense_comp_vtok),
+    .comp_comb_utok (comp_comb_utok),
+    .dist_dpwm_plan (dist_dpwm_plan),
+    .dpwm_edge_write(dpwm_edge_write)
+);
