@@ -64,27 +64,30 @@ Pending and active
 ~~~~~~~~~~~~~~~~~~
 
 ``dist_dpwm_plan`` is valid for one clock (end of loop clock 10). On the next
-rising edge (loop clock 11) the DPWM writes every phase's pending edge
-register (``edge_t``) with the plan after dither, and keeps the plan's
-``tag.subcycle``. ``dpwm_edge_write`` equals ``dist_dpwm_plan.valid``, so it
-is high when sampled on exactly the edge that writes the pending registers.
-Every valid plan is written, whatever the state of the output stage.
+rising edge (loop clock 11) the DPWM writes the plan after dither, with its
+``tag.subcycle``, into a two-entry pending queue of per-phase edge registers
+(``edge_t``). ``dpwm_edge_write`` equals ``dist_dpwm_plan.valid``, so it is
+high when sampled on exactly the edge that writes the queue. The dither
+steps on every valid plan. A plan is queued only while ``switching`` is high,
+and the queue is emptied in every clock in which ``switching`` is low, so a
+plan written before a stop is never used after the restart.
 
 In the clock in which ``tb_sub_start`` is high for subcycle k, the output
-stages use the pending register if it holds a plan for k, and the active
-register takes it on the edge that ends that clock. If no plan for k is
-pending, every phase is taken as Off for subcycle k. Every subcycle start
-empties the pending register, so a plan for another subcycle is dropped
-there. The register is also emptied in every clock in which ``switching`` is
-low, so a plan written before a stop is never used after the restart. The
-active register therefore shows the plan of subcycle k from the second tick
-of k up to and including the start tick of k+1.
+stages use the head of the queue if it holds a plan for k, and the active
+register takes it on the edge that ends that clock. If no plan for k is at
+the head, every phase is taken as Off for subcycle k. A head that is taken
+leaves the queue. A head that is neither for k nor for the subcycle after k
+leaves it too, because it came too late for its own start. A head for the
+subcycle after k stays. The active register shows the plan of subcycle k from
+the second tick of k up to and including the start tick of k+1.
+``dpwm_sense_pending`` shows the head, which keeps its fields after it is
+taken until the next plan arrives.
 
-The pending register holds one plan, so the plan for k must be written no
-earlier than the edge that ends the ``tb_sub_start`` clock of k-1 and no
-later than the edge at which ``tb_tick`` enters the start of k. The loop
-pipeline meets the late bound with two ticks to spare. A write that replaces
-a plan that never became active is flagged by the checker.
+The queue holds two plans, so the plan for k must be written no earlier than
+the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the
+edge at which ``tb_tick`` enters the start of k. The loop pipeline meets the
+late bound with two ticks to spare. A write into a full queue replaces its
+second entry, and the checker flags it.
 
 ``dpwm_sense_last_ontime[n]`` is the on-time in whole ticks of the latest
 completed pulse of phase n (off tick minus on tick as decided by the output

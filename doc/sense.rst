@@ -138,12 +138,12 @@ at once.
 case above. The request may belong to a subcycle two or more ahead, and the
 tag names that subcycle.
 
-The DPWM holds one pending plan, so a plan must not arrive before the
-subcycle ahead of its own has started. With L the ADC latency and S the
+The DPWM queues two pending plans, so a plan must not arrive before the
+subcycle two ahead of its own has started. With L the ADC latency and S the
 shortest subcycle, software must keep ``v_lead`` plus the largest ripple
-offset ``((M - 1) * S) >> ripple_steps`` at or below ``11 + L + S``. At
-P = 64 and N = 8 this leaves only M = 1 or 2, and M = 4 with
-``v_lead = 13 + L``. Blanking advances count against the same limit.
+offset ``((M - 1) * S) >> ripple_steps`` plus the largest blanking advance
+at or below ``11 + L + 2 * S``. At P = 64 and N = 8 that is
+``v_lead <= 17 + L`` with M = 8.
 
 When ``run`` falls the scheduler drops its target and a pending arm. The next
 rise of ``run`` starts again as above.

@@ -74,15 +74,33 @@ module wv_dpwm
   assign min_on_ticks = (min_on < GuardFloor) ? tick_t'(GuardFloor) : tick_t'(min_on);
   assign min_off_ticks = (min_off < GuardFloor) ? tick_t'(GuardFloor) : tick_t'(min_off);
 
-  // DITHER AND PENDING REGISTER
+  // DITHER AND PENDING QUEUE
+  // Two pending entries, because a long V lead with ripple offsets can bring
+  // the plan for the next subcycle before the present pending one is taken.
+  localparam int unsigned Depth = 2;
+
   logic [NumPhases-1:0][TapFracW-1:0] dither_q;
-  edge_t [NumPhases-1:0] pending_q;
-  phase_t pending_subcycle_q;
-  logic pending_valid_q;
+  edge_t [NumPhases-1:0] plan_edges;
+  edge_t [Depth-1:0][NumPhases-1:0] pending_q;
+  phase_t [Depth-1:0] pending_subcycle_q;
+  logic [Depth-1:0] pending_valid_q;
   logic pending_take;
+  logic write_slot;  // slot the incoming plan lands in after any take
+  logic write_en;
 
   assign dpwm_edge_write = dist_dpwm_plan.valid;
-  assign pending_take = tb_sub_start && pending_valid_q && (pending_subcycle_q == tb_subcycle);
+  phase_t next_subcycle;
+  logic   pending_stale;
+
+  assign pending_take = tb_sub_start && pending_valid_q[0]
+                        && (pending_subcycle_q[0] == tb_subcycle);
+
+  // A head that is neither for this subcycle nor the next one came too late
+  // for its own start, and it is dropped.
+  assign next_subcycle = (CountW'(tb_subcycle) + CountW'(1) >= tb_count)
+                         ? '0 : tb_subcycle + phase_t'(1);
+  assign pending_stale = tb_sub_start && pending_valid_q[0] && !pending_take
+                         && (pending_subcycle_q[0] != next_subcycle);
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_dither
     phase_plan_t plan;
@@ -103,38 +121,56 @@ module wv_dpwm
       end
     end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_q[n] <= '0;
-      end else if (dist_dpwm_plan.valid) begin
-        pending_q[n].state    <= plan.state;
-        pending_q[n].off_tick <= plan.off_tick;
-        pending_q[n].falling  <= plan.falling;
-        if (plan.state != PhMod) begin
-          pending_q[n].code <= '0;
-        end else if (code_sum[TapW]) begin
-          pending_q[n].code <= '1;
-        end else begin
-          pending_q[n].code <= code_sum[TapW-1:0];
-        end
+    always_comb begin
+      plan_edges[n].state    = plan.state;
+      plan_edges[n].off_tick = plan.off_tick;
+      plan_edges[n].falling  = plan.falling;
+      if (plan.state != PhMod) begin
+        plan_edges[n].code = '0;
+      end else if (code_sum[TapW]) begin
+        plan_edges[n].code = '1;
+      end else begin
+        plan_edges[n].code = code_sum[TapW-1:0];
       end
     end
   end
 
+  // A full queue overwrites its second entry, which the checker flags
+  always_comb begin
+    if (pending_take || pending_stale) begin
+      write_slot = pending_valid_q[1];
+    end else begin
+      write_slot = pending_valid_q[0];
+    end
+  end
+
+  assign write_en = switching && dist_dpwm_plan.valid;
+
   // Plans written while switching is low are dropped, because the timebase
-  // may stop with no subcycle start to empty the register, and a restart
-  // would otherwise pick up a plan from before the stop.
+  // may stop with no subcycle start to empty the queue, and a restart would
+  // otherwise pick up a plan from before the stop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending_valid_q    <= 1'b0;
+      pending_q          <= '0;
+      pending_valid_q    <= '0;
       pending_subcycle_q <= '0;
     end else if (!switching) begin
-      pending_valid_q <= 1'b0;
-    end else if (dist_dpwm_plan.valid) begin
-      pending_valid_q    <= 1'b1;
-      pending_subcycle_q <= dist_dpwm_plan.tag.subcycle;
-    end else if (tb_sub_start) begin
-      pending_valid_q <= 1'b0;
+      pending_valid_q <= '0;
+    end else begin
+      // The head keeps its fields after a take with nothing behind it, so
+      // the sense unit still sees the last plan.
+      if ((pending_take || pending_stale) && pending_valid_q[1]) begin
+        pending_q[0]          <= pending_q[1];
+        pending_subcycle_q[0] <= pending_subcycle_q[1];
+        pending_valid_q[1]    <= 1'b0;
+      end else if (pending_take || pending_stale) begin
+        pending_valid_q[0] <= 1'b0;
+      end
+      if (write_en) begin
+        pending_q[write_slot]          <= plan_edges;
+        pending_valid_q[write_slot]    <= 1'b1;
+        pending_subcycle_q[write_slot] <= dist_dpwm_plan.tag.subcycle;
+      end
     end
   end
 
@@ -149,7 +185,7 @@ module wv_dpwm
     if (!tb_sub_start) begin
       plan_now = active_q;
     end else if (pending_take) begin
-      plan_now = pending_q;
+      plan_now = pending_q[0];
     end else begin
       plan_now = '0;
     end
@@ -173,7 +209,7 @@ module wv_dpwm
     end
   end
 
-  assign dpwm_sense_pending = pending_q;
+  assign dpwm_sense_pending = pending_q[0];
   assign dpwm_sense_active  = active_q;
 
   // OUTPUT STAGES

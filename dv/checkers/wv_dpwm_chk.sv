@@ -7,7 +7,7 @@ module wv_dpwm_chk
     input logic                            rst_req,
     input logic                            tb_period_start,
     input logic                            plan_valid,
-    input logic                            pending_valid,
+    input logic  [          1:0]           pending_valid,
     input logic                            tb_sub_start,
     input tick_t                           min_on_ticks,
     input tick_t                           min_off_ticks,
@@ -61,7 +61,7 @@ module wv_dpwm_chk
 
   // EDGE REGISTERS
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && pending_valid |-> tb_sub_start);
+    plan_valid && (&pending_valid) |-> tb_sub_start);
 
   // RESET HOLD
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dpwm_rst_safe |-> pwm_oe == '0 && pwm == '0);
@@ -125,7 +125,9 @@ module wv_dpwm_chk
     // tri-state
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pwm_oe[n] |-> !pwm[n] && !pwm_mid[n]);
 
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(pwm_oe[n]) && pwm_oe[n] |-> rose);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(
+        pwm_oe[n]
+    ) && pwm_oe[n] |-> rose);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         pwm_oe[n]
@@ -134,7 +136,9 @@ module wv_dpwm_chk
     ));
 
     // no on edge decided under the reset hold
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose |-> !$past(rst_req, PinDelay));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose |-> !$past(
+        rst_req, PinDelay
+    ));
   end
 
 endmodule

@@ -135,10 +135,13 @@ module tb_dpwm;
   int model_code[NumPhases];
   int model_code_left[NumPhases];
   int model_last_on[NumPhases];
-  edge_t model_pending[NumPhases];
+  edge_t model_pending[NumPhases];  // head of the two-entry queue
+  edge_t model_second[NumPhases];
   edge_t model_active[NumPhases];
   bit model_pending_valid;
   int model_pending_sub;
+  bit model_second_valid;
+  int model_second_sub;
   int model_sub_tick;
   int model_min_on;
   int model_min_off;
@@ -184,6 +187,8 @@ module tb_dpwm;
     end
     model_pending_valid = 0;
     model_pending_sub = 0;
+    model_second_valid = 0;
+    model_second_sub = 0;
     model_sub_tick = AgeMax;
     model_min_on = 3;
     model_min_off = 3;
@@ -306,23 +311,47 @@ module tb_dpwm;
     if (tb_sub_start) begin
       for (int n = 0; n < NumPhases; n++) model_active[n] = now[n];
     end
-    if (plan.valid) begin
-      for (int n = 0; n < NumPhases; n++) begin
-        model_pending[n].state = plan.phase[n].state;
-        model_pending[n].off_tick = plan.phase[n].off_tick;
-        model_pending[n].falling = plan.phase[n].falling;
-        model_pending[n].code = '0;
-        if (plan.phase[n].state == PhMod) begin
-          model_pending[n].code = TapW'(wvm_dither_step(n, int'(plan.phase[n].taps)));
+    // Queue pop: a head taken at its subcycle start, or one that is neither
+    // for this subcycle nor the next
+    if (tb_sub_start && model_pending_valid) begin
+      int next_sub;
+      next_sub = (int'(tb_subcycle) + 1 >= int'(tb_count)) ? 0 : int'(tb_subcycle) + 1;
+      if (model_pending_sub == int'(tb_subcycle) || model_pending_sub != next_sub) begin
+        if (model_second_valid) begin
+          model_pending = model_second;
+          model_pending_sub = model_second_sub;
+          model_second_valid = 0;
+        end else begin
+          model_pending_valid = 0;
         end
       end
-      model_pending_valid = 1;
-      model_pending_sub   = int'(plan.tag.subcycle);
-      seen_plans++;
-    end else if (tb_sub_start) begin
-      model_pending_valid = 0;
     end
-    if (!switching) model_pending_valid = 0;
+    if (plan.valid) begin
+      edge_t incoming[NumPhases];
+      for (int n = 0; n < NumPhases; n++) begin
+        incoming[n].state = plan.phase[n].state;
+        incoming[n].off_tick = plan.phase[n].off_tick;
+        incoming[n].falling = plan.phase[n].falling;
+        incoming[n].code = '0;
+        if (plan.phase[n].state == PhMod) begin
+          incoming[n].code = TapW'(wvm_dither_step(n, int'(plan.phase[n].taps)));
+        end
+      end
+      seen_plans++;
+      if (switching && !model_pending_valid) begin
+        model_pending = incoming;
+        model_pending_valid = 1;
+        model_pending_sub = int'(plan.tag.subcycle);
+      end else if (switching) begin
+        model_second = incoming;
+        model_second_valid = 1;
+        model_second_sub = int'(plan.tag.subcycle);
+      end
+    end
+    if (!switching) begin
+      model_pending_valid = 0;
+      model_second_valid  = 0;
+    end
     if (take_cfg) begin
       model_min_on = int'(cfg.min_on);
       model_min_off = int'(cfg.min_off);
