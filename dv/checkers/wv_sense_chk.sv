@@ -153,7 +153,7 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .run                 (run),
-    .period              (cfg.period),
+    .period              (tb_period),
     .tb_starts           (tb_starts),
     .vadc_req            (vadc_req),
     .sched_tag           (sched_tag),
