@@ -68,9 +68,9 @@ rising edge (loop clock 11) the DPWM writes the plan after dither, with its
 ``tag.subcycle``, into a two-entry pending queue of per-phase edge registers
 (``edge_t``). ``dpwm_edge_write`` equals ``dist_dpwm_plan.valid``, so it is
 high when sampled on exactly the edge that writes the queue. The dither
-steps on every valid plan. A plan is queued only while ``switching`` is high,
-and the queue is emptied in every clock in which ``switching`` is low, so a
-plan written before a stop is never used after the restart.
+steps on every valid plan. While ``switching`` is low a plan still lands in
+the head but stays invalid, and the queue is emptied in every such clock, so
+a plan written before a stop is never used after the restart.
 
 In the clock in which ``tb_sub_start`` is high for subcycle k, the output
 stages use the head of the queue if it holds a plan for k, and the active

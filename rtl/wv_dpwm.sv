@@ -144,18 +144,16 @@ module wv_dpwm
     end
   end
 
-  assign write_en = switching && dist_dpwm_plan.valid;
+  assign write_en = dist_dpwm_plan.valid;
 
-  // Plans written while switching is low are dropped, because the timebase
-  // may stop with no subcycle start to empty the queue, and a restart would
-  // otherwise pick up a plan from before the stop.
+  // Plans written while switching is low land in the head but stay invalid,
+  // because the timebase may stop with no subcycle start to empty the queue,
+  // and a restart would otherwise pick up a plan from before the stop.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q          <= '0;
       pending_valid_q    <= '0;
       pending_subcycle_q <= '0;
-    end else if (!switching) begin
-      pending_valid_q <= '0;
     end else begin
       // The head keeps its fields after a take with nothing behind it, so
       // the sense unit still sees the last plan.
@@ -168,8 +166,11 @@ module wv_dpwm
       end
       if (write_en) begin
         pending_q[write_slot]          <= plan_edges;
-        pending_valid_q[write_slot]    <= 1'b1;
+        pending_valid_q[write_slot]    <= switching;
         pending_subcycle_q[write_slot] <= dist_dpwm_plan.tag.subcycle;
+      end
+      if (!switching) begin
+        pending_valid_q <= '0;
       end
     end
   end

@@ -338,11 +338,11 @@ module tb_dpwm;
         end
       end
       seen_plans++;
-      if (switching && !model_pending_valid) begin
+      if (!switching || !model_pending_valid) begin
         model_pending = incoming;
-        model_pending_valid = 1;
+        model_pending_valid = switching;
         model_pending_sub = int'(plan.tag.subcycle);
-      end else if (switching) begin
+      end else begin
         model_second = incoming;
         model_second_valid = 1;
         model_second_sub = int'(plan.tag.subcycle);
