@@ -1,0 +1,37 @@
+#ifndef WV_PLANT_H
+#define WV_PLANT_H
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+// SETUP
+void wvp_config(int phases, double cap, double esr, double vin, double vout);
+void wvp_phase(int phase, double inductance, double dcr);
+void wvp_set_vin(double vin);
+void wvp_set_load(double amps);
+void wvp_set_diode(double volts);
+
+// One clock tick. Phase n is high over [high_from[n], high_to[n]) as fractions
+// of the tick and low elsewhere, or tri-stated elsewhere when tri[n] is set.
+void wvp_tick(const double *high_from, const double *high_to, const int *tri);
+
+// STATE
+double wvp_vout(void);
+double wvp_current(int phase);
+double wvp_time(void);
+
+// STATISTICS since the last clear
+void wvp_stats_clear(void);
+double wvp_stats_mean(void);
+double wvp_stats_min(void);
+double wvp_stats_max(void);
+double wvp_stats_phase_mean(int phase);
+double wvp_stats_current_min(int phase);
+double wvp_stats_high_ticks(int phase);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
