@@ -64,8 +64,10 @@ module wv_top_chk
                                                    && fine_code == '0));
 
   // RESET WINDOW
+  // rst_n reaches the port through the two-flop request synchronizer
   command_port_closed_in_reset :
-  assert property (@(posedge clk) disable iff (!started) !rst_n |-> !cmd_ready);
+  assert property (@(posedge clk) disable iff (!started)
+                   !rst_n && $past(!rst_n) && $past(!rst_n, 2) |-> !cmd_ready);
   command_port_closed_in_core_reset :
   assert property (@(posedge clk) disable iff (!started) !core_rst_n |-> !cmd_ready);
 

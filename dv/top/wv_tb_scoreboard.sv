@@ -1,0 +1,697 @@
+// Loop scoreboard: every token stage of the top against the reference model.
+module wv_tb_scoreboard
+  import wv_pkg::*;
+(
+    input logic                     clk,
+    input logic                     core_rst_n,
+    input logic                     run,
+    input logic                     switching,
+    input logic                     learn_freeze,
+    input logic                     preset,
+    input ontime_t                  preset_value,
+    // V ADC pins
+    input logic                     vadc_req,
+    input logic                     vadc_strobe,
+    input logic                     vadc_valid,
+    input logic     [    VAdcW-1:0] vadc_data,
+    // observation points
+    input vtok_t                    sense_comp_vtok,
+    input ref_t                     ref_comp_reference,
+    input utok_t                    comp_comb_utok,
+    input ctok_t                    comb_dist_ctok,
+    input plan_t                    dist_dpwm_plan,
+    input residue_t                 dist_comb_residue,
+    input logic                     dpwm_edge_write,
+    input edge_t    [NumPhases-1:0] dpwm_sense_pending,
+    input logic                     tb_sub_start,
+    input phase_t                   tb_subcycle,
+    input real                      high_ticks_sum
+);
+
+  timeunit 1ps; timeprecision 1ps;
+
+  // MODEL
+  import "DPI-C" function void wvm_vtrim_reset();
+  import "DPI-C" function void wvm_vtrim_config(
+    input int v_offset,
+    input int v_gain,
+    input int ripple_steps,
+    input int ripple_shift,
+    input int ripple_enable
+  );
+  import "DPI-C" function int wvm_vtrim_step(
+    input int adc,
+    input int offset_index,
+    input int learn
+  );
+  import "DPI-C" function void wvm_vtrim_restart();
+  import "DPI-C" function void wvm_comp_reset();
+  import "DPI-C" function void wvm_comp_bank(
+    input int bank,
+    input int kp,
+    input int ki,
+    input int kd,
+    input int shift,
+    input int int_min,
+    input int int_max
+  );
+  import "DPI-C" function void wvm_comp_limits(
+    input int ontime_max,
+    input int period,
+    input int min_off
+  );
+  import "DPI-C" function void wvm_comp_preset(input int ontime);
+  import "DPI-C" function int wvm_comp_step(
+    input int ref_value,
+    input int volt,
+    input int sample_ok,
+    input int bank,
+    input int hold,
+    input int dist_saturated
+  );
+  import "DPI-C" function void wvm_comb_reset();
+  import "DPI-C" function int wvm_comb_step(
+    input int ontime,
+    input int count,
+    input int hold,
+    input int residue
+  );
+  import "DPI-C" function void wvm_dist_reset();
+  import "DPI-C" function void wvm_dist_config(
+    input int min_on,
+    input int min_off,
+    input int period,
+    input int scale,
+    input int high_time
+  );
+  import "DPI-C" function int wvm_dist_step(
+    input int command,
+    input int count,
+    input int sublen,
+    input int switching,
+    input int restart,
+    input int trim[8],
+    output int state[8],
+    output int off_tick[8],
+    output int falling[8],
+    output int taps[8],
+    output int saturated,
+    output int error
+  );
+  import "DPI-C" function void wvm_dither_reset();
+  import "DPI-C" function int wvm_dither_step(
+    input int phase,
+    input int taps
+  );
+
+  localparam int ReportLimit = 20;
+
+  typedef struct {
+    bit ok;
+    int data;
+    longint close_edge;
+    bit freeze;
+  } outcome_t;
+
+  typedef struct {
+    bit is_preset;
+    int preset_value;
+    vtok_t vtok;
+    int ref_value;
+    longint close_edge;
+    longint seen_edge;
+    bit stopped;  // outputs stopped when the token entered the compensator
+  } comp_entry_t;
+
+  typedef struct {
+    utok_t  utok;
+    longint close_edge;
+  } comb_entry_t;
+
+  typedef struct {
+    ctok_t ctok;
+    longint close_edge;
+    bit switching;
+    bit restart;
+    bit configure;
+  } dist_entry_t;
+
+  typedef struct {
+    longint visible_edge;
+    bit saturated;
+  } saturation_t;
+
+  // CONFIGURATION IN FORCE
+  cfg_t staged;  // what software has staged, kept by the configuration layer
+  int v_timeout;  // sense copy of V_TIMEOUT
+
+  // COUNTS AND RESULTS
+  int checks;
+  int errors;
+  int tokens;
+  int misses_expected;
+  int unexpected_expected;
+  int latency_max;
+  int latency_min;
+  int latency_other;  // tokens whose latency was not 11
+  bit enable_checks;
+  int u_min;
+  int u_max;
+  int u_last;
+  int residue_last;
+  longint residue_abs_max;
+  int residue_errors;
+  int saturated_plans;
+
+  // delivered on-time of the latest written plan, for the pin check
+
+  // PIN CONSERVATION
+  // Each subcycle's on-time at the stage inputs, summed over all phases,
+  // against c - r of its plan. A window is 16 periods. The bound is one fine
+  // LSB per Mod edge in the window plus one tap, which the dither may hold
+  // back across a window end.
+  typedef struct {
+    longint boundary_edge;
+    longint delivered;
+    int mod_edges;
+  } subcycle_t;
+  subcycle_t subcycles[$];
+  subcycle_t subcycle_now;
+  bit subcycle_now_valid;
+  real high_ticks_mark;
+  bit pins_enable;
+  int window_length;  // subcycles per window
+  int window_subcycles;
+  longint window_expected;
+  real window_seen;
+  int window_mod_edges;
+  int windows_checked;
+  real window_error_max;  // largest window error in fine LSB per Mod edge
+  real tap_fine;  // one tap in fine LSB
+
+  // STATE
+  longint edge_count;
+  bit outstanding;
+  longint request_edge;
+  outcome_t outcomes[$];
+  comp_entry_t comp_queue[$];
+  comb_entry_t comb_queue[$];
+  dist_entry_t dist_queue[$];
+  saturation_t saturation_history[$];
+  bit low_since_arrival;
+  bit run_low_seen;
+  int previous_count;
+  int previous_steps;
+  int ripple_steps_active;
+  int expected_offset;
+  bit pending_check;
+  int expected_state[8];
+  int expected_off_tick[8];
+  int expected_falling[8];
+  int expected_code[8];
+
+  // Plans waiting in the DPWM's two-entry pending queue, oldest first
+  typedef struct {
+    longint delivered;
+    int subcycle;
+    int mod_edges;
+    int state[8];
+    int off_tick[8];
+    int falling[8];
+    int code[8];
+  } queued_plan_t;
+  queued_plan_t plan_queue[$];
+  int expected_residue;
+  bit residue_check;
+  bit preset_pending;
+  int preset_pending_value;
+  longint last_vtok_edge;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= ReportLimit) $display("ERROR %0t scoreboard: %s", $time, what);
+  endfunction
+
+  function automatic void compare(input string what, input int seen, input int expected);
+    checks++;
+    if (seen != expected) fail($sformatf("%s seen %0d expected %0d", what, seen, expected));
+  endfunction
+
+  // Reset every model to the state the core reset leaves, with the register
+  // reset values loaded into the compensator.
+  function automatic void reset_models();
+    wvm_vtrim_reset();
+    wvm_comp_reset();
+    for (int b = 0; b < NumPhases; b++) wvm_comp_bank(b, 0, 0, 0, 0, 0, 0);
+    wvm_comp_limits(32'h3ffff, 64, 3);
+    wvm_comb_reset();
+    wvm_dist_reset();
+    wvm_dist_config(3, 3, 64, 43008, 256);
+    wvm_dither_reset();
+    outstanding = 0;
+    outcomes.delete();
+    comp_queue.delete();
+    comb_queue.delete();
+    dist_queue.delete();
+    saturation_history.delete();
+    low_since_arrival = 1;
+    run_low_seen = 1;
+    previous_count = -1;
+    previous_steps = 0;
+    ripple_steps_active = 0;
+    expected_offset = 0;
+    pending_check = 0;
+    residue_check = 0;
+    preset_pending = 0;
+    last_vtok_edge = -10;
+    plan_queue.delete();
+    subcycles.delete();
+    subcycle_now_valid = 0;
+    window_restart();
+  endfunction
+
+  function automatic void window_restart();
+    window_subcycles = 0;
+    window_expected = 0;
+    window_seen = 0.0;
+    window_mod_edges = 0;
+  endfunction
+
+  function automatic void clear_measurements();
+    latency_max = 0;
+    latency_min = 1000;
+    latency_other = 0;
+    u_min = 1 << 30;
+    u_max = -1;
+    residue_abs_max = 0;
+    saturated_plans = 0;
+    windows_checked = 0;
+    window_error_max = 0.0;
+  endfunction
+
+  function automatic void config_comp(input cfg_t cfg);
+    for (int b = 0; b < NumPhases; b++) begin
+      wvm_comp_bank(b, int'(cfg.bank[b].kp), int'(cfg.bank[b].ki), int'(cfg.bank[b].kd),
+                    int'(cfg.bank[b].shift), int'(cfg.bank[b].int_min), int'(cfg.bank[b].int_max));
+    end
+    wvm_comp_limits(int'(cfg.ontime_max), int'(cfg.period), int'(cfg.min_off));
+  endfunction
+
+  function automatic int subcycle_length(input int period, input int count, input int k);
+    int next;
+    next = (k + 1 >= count) ? period : ((k + 1) * period) / count;
+    return next - (k * period) / count;
+  endfunction
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    tokens = 0;
+    misses_expected = 0;
+    unexpected_expected = 0;
+    edge_count = 0;
+    enable_checks = 1;
+    v_timeout = 6;
+    residue_errors = 0;
+    pins_enable = 0;
+    window_length = 16;
+    tap_fine = 12.2;
+    clear_measurements();
+    reset_models();
+  end
+
+  // Nothing is checked before the first core reset, because the flops come
+  // up random and the core reset follows rst_n only after the output hold.
+  bit started = 0;
+
+  always @(posedge clk) begin
+    edge_count++;
+    if (!core_rst_n) started = 1;
+    if (!core_rst_n || !started) begin
+      reset_models();
+    end else begin
+      if (!switching) begin
+        low_since_arrival = 1;
+        plan_queue.delete();
+      end
+      if (!run) run_low_seen = 1;
+
+      // pending register and residue of the plan written on the last edge
+      if (pending_check) begin
+        pending_check = 0;
+        for (int n = 0; n < NumPhases; n++) begin
+          compare($sformatf("pending state phase %0d", n), int'(dpwm_sense_pending[n].state),
+                  expected_state[n]);
+          if (expected_state[n] == int'(PhMod)) begin
+            compare($sformatf("pending off_tick phase %0d", n),
+                    int'(dpwm_sense_pending[n].off_tick), expected_off_tick[n]);
+            compare($sformatf("pending falling phase %0d", n), int'(dpwm_sense_pending[n].falling),
+                    expected_falling[n]);
+          end
+          compare($sformatf("pending code phase %0d", n), int'(dpwm_sense_pending[n].code),
+                  expected_code[n]);
+        end
+      end
+      if (residue_check) begin
+        residue_check = 0;
+        compare("residue", int'(dist_comb_residue), expected_residue);
+      end
+
+      // the pending plan becomes active at a subcycle start before any write
+      if (tb_sub_start) begin
+        subcycle_t next;
+        next.boundary_edge = edge_count + 1;
+        next.delivered = 0;
+        next.mod_edges = 0;
+        if (plan_queue.size() > 0 && plan_queue[0].subcycle == int'(tb_subcycle)) begin
+          next.delivered = plan_queue[0].delivered;
+          next.mod_edges = plan_queue[0].mod_edges;
+          void'(plan_queue.pop_front());
+        end
+        subcycles.push_back(next);
+      end
+
+      pair_v();
+      if (sense_comp_vtok.valid) take_vtok();
+      if (comp_comb_utok.valid) take_utok();
+      if (comb_dist_ctok.valid) take_ctok();
+      if (dist_dpwm_plan.valid) take_plan();
+      if (dpwm_edge_write !== dist_dpwm_plan.valid) fail("dpwm_edge_write differs from plan valid");
+      // A preset waits for a clock with no token in compensator clocks 2 to 5
+      if (preset) begin
+        preset_pending = 1;
+        preset_pending_value = int'(preset_value);
+      end
+      if (preset_pending && last_vtok_edge < edge_count - 3) begin
+        comp_entry_t entry;
+        entry.is_preset = 1;
+        entry.preset_value = preset_pending_value;
+        comp_queue.push_back(entry);
+        preset_pending = 0;
+      end
+    end
+  end
+
+  // The plant has stepped to the rising edge by the falling edge, so the
+  // on-time up to a subcycle boundary is read here.
+  always @(negedge clk) begin
+    real seen;
+    real error;
+    real bound;
+    if (!core_rst_n || !switching || !pins_enable) begin
+      subcycle_now_valid = 0;
+      window_restart();
+      if (subcycles.size() > 0 && subcycles[0].boundary_edge <= edge_count) begin
+        subcycle_now = subcycles.pop_front();
+        high_ticks_mark = high_ticks_sum;
+      end
+    end else if (subcycles.size() > 0 && subcycles[0].boundary_edge <= edge_count) begin
+      seen = (high_ticks_sum - high_ticks_mark) * 512.0;
+      high_ticks_mark = high_ticks_sum;
+      if (subcycle_now_valid) begin
+        window_expected += subcycle_now.delivered;
+        window_seen += seen;
+        window_mod_edges += subcycle_now.mod_edges;
+        window_subcycles++;
+        if (window_subcycles == window_length) begin
+          error = window_seen - real'(window_expected);
+          bound = real'(window_mod_edges) + tap_fine;
+          checks++;
+          windows_checked++;
+          if (window_mod_edges > 0 && (error < 0 ? -error : error) / window_mod_edges > window_error_max)
+            window_error_max = (error < 0 ? -error : error) / window_mod_edges;
+          if ((error < 0 ? -error : error) > bound) begin
+            fail($sformatf(
+                 "window on-time at the pins %0.1f fine LSB, plans %0d, bound %0.1f",
+                 window_seen,
+                 window_expected,
+                 bound
+                 ));
+          end
+          window_restart();
+        end
+      end
+      subcycle_now = subcycles.pop_front();
+      subcycle_now_valid = 1;
+    end
+  end
+
+  // V PAIRING
+  // The pairing rules of the sense front end, rebuilt from the pins.
+  function automatic void pair_v();
+    outcome_t outcome;
+    outcome.freeze = learn_freeze;
+    outcome.close_edge = edge_count;
+    if (outstanding && vadc_strobe) begin
+      outstanding  = 0;
+      outcome.ok   = vadc_valid;
+      outcome.data = int'(vadc_data);
+      if (!vadc_valid) misses_expected++;
+      outcomes.push_back(outcome);
+    end else if (outstanding && edge_count == request_edge + longint'(6 + v_timeout)) begin
+      outstanding  = 0;
+      outcome.ok   = 0;
+      outcome.data = 0;
+      misses_expected++;
+      outcomes.push_back(outcome);
+    end else if (!outstanding && vadc_strobe) begin
+      unexpected_expected++;
+    end
+    if (vadc_req) begin
+      if (outstanding) begin
+        outcome.ok   = 0;
+        outcome.data = 0;
+        misses_expected++;
+        outcomes.push_back(outcome);
+      end
+      outstanding  = 1;
+      request_edge = edge_count;
+    end
+  endfunction
+
+  // SENSE TOKEN
+  function automatic void take_vtok();
+    outcome_t outcome;
+    comp_entry_t entry;
+    int expected_volt;
+    int count;
+    int steps;
+    tokens++;
+    count = int'(sense_comp_vtok.tag.count);
+    compare("vtok bank", int'(sense_comp_vtok.tag.bank), count - 1);
+    compare("vtok sublen", int'(sense_comp_vtok.tag.sublen), subcycle_length(
+            int'(staged.period), count, int'(sense_comp_vtok.tag.subcycle)));
+    if (outcomes.size() == 0) begin
+      fail("V token without a closed request");
+      return;
+    end
+    outcome = outcomes.pop_front();
+    compare("vtok sample_ok", int'(sense_comp_vtok.tag.sample_ok), int'(outcome.ok));
+
+    // trim configuration follows staging while stopped, else the marked token
+    if (run_low_seen || sense_comp_vtok.tag.apply) begin
+      wvm_vtrim_config(int'(staged.v_offset), int'(staged.v_gain), int'(staged.ripple_steps),
+                       int'(staged.ripple_shift), int'(staged.ripple_enable));
+      steps = int'(staged.ripple_steps);
+      if (run_low_seen) previous_steps = steps;
+      run_low_seen = 0;
+    end else begin
+      steps = previous_steps;
+    end
+    if ((previous_count >= 0 && count != previous_count) || steps != previous_steps) begin
+      wvm_vtrim_restart();
+    end
+    previous_count = count;
+    previous_steps = steps;
+
+    if (outcome.ok) begin
+      expected_volt = wvm_vtrim_step(outcome.data, int'(sense_comp_vtok.tag.ripple_offset),
+                                     outcome.freeze ? 0 : 1);
+      compare("vtok volt", int'(sense_comp_vtok.volt), expected_volt);
+    end else begin
+      compare("vtok volt of a miss", int'(sense_comp_vtok.volt), 0);
+    end
+    entry.is_preset = 0;
+    entry.vtok = sense_comp_vtok;
+    entry.ref_value = int'(ref_comp_reference);
+    entry.close_edge = outcome.close_edge;
+    entry.seen_edge = edge_count;
+    entry.stopped = !switching;
+    last_vtok_edge = edge_count;
+    comp_queue.push_back(entry);
+  endfunction
+
+  // COMPENSATOR TOKEN
+  function automatic void take_utok();
+    comp_entry_t entry;
+    comb_entry_t next;
+    int expected_u;
+    bit saturated;
+    while (comp_queue.size() > 0 && comp_queue[0].is_preset) begin
+      entry = comp_queue.pop_front();
+      wvm_comp_preset(entry.preset_value);
+    end
+    if (comp_queue.size() == 0) begin
+      fail("u token without a V token");
+      return;
+    end
+    entry = comp_queue.pop_front();
+    compare("utok delay", int'(edge_count - entry.seen_edge), 4);
+    compare("utok tag", int'(comp_comb_utok.tag), int'(entry.vtok.tag));
+    // The compensator's copies follow staging while the outputs are stopped
+    if (entry.vtok.tag.apply || entry.stopped) config_comp(staged);
+
+    // saturation flag visible to the compensator at its clock 4
+    saturated = 0;
+    foreach (saturation_history[k]) begin
+      if (saturation_history[k].visible_edge <= entry.seen_edge + 2)
+        saturated = saturation_history[k].saturated;
+    end
+    while (saturation_history.size() > 1 && saturation_history[1].visible_edge <= entry.seen_edge + 2)
+    void'(saturation_history.pop_front());
+
+    expected_u = wvm_comp_step(
+        entry.ref_value,
+        int'(entry.vtok.volt),
+        int'(entry.vtok.tag.sample_ok),
+        int'(entry.vtok.tag.bank),
+        int'(entry.vtok.tag.hold),
+        int'(saturated)
+    );
+    compare("utok ontime", int'(comp_comb_utok.ontime), expected_u);
+    u_last = int'(comp_comb_utok.ontime);
+    if (u_last < u_min) u_min = u_last;
+    if (u_last > u_max) u_max = u_last;
+    next.utok = comp_comb_utok;
+    next.close_edge = entry.close_edge;
+    comb_queue.push_back(next);
+  endfunction
+
+  // COMB TOKEN
+  function automatic void take_ctok();
+    comb_entry_t entry;
+    dist_entry_t next;
+    int residue;
+    int expected_c;
+    if (comb_queue.size() == 0) begin
+      fail("c token without a u token");
+      return;
+    end
+    entry = comb_queue.pop_front();
+    compare("ctok tag", int'(comb_dist_ctok.tag), int'(entry.utok.tag));
+    residue = low_since_arrival ? 0 : residue_last;
+    expected_c = wvm_comb_step(int'(entry.utok.ontime), int'(entry.utok.tag.count),
+                               int'(entry.utok.tag.hold), residue);
+    compare("ctok command", int'(comb_dist_ctok.command), expected_c);
+
+    // the distributor takes a pending restart and its configuration here
+    next.ctok = comb_dist_ctok;
+    next.close_edge = entry.close_edge;
+    next.switching = switching;
+    next.restart = low_since_arrival && switching;
+    next.configure = low_since_arrival || comb_dist_ctok.tag.apply;
+    low_since_arrival = !switching;
+    dist_queue.push_back(next);
+  endfunction
+
+  // PLAN
+  function automatic void take_plan();
+    dist_entry_t entry;
+    int trim[8];
+    int state[8];
+    int off_tick[8];
+    int falling[8];
+    int taps[8];
+    int saturated;
+    int error;
+    int residue;
+    int latency;
+    saturation_t mark;
+    if (dist_queue.size() == 0) begin
+      fail("plan without a c token");
+      return;
+    end
+    entry = dist_queue.pop_front();
+    compare("plan tag", int'(dist_dpwm_plan.tag), int'(entry.ctok.tag));
+
+    // latency from the strobe or time-out edge to the pending write
+    latency = int'(edge_count - entry.close_edge);
+    if (latency > latency_max) latency_max = latency;
+    if (latency < latency_min) latency_min = latency;
+    if (latency != 11) latency_other++;
+    checks++;
+    if (latency > 12) fail($sformatf("token latency %0d clocks, limit 12", latency));
+
+    if (entry.configure) begin
+      wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),
+                      int'(staged.scale), int'(staged.high_time));
+    end
+    for (int n = 0; n < 8; n++) trim[n] = 0;
+    residue = wvm_dist_step(
+        int'(entry.ctok.command),
+        int'(entry.ctok.tag.count),
+        int'(entry.ctok.tag.sublen),
+        int'(entry.switching),
+        int'(entry.restart),
+        trim,
+        state,
+        off_tick,
+        falling,
+        taps,
+        saturated,
+        error
+    );
+    for (int n = 0; n < NumPhases; n++) begin
+      compare($sformatf("plan state phase %0d", n), int'(dist_dpwm_plan.phase[n].state), state[n]);
+      compare($sformatf("plan off_tick phase %0d", n), int'(dist_dpwm_plan.phase[n].off_tick),
+              off_tick[n]);
+      compare($sformatf("plan falling phase %0d", n), int'(dist_dpwm_plan.phase[n].falling),
+              falling[n]);
+      compare($sformatf("plan taps phase %0d", n), int'(dist_dpwm_plan.phase[n].taps), taps[n]);
+      expected_state[n] = state[n];
+      expected_off_tick[n] = off_tick[n];
+      expected_falling[n] = falling[n];
+      expected_code[n] = (state[n] == int'(PhMod)) ? wvm_dither_step(n, taps[n]) : 0;
+    end
+    pending_check = 1;
+    residue_check = 1;
+    expected_residue = residue;
+    residue_last = residue;
+    if (error != 0) residue_errors++;
+    if (saturated != 0) saturated_plans++;
+    if (longint'(residue < 0 ? -residue : residue) > residue_abs_max)
+      residue_abs_max = longint'(residue < 0 ? -residue : residue);
+    mark.visible_edge = edge_count + 1;
+    mark.saturated = saturated != 0;
+    saturation_history.push_back(mark);
+
+    // on-time the plan delivers, for the check at the pins
+    begin
+      queued_plan_t record;
+      record.delivered = longint'(entry.ctok.command) - longint'(residue);
+      record.subcycle = int'(dist_dpwm_plan.tag.subcycle);
+      record.mod_edges = 0;
+      for (int n = 0; n < NumPhases; n++) begin
+        if (state[n] == int'(PhMod)) record.mod_edges++;
+        record.state[n] = expected_state[n];
+        record.off_tick[n] = expected_off_tick[n];
+        record.falling[n] = expected_falling[n];
+        record.code[n] = expected_code[n];
+      end
+      // The head of the queue is what dpwm_sense_pending shows after the write
+      if (switching && plan_queue.size() > 0) begin
+        for (int n = 0; n < NumPhases; n++) begin
+          expected_state[n] = plan_queue[0].state[n];
+          expected_off_tick[n] = plan_queue[0].off_tick[n];
+          expected_falling[n] = plan_queue[0].falling[n];
+          expected_code[n] = plan_queue[0].code[n];
+        end
+      end
+      if (entry.switching && switching) begin
+        if (plan_queue.size() >= 2) fail("plan written into a full pending queue");
+        else plan_queue.push_back(record);
+      end
+    end
+  endfunction
+
+endmodule
