@@ -412,3 +412,27 @@ name. They are part of the specification and keep their names.
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its
 time-out expires).
+
+Rules for units not yet built
+-----------------------------
+
+The protection unit, the phase manager and the transient path are not part
+of this release. Their rules that other units and the tests must already
+respect are fixed here.
+
+* OVP has priority over the output state. Once OVP has acted and every phase
+  drives low, the outputs stay low until OVP itself is cleared, whatever
+  other fault follows (UVLO, UVP, a stage-fault pin). Every other fault
+  drives tri-state only while no OVP is latched.
+* At an immediate restart for an undershoot, the shed phases turn on at
+  once. A phase that turned on less than P ticks earlier passes over its new
+  slots until P ticks have passed since its last on edge, so no phase has
+  two on edges within one period.
+
+The test plan for them holds these cases:
+
+* OVP on a shorted stage, followed by UVLO, by that stage's fault pin and by
+  UVP. Every phase stays low until OVP is cleared.
+* An undershoot at N = 2, P = 64 one tick after phase 0 turns off. Phase 0
+  has no second on edge within P ticks of its first, and the shed phases
+  turn on within a few ticks.

@@ -25,24 +25,24 @@ First review
      - Fraction times scale runs beside the division, the residue joins the
        1/N tree, the pending edge register holds tick, edge select and code
        by clock 11, and the strobe leads the subcycle by at least 13 ticks.
-     - TBD
+     - top_latency, top_review_1 (chain case at N = 8, P = 64), dpwm_random (code stability assertion)
    * - No zero-error bin. A target between ADC codes makes the sample toggle
        and moves the command well past plus or minus 2 LSB.
      - high
      - The error is rounded to whole ADC LSBs before P, I and D.
-     - TBD
+     - top_review_2, comp_random (rounding against the model)
    * - One sample per subcycle at a fixed point regulates a point on the
        ripple, so the mean sits off the reference and steps at an N change.
      - high
      - The sampling instant steps through M offsets and a learned
        per-offset table is subtracted in the trim stage.
-     - TBD
+     - top_review_3, top_regulation_p64, top_regulation_p256, sense_ripple
    * - DPWM linearity budget. Truncating to 1/16 tap costs 0.95 LSB and a
        1% clock duty error costs 5 LSB.
      - medium
      - Round to the nearest 1/16 tap, scale error within 1.5e-3, and the
        measured clock high time chooses the launching edge.
-     - TBD
+     - top_review_4 (47% duty clock, both drift extremes)
    * - At S = 8 a blanking advance of 5 ticks makes one token read the
        residue before the previous one writes it, and a late strobe can be
        taken for the next sample.
@@ -50,32 +50,32 @@ First review
      - The advance is capped at the shortest subcycle minus 5 and at no
        overlapping conversions. Requests and strobes pair in order with a
        time-out.
-     - TBD
+     - top_review_5, sense_blank, sense_faults
    * - Residue windup at a command of full N, then a period of on-time
        dumped as overshoot.
      - high
      - The clamp is P minus the minimum off time from the token, the residue
        is sized for four periods, and above one subcycle it holds the
        integrator. Saturation is an error.
-     - TBD
+     - top_review_6, dist_random, comp_random
    * - A register apply was not carried by the token, so a plan built under
        old values met new limits.
      - medium
      - The apply is scheduled one lead ahead and carried by the token.
        Staging writes while pending get PSLVERR. P changes only while
        stopped.
-     - TBD
+     - top_review_7, top_apb, regs_directed
    * - UVLO and rst_n cut a pulse below the minimum on time.
      - medium
      - On rst_n the output stage holds a young pulse to its minimum on time
        before the core reset. UVLO goes through the fault sequence.
-     - TBD
+     - top_review_8, dpwm_random (rst_req one clock into a pulse), regs_directed. UVLO is not built yet (protection).
    * - An APB write in the two cycles after rst_n rises completes OKAY but
        is lost.
      - medium
      - PSLVERR with no effect while rst_n is low and for the synchronizer's
        two cycles after. The fast port's ready follows the same window.
-     - TBD
+     - top_review_9, top_reset, regs_directed
    * - An undershoot at N = 1, P = 256 after the pulse ends gets no response
        for up to 7.7 us.
      - high
@@ -84,24 +84,24 @@ First review
    * - Pulse skipping at even N skips the same phases forever.
      - high
      - Slot ownership rotates by one on each skipped newest pulse.
-     - TBD
+     - top_review_11, dist_random
    * - Current reconstruction at light load reads the turn-on edge or the
        midpoint instead of the average.
      - medium
      - Newest Mod pulses are sampled at half their planned length. The
        diode-emulation average is rebuilt from the midpoint.
-     - TBD
+     - sense_current (midpoint sampling). The diode-emulation average is not built yet (light-load operation).
    * - The comb held forced samples at event release, and an N change
        refilled it with the compensator output.
      - medium
      - The comb is held during events and refilled with its own last output
        at an N change.
-     - TBD
+     - comb_random (refill at an N change). The hold at event release is not built yet (transient path).
    * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
        plus the difference of two lengths.
      - low
      - None in the distributor. The balance loop absorbs it.
-     - TBD
+     - dist_random at N = 5 and 7 (plan and residue). Absorption by the balance loop is not built yet.
    * - A trim taken back through the residue lands on the next phase.
      - low
      - None. The balance loop closes around it.
@@ -125,14 +125,14 @@ Second review
      - The staged target is copied only if it was written since the last
        apply. Its place in the order against fast-port commands is its
        apply.
-     - TBD
+     - ref_random (apply without a staged target), top_apb
    * - At P = 64 and 0.7 V every pulse is shorter than the two blanking
        windows, so no current sample is ever taken and overcurrent works
        from a frozen value.
      - high
      - Every phase is sampled at its midpoint. A midpoint inside a blanking
        window is counted as unblanked and still used.
-     - TBD
+     - sense_current (3.7-tick pulse at P = 64 is sampled and counted)
    * - A second fault during OVP releases the low-side clamp.
      - high
      - Once OVP has acted the outputs stay low until OVP itself is cleared,
@@ -151,4 +151,4 @@ Second review
      - Everything is reset from a clock-aligned core reset that asserts only
        after every phase is tri-stated. New on edges are blocked from the
        moment rst_n is seen low.
-     - TBD
+     - regs_directed (hold sequence and bound), dpwm_random (rst_req in mid-pulse), top_reset, top_review_8
