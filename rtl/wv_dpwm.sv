@@ -85,12 +85,12 @@ module wv_dpwm
   phase_t [Depth-1:0] pending_subcycle_q;
   logic [Depth-1:0] pending_valid_q;
   logic pending_take;
-  logic write_slot;  // slot the incoming plan lands in after any take
-  logic write_en;
+  logic pending_stale;
+  logic pending_pop;
+  logic write_slot;  // slot the incoming plan lands in after any pop
+  phase_t next_subcycle;
 
   assign dpwm_edge_write = dist_dpwm_plan.valid;
-  phase_t next_subcycle;
-  logic   pending_stale;
 
   assign pending_take = tb_sub_start && pending_valid_q[0]
                         && (pending_subcycle_q[0] == tb_subcycle);
@@ -101,6 +101,7 @@ module wv_dpwm
                          ? '0 : tb_subcycle + phase_t'(1);
   assign pending_stale = tb_sub_start && pending_valid_q[0] && !pending_take
                          && (pending_subcycle_q[0] != next_subcycle);
+  assign pending_pop = pending_take || pending_stale;
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_dither
     phase_plan_t plan;
@@ -136,15 +137,7 @@ module wv_dpwm
   end
 
   // A full queue overwrites its second entry, which the checker flags
-  always_comb begin
-    if (pending_take || pending_stale) begin
-      write_slot = pending_valid_q[1];
-    end else begin
-      write_slot = pending_valid_q[0];
-    end
-  end
-
-  assign write_en = dist_dpwm_plan.valid;
+  assign write_slot = pending_pop ? pending_valid_q[1] : pending_valid_q[0];
 
   // Plans written while switching is low land in the head but stay invalid,
   // because the timebase may stop with no subcycle start to empty the queue,
@@ -157,14 +150,14 @@ module wv_dpwm
     end else begin
       // The head keeps its fields after a take with nothing behind it, so
       // the sense unit still sees the last plan.
-      if ((pending_take || pending_stale) && pending_valid_q[1]) begin
+      if (pending_pop && pending_valid_q[1]) begin
         pending_q[0]          <= pending_q[1];
         pending_subcycle_q[0] <= pending_subcycle_q[1];
         pending_valid_q[1]    <= 1'b0;
-      end else if (pending_take || pending_stale) begin
+      end else if (pending_pop) begin
         pending_valid_q[0] <= 1'b0;
       end
-      if (write_en) begin
+      if (dist_dpwm_plan.valid) begin
         pending_q[write_slot]          <= plan_edges;
         pending_valid_q[write_slot]    <= switching;
         pending_subcycle_q[write_slot] <= dist_dpwm_plan.tag.subcycle;
