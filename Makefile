@@ -4,7 +4,8 @@ export TMPDIR := /tmp
 BUILD     := build
 RTL_F     := rtl/wv_top.f
 VERILATOR := verilator
-VFLAGS    := --binary --timing --assert -j 0 -O2 -Wno-fatal \
+VJOBS     ?= 0
+VFLAGS    := --binary --timing --assert -j $(VJOBS) -O2 -Wno-fatal \
              --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
 JOBS      ?= $(shell nproc)

@@ -695,6 +695,32 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
 Every address outside this table is unmapped, including the two words at
 0x218 + 32b and 0x21C + 32b of each bank.
 
+Bytes 0x400 to 0xBFF are eight windows of 64 words, one for each unit that
+keeps its own registers. A window whose unit is not in the build is
+unmapped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - window
+     - unit
+   * - 0x400 to 0x4FF
+     - delay-line calibration
+   * - 0x500 to 0x5FF
+     - transient path
+   * - 0x600 to 0x6FF
+     - phase manager
+   * - 0x700 to 0x7FF
+     - active balance
+   * - 0x800 to 0x8FF
+     - protection
+   * - 0x900 to 0x9FF
+     - fault log
+   * - 0xA00 to 0xAFF
+     - telemetry
+   * - 0xB00 to 0xBFF
+     - reserved, unmapped
+
 Notes on the fields:
 
 * VOLT, RESIDUE and CURRENT are signed and read sign-extended to 32 bits.

@@ -221,6 +221,48 @@ package wv_pkg;
     logic [SAdcW-1:0] temp;  // averaged temperature code
   } observe_t;
 
+  // REGISTER WINDOWS OF THE UNITS
+  // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
+  // of 64 words. Each window belongs to one unit's register block, which
+  // decodes the setup-phase address itself and answers in the same clock.
+  localparam int unsigned RegAddrW = 10;  // word address
+  localparam int unsigned ExtSlots = 8;
+  localparam int unsigned ExtSlotW = 3;
+  localparam int unsigned ExtWordW = 6;  // word within a window
+  localparam int unsigned ExtIrqW = 24;  // IRQ_STATUS bits 31 to 8
+  localparam logic [RegAddrW-1:0] ExtBase = 10'h100;
+
+  localparam logic [ExtSlotW-1:0] SlotCal = 3'd0;  // 0x400
+  localparam logic [ExtSlotW-1:0] SlotNlt = 3'd1;  // 0x500
+  localparam logic [ExtSlotW-1:0] SlotPhase = 3'd2;  // 0x600
+  localparam logic [ExtSlotW-1:0] SlotBal = 3'd3;  // 0x700
+  localparam logic [ExtSlotW-1:0] SlotProt = 3'd4;  // 0x800
+  localparam logic [ExtSlotW-1:0] SlotFaultLog = 3'd5;  // 0x900
+  localparam logic [ExtSlotW-1:0] SlotTelem = 3'd6;  // 0xA00
+  localparam logic [ExtSlotW-1:0] SlotSpare = 3'd7;  // 0xB00
+
+  // Register file to the unit blocks
+  typedef struct packed {
+    logic [RegAddrW-1:0] setup_addr;  // live address of the setup phase
+    logic write;  // write takes effect on this clock edge
+    logic [RegAddrW-1:0] addr;  // address of the write
+    logic [31:0] wdata;  // write data merged under the byte strobes
+    logic apply_done;  // a pending apply took effect
+  } regbus_t;
+
+  // One unit block back to the register file, for setup_addr
+  typedef struct packed {
+    logic mapped;
+    logic read_only;
+    logic staging;  // refused while an apply is pending
+    logic [31:0] rdata;
+  } regrsp_t;
+
+  function automatic logic ext_hit(input logic [RegAddrW-1:0] addr, input logic [ExtSlotW-1:0] slot);
+    ext_hit = (addr >= ExtBase) && (addr < ExtBase + RegAddrW'(ExtSlots << ExtWordW))
+            && (ExtSlotW'((addr - ExtBase) >> ExtWordW) == slot);
+  endfunction
+
   // 1/N CONSTANTS
   // round(2^20 / N). The comb and the mean compute sum * recip(N) with shifts
   // and adds only, so these constants must stay exact.

@@ -23,11 +23,15 @@ module wv_regs
     input  logic            switching,
     input  status_t         status,
     input  observe_t        observe,
-    output logic            regs_irq
+    output logic            regs_irq,
+    // unit register blocks
+    output regbus_t                        regs_ext_bus,
+    input  regrsp_t  [ExtSlots-1:0]        regs_ext_rsp,
+    input  logic     [ ExtIrqW-1:0]        ext_regs_irq_set
 );
 
   // WORD ADDRESSES
-  typedef logic [9:0] word_addr_t;
+  typedef logic [RegAddrW-1:0] word_addr_t;
 
   localparam word_addr_t AddrId = 10'h000;
   localparam word_addr_t AddrCtrl = 10'h001;
@@ -78,7 +82,10 @@ module wv_regs
   localparam logic [31:0] IdValue = 32'h5756_0100;
 
   // INTERRUPT BITS
-  localparam int unsigned IrqW = 5;
+  // Bits 31 to 8 belong to the unit blocks. IrqExtMask names the ones in use.
+  localparam int unsigned IrqW = 32;
+  localparam logic [ExtIrqW-1:0] IrqExtMask = '0;
+  localparam logic [IrqW-1:0] IrqMask = {IrqExtMask, 3'b000, 5'b11111};
   localparam int unsigned IrqApplyDone = 0;
   localparam int unsigned IrqApplyRefused = 1;
   localparam int unsigned IrqSenseFault = 2;
@@ -266,6 +273,28 @@ module wv_regs
   assign setup_phase  = psel & ~penable;
   assign access_phase = psel & penable;
 
+  // UNIT WINDOWS
+  logic    [ExtSlots-1:0] ext_select;
+  regrsp_t                ext_rsp;
+  decode_t                setup_decode;
+  logic    [        31:0] setup_rdata;
+
+  always_comb begin
+    ext_rsp = '0;
+    for (int slot = 0; slot < ExtSlots; slot++) begin
+      ext_select[slot] = ext_hit(paddr[11:2], ExtSlotW'(slot));
+      if (ext_select[slot]) begin
+        ext_rsp = regs_ext_rsp[slot];
+      end
+    end
+  end
+
+  assign setup_decode = (|ext_select)
+                      ? '{mapped: ext_rsp.mapped, read_only: ext_rsp.read_only,
+                          staging: ext_rsp.staging}
+                      : decode(paddr[11:2]);
+  assign setup_rdata = (|ext_select) ? ext_rsp.rdata : read_word(paddr[11:2]);
+
   always_ff @(posedge clk or negedge apb_rst_n) begin
     if (!apb_rst_n) begin
       setup_q  <= 1'b0;
@@ -277,8 +306,8 @@ module wv_regs
       setup_q  <= 1'b1;
       write_q  <= pwrite;
       addr_q   <= paddr[11:2];
-      decode_q <= decode(paddr[11:2]);
-      rdata_q  <= read_word(paddr[11:2]);
+      decode_q <= setup_decode;
+      rdata_q  <= setup_rdata;
     end else if (access_phase) begin
       setup_q <= 1'b0;
     end
@@ -445,15 +474,17 @@ module wv_regs
     end
   end
 
+  assign irq_set[7:5]              = '0;
+  assign irq_set[IrqW-1:8]         = ext_regs_irq_set & IrqExtMask;
   assign irq_set[IrqApplyDone]     = apply_done;
   assign irq_set[IrqApplyRefused]  = apply_refuse;
   assign irq_set[IrqSenseFault]    = level_rise[0];
   assign irq_set[IrqResidueError]  = level_rise[1];
   assign irq_set[IrqTargetClamped] = level_rise[2];
 
-  assign irq_status_write          = write_en & (addr_q == AddrIrqStatus) & pstrb[0];
-  assign irq_enable_write          = write_en & (addr_q == AddrIrqEnable) & pstrb[0];
-  assign irq_clear                 = irq_status_write ? pwdata[IrqW-1:0] : '0;
+  assign irq_status_write          = write_en & (addr_q == AddrIrqStatus);
+  assign irq_enable_write          = write_en & (addr_q == AddrIrqEnable);
+  assign irq_clear                 = irq_status_write ? pwdata & byte_mask : '0;
 
   // A hardware set on the clock of a software clear wins
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -468,7 +499,7 @@ module wv_regs
     if (!core_rst_n) begin
       irq_enable_q <= '0;
     end else if (irq_enable_write) begin
-      irq_enable_q <= pwdata[IrqW-1:0];
+      irq_enable_q <= write_word & IrqMask;
     end
   end
 
@@ -476,6 +507,12 @@ module wv_regs
   assign regs_cfg       = cfg_q;
   assign regs_apply_req = apply_pending_q;
   assign regs_irq       = |(irq_status_q & irq_enable_q);
+
+  assign regs_ext_bus.setup_addr = paddr[11:2];
+  assign regs_ext_bus.write      = write_en & (addr_q >= ExtBase);
+  assign regs_ext_bus.addr       = addr_q;
+  assign regs_ext_bus.wdata      = write_word;
+  assign regs_ext_bus.apply_done = apply_done;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // pprot is accepted and ignored, and paddr[1:0] are ignored by design

@@ -80,6 +80,9 @@ module wv_top
   logic ref_switching;
   status_t status;
   observe_t observe;
+  regbus_t regs_ext_bus;
+  regrsp_t [ExtSlots-1:0] regs_ext_rsp;
+  logic [ExtIrqW-1:0] ext_regs_irq_set;
 
   wv_regs u_regs (
       .clk               (clk),
@@ -101,7 +104,10 @@ module wv_top
       .switching         (ref_switching),
       .status            (status),
       .observe           (observe),
-      .regs_irq          (irq)
+      .regs_irq          (irq),
+      .regs_ext_bus      (regs_ext_bus),
+      .regs_ext_rsp      (regs_ext_rsp),
+      .ext_regs_irq_set  (ext_regs_irq_set)
   );
 
   // TIME BASE
@@ -341,6 +347,17 @@ module wv_top
   assign observe.temp      = sense_temp;
 
   // UNITS NOT YET PRESENT
+  // Register windows and interrupt bits of units not in this build
+  assign regs_ext_rsp[SlotCal]       = '0;
+  assign regs_ext_rsp[SlotNlt]       = '0;
+  assign regs_ext_rsp[SlotPhase]     = '0;
+  assign regs_ext_rsp[SlotBal]       = '0;
+  assign regs_ext_rsp[SlotProt]      = '0;
+  assign regs_ext_rsp[SlotFaultLog]  = '0;
+  assign regs_ext_rsp[SlotTelem]     = '0;
+  assign regs_ext_rsp[SlotSpare]     = '0;
+  assign ext_regs_irq_set            = '0;
+
   // The calibration engine drives the replica ring. Until then the scale and
   // high time come from registers and the ring stays off.
   assign ring_en           = 1'b0;
@@ -357,7 +374,8 @@ module wv_top
   // sense_phase_current: consumed by active balance and protection
   // dpwm_edge_write: latency observation point for the testbench
   logic unused_inputs;
-  assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write};
+  assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write,
+                           regs_ext_bus};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -1076,6 +1076,9 @@ module tb_regs;
       .apb_rst_n    (bus.apb_rst_n)
   );
 
+  // No unit register blocks in this bench, so every window is unmapped
+  regbus_t regs_ext_bus;
+
   wv_regs u_regs (
       .clk               (clk),
       .apb_rst_n         (bus.apb_rst_n),
@@ -1096,7 +1099,10 @@ module tb_regs;
       .switching         (bus.switching),
       .status            (bus.status),
       .observe           (bus.observe),
-      .regs_irq          (bus.regs_irq)
+      .regs_irq          (bus.regs_irq),
+      .regs_ext_bus      (regs_ext_bus),
+      .regs_ext_rsp      ('0),
+      .ext_regs_irq_set  ('0)
   );
 
   initial begin
