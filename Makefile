@@ -11,7 +11,7 @@ TESTS     :=
 JOBS      ?= $(shell nproc)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth sta pnr clean
 all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run
@@ -48,6 +48,17 @@ synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/pnr
 	$(ORFS) synth
+
+# Slow-corner setup timing of the synthesis result, before placement
+SYNTH_NETLIST = $(BUILD)/pnr/results/ihp-sg13g2/wehrlite_vr/base/1_2_yosys.v
+
+$(SYNTH_NETLIST):
+	$(MAKE) synth
+
+sta: $(SYNTH_NETLIST)
+	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  sta -no_splash -exit syn/sta.tcl | tee $(BUILD)/pnr/sta_slow.log
+	@grep -q '^worst slack max' $(BUILD)/pnr/sta_slow.log
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
