@@ -802,20 +802,30 @@ falls:
    at the latest once the request has been high for 64 clocks (the 66th
    edge), whatever the output stage reports, because its state is unknown
    at power-up.
-4. After ``rst_n`` rises, the core reset and the request are released on
-   the second edge. A high pulse on ``rst_n`` that does not span two edges
-   does not release the core reset. If ``rst_n`` falls again before the
-   third edge, the core reset is asserted at once without a hold, because
-   the output stage cannot have left its reset state by then.
+4. The request is latched. Once the synchronizer has seen ``rst_n`` low,
+   the request stays high until the core reset is asserted, even if
+   ``rst_n`` has risen again in the meantime, so every pulse that is seen
+   gives a full output hold and core reset.
+5. The core reset and the request are released on the second edge after
+   ``rst_n`` rises, or, when ``rst_n`` rose before the core reset was
+   asserted, on the third edge after the core reset is asserted. A high
+   pulse on ``rst_n`` that does not span two edges does not release the
+   core reset. If ``rst_n`` falls again before the release, the core reset
+   stays asserted, and a fall in the clock after the release asserts it
+   again at once without a hold, because the output stage cannot have left
+   its reset state by then.
 
-``rst_n`` must be held low for at least 72 clocks. A shorter pulse may end
-before the core reset is asserted. Note that at power-up the output stage
-runs from an unknown state until the core reset is asserted, at most 66
-clocks after ``clk`` starts, and the board must keep the power stages
-disabled until then.
+A low pulse on ``rst_n`` is seen when it spans a rising edge of ``clk``
+with the setup and hold time of the synchronizer flop, so the minimum pulse
+width is one clock period (15.625 ns) plus that margin. Every longer pulse
+gives a full reset, however short it is against the output hold. A shorter
+pulse may be missed, and then it resets only the APB port. Note that at
+power-up the output stage runs from an unknown state until the core reset
+is asserted, at most 66 clocks after ``clk`` starts, and the board must keep
+the power stages disabled until then.
 
 ``rst_n`` also holds the APB port in reset, from the moment it falls until
-the second edge after it rises, exactly as ``presetn`` does. No APB transfer
+the core reset is released, exactly as ``presetn`` does. No APB transfer
 is therefore accepted during the hold or the core reset. The fast port
 behaves as described under Fast command port.
 
