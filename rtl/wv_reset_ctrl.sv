@@ -11,23 +11,11 @@ module wv_reset_ctrl (
 
   localparam int unsigned HoldClocks = 64;  // longest wait, min_on plus min_off at most 62
 
-  // APB PORT RESET
-  // rst_n also holds the APB port in reset. The core reset comes only after
-  // the output hold, and a transfer taken in that window would be lost.
-  logic apb_gate_n;
-
-  assign apb_gate_n = presetn & rst_n;
-
-  wv_reset_sync u_apb_rst_sync (
-      .clk      (clk),
-      .rst_in_n (apb_gate_n),
-      .rst_out_n(apb_rst_n)
-  );
-
   // RESET REQUEST
   // This synchronizer is never reset because it must follow rst_n while
   // rst_n is low. Two clocks of a running clk clear any power-up value.
   logic rst_seen_n;
+  logic request_q;  // seen and not yet served by the core reset
 
   wv_sync_2ff #(
       .ResetValue(1'b1)
@@ -38,7 +26,32 @@ module wv_reset_ctrl (
       .sync_out(rst_seen_n)
   );
 
-  assign rst_req = ~rst_seen_n;
+  // The request is latched until the core reset is asserted, so a pulse
+  // shorter than the output hold still ends in a full reset. Reading
+  // core_rst_n as data is safe, as it changes only just after a clock edge.
+  /* verilator lint_off SYNCASYNCNET */
+  always_ff @(posedge clk) begin
+    request_q <= core_rst_n & (request_q | ~rst_seen_n);
+  end
+  /* verilator lint_on SYNCASYNCNET */
+
+  assign rst_req = ~rst_seen_n | request_q;
+
+  // APB PORT RESET
+  // rst_n and a request not yet served also hold the APB port in reset. The
+  // core reset comes only after the output hold, and a transfer taken in
+  // that window would be lost. Where a one-clock request hands over to
+  // request_q the gate may pulse high just after the edge, which no flop
+  // can take.
+  logic apb_gate_n;
+
+  assign apb_gate_n = presetn & rst_n & ~request_q & ~(~rst_seen_n & core_rst_n);
+
+  wv_reset_sync u_apb_rst_sync (
+      .clk      (clk),
+      .rst_in_n (apb_gate_n),
+      .rst_out_n(apb_rst_n)
+  );
 
   // OUTPUT STAGE HOLD
   // A shift register rather than a counter, so the bound holds from any
@@ -69,10 +82,11 @@ module wv_reset_ctrl (
 
   // CORE RESET
   // The core reset asserts on the clock edge that sets hold_done_q, never
-  // straight from the pin, and releases two clocks after rst_n rises.
+  // straight from the pin. It releases two clocks after rst_n rises, or two
+  // clocks after a latched request is served when rst_n is already high.
   logic core_gate_n;
 
-  assign core_gate_n = rst_n | ~hold_done_q;
+  assign core_gate_n = ~hold_done_q | (rst_n & ~request_q);
 
   wv_reset_sync u_core_rst_sync (
       .clk      (clk),

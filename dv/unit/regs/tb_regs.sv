@@ -193,6 +193,8 @@ class regs_env;
   bit m_rst_req;
   bit m_apb_reset;
   bit m_rst_sync;  // first synchronizer stage of rst_n
+  bit m_seen;  // second synchronizer stage, rst_n seen low
+  bit m_latched;  // request seen and not yet served by the core reset
   bit m_hold_done;  // output stage hold over, core reset follows rst_n
   int m_req_clocks;  // consecutive clocks with the request high
   int m_high_edges;
@@ -377,6 +379,8 @@ class regs_env;
     bit [4:0] irq_clear;
     bit [2:0] level_now;
     bit hold_done;
+    bit latched;
+    bit apb_hold_before;
     int staged_period;
     bit [31:0] read_value;
 
@@ -447,30 +451,40 @@ class regs_env;
     end
 
     // Core reset sequence
+    apb_hold_before = m_latched || (m_seen && !m_core_reset);
     if (m_rst_req) m_req_clocks++;
     else m_req_clocks = 0;
     hold_done = (m_hold_done && m_core_reset)
         || (m_rst_req && (dpwm_rst_safe || m_req_clocks >= HoldBound - 2));
-    if (rst_n == 1'b0) begin
+    latched = !m_core_reset && (m_latched || m_seen);
+    // The release counts edges with rst_n high and no request waiting
+    if (rst_n == 1'b0 || m_latched) begin
       m_high_edges = 0;
     end else begin
       m_high_edges++;
       if (m_high_edges == 2) m_core_reset = 1'b0;
     end
     m_hold_done = hold_done;
-    m_rst_req   = !m_rst_sync;
+    m_latched   = latched;
+    m_seen      = !m_rst_sync;
+    m_rst_req   = m_seen || m_latched;
     m_rst_sync  = rst_n;
-    if (m_hold_done && !rst_n && !m_core_reset) begin
+    if (m_hold_done && (!rst_n || m_latched) && !m_core_reset) begin
       m_core_reset = 1'b1;
       model_core_reset();
     end
 
     // APB reset sequence
-    if (presetn == 1'b0 || rst_n == 1'b0) begin
+    if (presetn == 1'b0 || rst_n == 1'b0 || apb_hold_before) begin
       m_apb_high_edges = 0;
     end else if (m_apb_reset) begin
       m_apb_high_edges++;
       if (m_apb_high_edges == 2) m_apb_reset = 1'b0;
+    end
+    if (m_latched || (m_seen && !m_core_reset)) begin
+      m_apb_reset = 1'b1;
+      m_apb_high_edges = 0;
+      m_setup_seen = 1'b0;
     end
   endfunction
 
@@ -573,6 +587,8 @@ class regs_env;
     m_rst_req = 1'b1;
     m_apb_reset = 1'b1;
     m_rst_sync = 1'b0;
+    m_seen = 1'b1;
+    m_latched = 1'b0;
     m_hold_done = 1'b1;
     m_req_clocks = HoldBound;
     m_setup_seen = 1'b0;
@@ -581,6 +597,55 @@ class regs_env;
     rst_n_drive   = 1'b1;
     presetn_drive = 1'b1;
     repeat (4) tick();
+  endtask
+
+  // Power-up from an unknown state with rst_n and presetn low for a few
+  // clocks only
+  task start_pulse(input int width);
+    int edges;
+    bit seen;
+    drive();
+    load_map();
+    model_core_reset();
+    apb_idle();
+    @(negedge vif.clk);
+    rst_n_drive   = 1'b0;
+    presetn_drive = 1'b0;
+    seen = 1'b0;
+    for (edges = 0; edges < width; edges++) begin
+      tick();
+      seen |= vif.core_rst_n === 1'b0;
+    end
+    rst_n_drive   = 1'b1;
+    presetn_drive = 1'b1;
+
+    // A core reset left over from power-up may serve the request, otherwise
+    // it comes within the bound
+    while (!seen && edges < HoldBound + 4) begin
+      tick();
+      edges++;
+      seen = vif.core_rst_n === 1'b0;
+    end
+    check(seen, $sformatf("no core reset after a %0d-clock pulse at power-up", width));
+    while (vif.core_rst_n !== 1'b1 && edges < 2 * HoldBound) begin
+      tick();
+      edges++;
+    end
+    check(vif.core_rst_n === 1'b1, "core reset not released after a short pulse");
+    repeat (4) tick();
+    check(vif.apb_rst_n === 1'b1 && vif.rst_req === 1'b0, "APB reset or request left high");
+    m_core_reset = 1'b0;
+    m_rst_req = 1'b0;
+    m_apb_reset = 1'b0;
+    m_rst_sync = 1'b1;
+    m_seen = 1'b0;
+    m_latched = 1'b0;
+    m_hold_done = 1'b0;
+    m_req_clocks = 0;
+    m_high_edges = 4;
+    m_apb_high_edges = 4;
+    m_setup_seen = 1'b0;
+    checking = 1'b1;
   endtask
 
   // HEADER AND MAP CHECK
@@ -940,6 +1005,49 @@ class regs_env;
     idle(6);
   endtask
 
+  // One-clock and three-clock rst_n pulses in the middle of traffic, with
+  // and without a safe report. Each must end in a full core reset.
+  task test_short_pulse();
+    int widths[2] = '{1, 3};
+    int edges;
+    bit seen;
+    foreach (widths[w]) begin
+      for (int safe = 0; safe < 2; safe++) begin
+        apb_write(AddrScale, 32'h4444 + w);
+        apb_write(AddrIrqEnable, 32'h1f);
+        apb_read(AddrScale);
+        check(last_rdata == 32'h4444 + w, "scale write before the pulse lost");
+        rst_n_drive = 1'b0;
+        seen  = 1'b0;
+        edges = 0;
+        while (!seen && edges < HoldBound + 8) begin
+          if (edges == widths[w]) rst_n_drive = 1'b1;
+          dpwm_rst_safe = safe != 0 && edges >= 9;
+          if (edges % 2 == 0) begin
+            apb_setup(1'(edges % 4 == 0), AddrScale, 32'h5555, 4'hf);
+          end else begin
+            penable = 1'b1;
+          end
+          tick();
+          edges++;
+          seen = vif.core_rst_n === 1'b0;
+        end
+        dpwm_rst_safe = 1'b0;
+        apb_idle();
+        check(seen, $sformatf("no core reset after a %0d-clock pulse, safe %0d", widths[w], safe));
+        check(edges <= (safe != 0 ? 12 : HoldBound + 1), $sformatf(
+              "core reset %0d edges after a %0d-clock pulse, safe %0d", edges, widths[w], safe));
+        idle(6);
+        check(vif.core_rst_n === 1'b1 && vif.apb_rst_n === 1'b1, "reset not released");
+        apb_read(AddrScale);
+        check(last_rdata == map_reset[AddrScale], $sformatf(
+              "a %0d-clock pulse did not reset the registers", widths[w]));
+        apb_read(AddrIrqEnable);
+        check(last_rdata == map_reset[AddrIrqEnable], "IRQ_ENABLE not reset by a short pulse");
+      end
+    end
+  endtask
+
   // RANDOM TRAFFIC
   task test_random(input int cycles_total);
     int done_delay;
@@ -969,7 +1077,8 @@ class regs_env;
 
       // Resets in the middle of traffic
       if ($urandom_range(0, 999) < 2) begin
-        pulse_rst_n(40 + $urandom_range(0, 20), $urandom_range(0, 1) ? $urandom_range(2, 30) : -1);
+        pulse_rst_n($urandom_range(0, 2) != 0 ? 40 + $urandom_range(0, 20) : 1 + 2 * $urandom_range(0, 1),
+                    $urandom_range(0, 1) ? $urandom_range(0, 30) : -1);
         done_delay = -1;
       end
       if ($urandom_range(0, 999) < 3) presetn_drive = 1'b0;
@@ -1027,10 +1136,16 @@ class regs_env;
   task run();
     string name;
     int seed;
+    int pulse_width;
     if (!$value$plusargs("test=%s", name)) name = "directed";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    start();
+    if (name == "pulse") begin
+      if (!$value$plusargs("pulse=%d", pulse_width)) pulse_width = 1;
+      start_pulse(pulse_width);
+    end else begin
+      start();
+    end
     $display("test %s, seed %0d", name, seed);
     case (name)
       "map": test_map();
@@ -1049,6 +1164,12 @@ class regs_env;
         test_reset_edges();
         $display("cycle %0d: test_hold", cycle);
         test_hold();
+        $display("cycle %0d: test_short_pulse", cycle);
+        test_short_pulse();
+      end
+      "pulse": begin
+        test_map();
+        test_short_pulse();
       end
       "random": test_random(200000);
       default: finish_test({"unknown test ", name});

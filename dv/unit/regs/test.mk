@@ -2,9 +2,9 @@ REGS_SRC := rtl/wv_pkg.sv rtl/wv_sync_2ff.sv rtl/wv_reset_sync.sv rtl/wv_reset_c
             rtl/wv_regs.sv dv/checkers/wv_regs_chk.sv dv/unit/regs/tb_regs.sv \
             dv/unit/regs/wv_regs_map.c
 
-TESTS += test-regs_map test-regs_directed test-regs_random
+TESTS += test-regs_map test-regs_directed test-regs_random test-regs_pulse1 test-regs_pulse3
 
-.PHONY: regs_tb test-regs_map test-regs_directed test-regs_random
+.PHONY: regs_tb test-regs_map test-regs_directed test-regs_random test-regs_pulse1 test-regs_pulse3
 
 regs_tb:
 	@mkdir -p $(BUILD)/regs
@@ -22,3 +22,11 @@ test-regs_directed: regs_tb
 test-regs_random: regs_tb
 	dv/scripts/run_test.sh regs_random 60 $(BUILD)/regs/tb +test=random +seed=11 \
 	  +verilator+rand+reset+2 +verilator+seed+11
+
+test-regs_pulse1: regs_tb
+	dv/scripts/run_test.sh regs_pulse1 60 $(BUILD)/regs/tb +test=pulse +pulse=1 +seed=13 \
+	  +verilator+rand+reset+2 +verilator+seed+13
+
+test-regs_pulse3: regs_tb
+	dv/scripts/run_test.sh regs_pulse3 60 $(BUILD)/regs/tb +test=pulse +pulse=3 +seed=17 \
+	  +verilator+rand+reset+2 +verilator+seed+17
