@@ -10,7 +10,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 SEED = "wehrlite-mutants-2"
-TEST_UNIT = {"reset_ctrl": "regs"}  # units caught by another unit's testbench
+TEST = {"reset_ctrl": "test-regs_directed"}  # units without a testbench of their own
 
 SKIP = re.compile(r"^\s*(//|`|(input|output|logic|localparam|parameter|typedef|function|"
                   r"for|assert|cover|always\w*|module|import)\b)")
@@ -124,8 +124,8 @@ def main():
     unit, count = sys.argv[1], int(sys.argv[2])
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     taken = {(row[2], row[7]) for row in rows}
-    test_mk = (ROOT / "dv" / "unit" / TEST_UNIT.get(unit, unit) / "test.mk").read_text()
-    test = re.search(r"^TESTS \+= (\S+)", test_mk, re.MULTILINE).group(1)
+    test = TEST.get(unit) or re.search(r"^TESTS \+= (\S+)", (ROOT / "dv" / "unit" / unit / "test.mk").read_text(),
+                                       re.MULTILINE).group(1)
 
     # Candidates: assignments and conditions whose text is unique in the file,
     # without constant assignments (reset values mostly)
