@@ -261,7 +261,7 @@ points below fix what those rules leave to the implementation.
   ``comp_comb_utok`` exactly four clocks later, with its tag unchanged. The
   reference is sampled on the token's clock (clock 2), and
   ``dist_comp_saturated`` is sampled two clocks later (clock 4), where the
-  integrator is updated. Tokens must be at least 5 clocks apart.
+  integrator is updated. Tokens must be at least 4 clocks apart.
 * Active copies. The banks, ``ontime_max``, ``period`` and ``min_off`` are
   copied from ``cfg`` on the clock where a token with ``tag.apply`` is valid
   at the input, whatever its ``sample_ok``, so that token already uses them.

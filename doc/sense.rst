@@ -209,7 +209,7 @@ request, is issued early when all of these hold in its decision clock:
 * Every tick after t up to and including the nominal instant is blanked.
 * No request is outstanding at t, t is at least 5 ticks after the previous
   request, and at least 4 ticks after the previous request closed (strobe or
-  miss), so that two conversions never overlap and tokens stay 5 ticks apart.
+  miss), so that two conversions never overlap and tokens stay 4 ticks apart.
 
 The request therefore goes at the latest clear tick before the nominal
 instant, judged by what is known in its decision clock. If no tick qualifies,
@@ -292,10 +292,18 @@ Token timing
 
 The clock of the strobe (or of the miss) is clock 0. The trim runs in
 clock 1 and ``sense_comp_vtok.valid`` is high in the clock after it, for one
-clock. Tokens are at least 5 clocks apart. A closing event less than 5 clocks
-after the previous token's clock 0 waits in a one-entry hold until 5 clocks
-have passed. This only happens after a miss with an ADC latency below 5, and
-then only that token is late.
+clock. Tokens are at least 4 clocks apart, because the residue written at
+clock 10 of one token is read at clock 7 of the next, and the ripple table
+update of a learning token ends at its clock 3. A closing event less than 4
+clocks after the previous token's clock 0 waits in a one-entry hold until 4
+clocks have passed.
+
+This only happens when a miss closes less than 4 clocks before the next
+strobe, that is, after an early close (the next request issued while one is
+outstanding) at an ADC latency L below 4, or after a time-out that falls
+just before the next strobe. The token after it waits 4 - L clocks at most,
+so its latency stays within 12 clocks for L of 3 or more. At L of 1 or 2 it
+can reach 14 or 13 clocks.
 
 V trim
 ------
@@ -399,7 +407,7 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
   hold), and the hold never overruns.
 * Every request tag has N in 1 to 8, bank N - 1, a subcycle below N and the
   length from the start table.
-* Tokens at least 5 clocks apart, ``volt`` zero on a missed token, and while
+* Tokens at least 4 clocks apart, ``volt`` zero on a missed token, and while
   ``run`` stays high each token for the subcycle after the previous one, with
   N changing only on a marked token.
 * ``sense_tb_apply_arm`` one clock long with a count in 1 to 8.

@@ -23,7 +23,7 @@ module wv_sense_vpair
 );
 
   localparam int unsigned LatencyMax = 6;
-  localparam int unsigned TokenGap = 5;
+  localparam int unsigned TokenGap = 4;  // residue written at clock 10, read at clock 7
   localparam int unsigned CloseGap = 3;  // in the clock before the request
 
   // FIELDS
@@ -86,8 +86,9 @@ module wv_sense_vpair
   end
 
   // TOKEN SPACING
-  // A closing event less than five clocks after the previous token waits in
-  // a one-entry hold. Only an early close with a short ADC latency does this.
+  // A closing event less than four clocks after the previous token waits in
+  // a one-entry hold. Only a miss closed shortly before the next strobe does
+  // this, and at an ADC latency of 3 or more the wait is one clock at most.
   tag_t event_tag;
   logic [VAdcW-1:0] event_data;
   logic hold_valid_q;

@@ -51,9 +51,9 @@ module wv_comp_chk
 
   // INPUT SPACING
   // The integrator and the saturation flags of one token are read by the
-  // next, so tokens must be at least five clocks apart.
+  // next, so tokens must be at least four clocks apart.
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    sense_comp_vtok.valid |-> since_token_q >= 3'd5);
+    sense_comp_vtok.valid |-> since_token_q >= 3'd4);
 
   // FIXED LATENCY, ONE OUTPUT PER INPUT
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -87,8 +87,6 @@ module wv_sense_chk
       sense_comp_vtok.valid, 2
   ) && !$past(
       sense_comp_vtok.valid, 3
-  ) && !$past(
-      sense_comp_vtok.valid, 4
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -984,7 +984,7 @@ module tb_sense;
     end
     last_close_log[cyc%Ring] = ref_last_close;
 
-    gap_ok = cyc - ref_last_launch >= 5;
+    gap_ok = cyc - ref_last_launch >= 4;
     if (gap_ok && (ref_hold || close)) begin
       launch_token(ref_hold ? ref_hold_tag : event_tag, ref_hold ? ref_hold_data : event_data);
       ref_last_launch = cyc;
