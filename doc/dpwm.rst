@@ -77,8 +77,9 @@ stages use the head of the queue if it holds a plan for k, and the active
 register takes it on the edge that ends that clock. If no plan for k is at
 the head, every phase is taken as Off for subcycle k. A head that is taken
 leaves the queue. A head that is neither for k nor for the subcycle after k
-leaves it too, because it came too late for its own start. A head for the
-subcycle after k stays. The active register shows the plan of subcycle k from
+leaves it too, because it came too late for its own start. If the second
+entry then holds the plan for k, the output stages use that plan, and both
+entries leave the queue. A head for the subcycle after k stays. The active register shows the plan of subcycle k from
 the second tick of k up to and including the start tick of k+1.
 ``dpwm_sense_pending`` shows the head, which keeps its fields after it is
 taken until the next plan arrives.
@@ -86,8 +87,15 @@ taken until the next plan arrives.
 The queue holds two plans, so the plan for k must be written no earlier than
 the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the
 edge at which ``tb_tick`` enters the start of k. The loop pipeline meets the
-late bound with two ticks to spare. A write into a full queue replaces its
-second entry, and the checker flags it.
+late bound with two ticks to spare. The token after a miss at an ADC latency
+of 1 can take 14 clocks (see the sense notes), and with ``v_lead`` at its
+minimum its plan is then one clock late. A write into a full queue replaces its second entry, and the checker
+flags it.
+
+A late plan is told apart only by its subcycle index. At N of 3 or more it is
+dropped as above. At N of 1 and 2 the index of a late plan equals that of the
+present or next subcycle, so it is taken one subcycle or one period late as
+if it were on time.
 
 ``dpwm_sense_last_ontime[n]`` is the on-time in whole ticks of the latest
 completed pulse of phase n (off tick minus on tick as decided by the output
@@ -343,8 +351,9 @@ The checkers ``wv_timebase_chk`` and ``wv_dpwm_chk`` are bound to the units in
 every testbench. The DPWM checker asserts at most one on edge per phase per
 period, the minimum on and off times at the pins, a stable code around every
 coarse edge, no change on a tri-stated phase other than its first on edge, no
-``pwm`` high while ``pwm_oe`` is low, and no pending plan overwritten before
-use.
+``pwm`` high while ``pwm_oe`` is low, no pending plan overwritten before
+use, and that a plan for the present subcycle queued behind a late one
+becomes active.
 
 .. list-table::
    :header-rows: 1
@@ -366,6 +375,7 @@ use.
        P = 64, 100, 200, 256 with N changes, and from a random generator that
        ignores the minimum times. Also the chain Mod edge at c = S + 0.2 tick
        (N = 8, P = 64), carries per 16 Mod plans, switching low, ``rst_req``
-       one clock into a pulse, core reset in mid-traffic and a plan in the
-       first clock after reset
+       one clock into a pulse, core reset in mid-traffic, a plan in the
+       first clock after reset, and late plans followed by on-time plans at
+       N = 8 and 5
      - pass (seeds 3 and 41)

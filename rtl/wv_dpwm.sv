@@ -87,6 +87,7 @@ module wv_dpwm
   logic pending_take;
   logic pending_stale;
   logic pending_pop;
+  logic pending_skip;  // stale head, and the entry behind it is for this subcycle
   logic write_slot;  // slot the incoming plan lands in after any pop
   phase_t next_subcycle;
 
@@ -102,6 +103,12 @@ module wv_dpwm
   assign pending_stale = tb_sub_start && pending_valid_q[0] && !pending_take
                          && (pending_subcycle_q[0] != next_subcycle);
   assign pending_pop = pending_take || pending_stale;
+
+  // A late plan can sit in front of the on-time plan for this subcycle, for
+  // example after a token held behind a miss. That plan is taken from the
+  // second entry, and both entries leave the queue.
+  assign pending_skip = pending_stale && pending_valid_q[1]
+                        && (pending_subcycle_q[1] == tb_subcycle);
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_dither
     phase_plan_t plan;
@@ -137,7 +144,7 @@ module wv_dpwm
   end
 
   // A full queue overwrites its second entry, which the checker flags
-  assign write_slot = pending_pop ? pending_valid_q[1] : pending_valid_q[0];
+  assign write_slot = pending_pop ? pending_valid_q[1] && !pending_skip : pending_valid_q[0];
 
   // Plans written while switching is low land in the head but stay invalid,
   // because the timebase may stop with no subcycle start to empty the queue,
@@ -154,6 +161,9 @@ module wv_dpwm
         pending_q[0]          <= pending_q[1];
         pending_subcycle_q[0] <= pending_subcycle_q[1];
         pending_valid_q[1]    <= 1'b0;
+        if (pending_skip) begin
+          pending_valid_q[0] <= 1'b0;
+        end
       end else if (pending_pop) begin
         pending_valid_q[0] <= 1'b0;
       end
@@ -180,6 +190,8 @@ module wv_dpwm
       plan_now = active_q;
     end else if (pending_take) begin
       plan_now = pending_q[0];
+    end else if (pending_skip) begin
+      plan_now = pending_q[1];
     end else begin
       plan_now = '0;
     end

@@ -2,19 +2,24 @@
 module wv_dpwm_chk
   import wv_pkg::*;
 (
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic                            rst_req,
-    input logic                            tb_period_start,
-    input logic                            plan_valid,
-    input logic  [          1:0]           pending_valid,
-    input logic                            tb_sub_start,
-    input tick_t                           min_on_ticks,
-    input tick_t                           min_off_ticks,
-    input logic                            dpwm_rst_safe,
-    input logic  [NumPhases-1:0]           pwm,
-    input logic  [NumPhases-1:0]           pwm_oe,
-    input logic  [NumPhases-1:0][TapW-1:0] fine_code
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  rst_req,
+    input logic                                  tb_period_start,
+    input logic                                  plan_valid,
+    input logic   [          1:0]                pending_valid,
+    input phase_t [          1:0]                pending_subcycle,
+    input edge_t  [          1:0][NumPhases-1:0] pending,
+    input edge_t  [NumPhases-1:0]                active,
+    input logic                                  tb_sub_start,
+    input phase_t                                tb_subcycle,
+    input count_t                                tb_count,
+    input tick_t                                 min_on_ticks,
+    input tick_t                                 min_off_ticks,
+    input logic                                  dpwm_rst_safe,
+    input logic   [NumPhases-1:0]                pwm,
+    input logic   [NumPhases-1:0]                pwm_oe,
+    input logic   [NumPhases-1:0][     TapW-1:0] fine_code
 );
 
   // POWER-UP
@@ -65,6 +70,22 @@ module wv_dpwm_chk
 
   // RESET HOLD
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dpwm_rst_safe |-> pwm_oe == '0 && pwm == '0);
+
+  // LATE PLAN AHEAD OF AN ON-TIME PLAN
+  // A head for neither this subcycle nor the next came too late. The plan
+  // behind it, if it is for this subcycle, must still become active, and
+  // neither entry may stay.
+  phase_t next_subcycle;
+  logic   late_ahead;
+
+  assign next_subcycle = (CountW'(tb_subcycle) + CountW'(1) >= tb_count) ? '0 : tb_subcycle + 1'b1;
+  assign late_ahead = tb_sub_start && (&pending_valid) && (pending_subcycle[1] == tb_subcycle)
+                      && (pending_subcycle[0] != tb_subcycle) && (pending_subcycle[0] != next_subcycle);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    late_ahead && !plan_valid |=> active == $past(
+      pending[1]
+  ) && pending_valid == '0);
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     int unsigned high_clocks;
@@ -144,17 +165,22 @@ module wv_dpwm_chk
 endmodule
 
 bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .rst_req        (rst_req),
-    .tb_period_start(tb_period_start),
-    .plan_valid     (dist_dpwm_plan.valid),
-    .pending_valid  (pending_valid_q),
-    .tb_sub_start   (tb_sub_start),
-    .min_on_ticks   (min_on_ticks),
-    .min_off_ticks  (min_off_ticks),
-    .dpwm_rst_safe  (dpwm_rst_safe),
-    .pwm            (pwm),
-    .pwm_oe         (pwm_oe),
-    .fine_code      (fine_code)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rst_req         (rst_req),
+    .tb_period_start (tb_period_start),
+    .plan_valid      (dist_dpwm_plan.valid),
+    .pending_valid   (pending_valid_q),
+    .pending_subcycle(pending_subcycle_q),
+    .pending         (pending_q),
+    .active          (active_q),
+    .tb_sub_start    (tb_sub_start),
+    .tb_subcycle     (tb_subcycle),
+    .tb_count        (tb_count),
+    .min_on_ticks    (min_on_ticks),
+    .min_off_ticks   (min_off_ticks),
+    .dpwm_rst_safe   (dpwm_rst_safe),
+    .pwm             (pwm),
+    .pwm_oe          (pwm_oe),
+    .fine_code       (fine_code)
 );

@@ -104,6 +104,7 @@ module tb_dpwm;
   int seen_carry_windows = 0;
   int seen_first_plans = 0;
   int seen_chain_fine = 0;
+  int seen_late_skips = 0;  // on-time plans taken from behind a late one
   bit command_walk = 1;  // random walk of the distributor command
 
   function automatic void fail(input string message);
@@ -215,6 +216,8 @@ module tb_dpwm;
     int corrections;
     bit all_tri;
     edge_t now[NumPhases];
+    int next_sub;
+    bit skip;
 
     stop = !switching || rst_req;
     take_cfg = tb_apply_done || !switching;
@@ -223,10 +226,18 @@ module tb_dpwm;
     populated = take_cfg ? int'(cfg.populated) : model_populated;
     period = take_cfg ? int'(cfg.period) : model_period;
     sub_tick = tb_sub_start ? 0 : model_sub_tick;
+    // A head for neither this subcycle nor the next came late, and a plan
+    // for this subcycle behind it is taken instead
+    next_sub = (int'(tb_subcycle) + 1 >= int'(tb_count)) ? 0 : int'(tb_subcycle) + 1;
+    skip = tb_sub_start && model_pending_valid && model_second_valid
+        && model_pending_sub != int'(tb_subcycle) && model_pending_sub != next_sub
+        && model_second_sub == int'(tb_subcycle);
+    if (skip) seen_late_skips++;
     for (int n = 0; n < NumPhases; n++) begin
       if (!tb_sub_start) now[n] = model_active[n];
       else if (model_pending_valid && model_pending_sub == int'(tb_subcycle))
         now[n] = model_pending[n];
+      else if (skip) now[n] = model_second[n];
       else now[n] = '0;
     end
 
@@ -314,13 +325,12 @@ module tb_dpwm;
     // Queue pop: a head taken at its subcycle start, or one that is neither
     // for this subcycle nor the next
     if (tb_sub_start && model_pending_valid) begin
-      int next_sub;
-      next_sub = (int'(tb_subcycle) + 1 >= int'(tb_count)) ? 0 : int'(tb_subcycle) + 1;
       if (model_pending_sub == int'(tb_subcycle) || model_pending_sub != next_sub) begin
         if (model_second_valid) begin
           model_pending = model_second;
           model_pending_sub = model_second_sub;
           model_second_valid = 0;
+          if (skip) model_pending_valid = 0;
         end else begin
           model_pending_valid = 0;
         end
@@ -425,6 +435,9 @@ module tb_dpwm;
   int dither_taps = 0;
   plan_t plan_next;
   longint plan_at = -1;
+  int late_left = 0;  // plans still to be sent after their own start
+  plan_t late_plan;
+  longint late_at = -1;
   int count_planned = 1;  // N of the next period, fixed with its first plan
   bit apply_planned = 0;
   int raw_was_on[NumPhases];
@@ -569,9 +582,22 @@ module tb_dpwm;
       window = length_of(period_ticks, count_now, drive_sub);
       if ($urandom_range(0, 1) == 1) plan_at = next + window - 1 - $urandom_range(0, 1);
       else plan_at = next + $urandom_range(0, window - 1);
+      // A late plan arrives one or two clocks after its own start, and the
+      // on-time plan of the subcycle after it comes later still
+      if (plan_at <= late_at) plan_at = late_at + 1;
+      if (late_left > 0 && k >= 1 && k + 1 < count_now && count_now >= 3) begin
+        late_plan = plan_next;
+        late_at = next + window + $urandom_range(1, 2);
+        plan_at = -1;
+        late_left--;
+        // Its own subcycle runs Off, so no chain may continue into the next
+        foreach (raw_was_on[i]) raw_was_on[i] = 0;
+      end
     end
     if (plan_at == next) begin
       plan <= plan_next;
+    end else if (late_at == next) begin
+      plan <= late_plan;
     end else begin
       plan <= '0;
     end
@@ -785,6 +811,21 @@ module tb_dpwm;
     restart(128, 8, 8, 5, 5);
     traffic(30);
 
+    // late plans, each followed by an on-time plan
+    mode = PlanRaw;
+    restart(64, 8, 8, 4, 4);
+    for (int i = 0; i < 10; i++) begin
+      late_left = 1;
+      periods(2);
+    end
+    restart(100, 5, 8, 3, 3);
+    for (int i = 0; i < 6; i++) begin
+      late_left = 1;
+      periods(2);
+    end
+    late_left = 0;
+    check(seen_late_skips >= 12, $sformatf("%0d late plans skipped", seen_late_skips));
+
     // dither carries
     restart(64, 1, 8, 4, 4);
     dither_run(16 * 9 + 5);
@@ -837,7 +878,8 @@ module tb_dpwm;
              errors, seen_plans, seen_falling, seen_fine_rising, seen_corrections);
     $display("tri %0d adds %0d safe %0d carry windows %0d first plans %0d", seen_tri, seen_adds,
              seen_safe, seen_carry_windows, seen_first_plans);
-    $display("fine chain edges at a subcycle start %0d", seen_chain_fine);
+    $display("fine chain edges at a subcycle start %0d, late plans skipped %0d", seen_chain_fine,
+             seen_late_skips);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (checks == 0) $display("RESULT FAIL no checks ran");
     else $display("RESULT FAIL %s", first_error);
