@@ -1,5 +1,8 @@
-export DESIGN_NAME     = wv_top
-export DESIGN_NICKNAME = wehrlite_vr
+# The whole design is past what one layout run takes, so make pnr takes one
+# unit at a time (PNR_TOP=wv_sense and so on) from this file and the same SDC
+PNR_TOP ?= wv_top
+export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NICKNAME = $(if $(filter wv_top,$(PNR_TOP)),wehrlite_vr,wehrlite_vr_$(PNR_TOP))
 export PLATFORM        = ihp-sg13g2
 
 export SYNTH_HDL_FRONTEND = slang
