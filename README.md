@@ -70,6 +70,14 @@ doc/interface.rst states.
 | `make mutants` | the planted-fault table against its tests |
 | `make ci` | all four, the command CI runs through `.ci/run` |
 | `make synth`, `make pnr` | OpenROAD flow on IHP SG13G2, outside CI (needs FLOW_HOME) |
+| `make sta` | setup timing of the synthesized netlist at the slow corner, before placement |
+
+The whole design synthesizes to about 129,000 cells, above the 40,000 cells
+that one layout run is sized for, so `make pnr` takes it one unit at a time
+(`make pnr PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each
+from the same `syn/config.mk` and `syn/constraint.sdc`. `make synth` and
+`make sta` take the whole design. The cell count of each unit alone has not
+been measured.
 
 Verilator 5.052, slang, Yosys with read_slang, gcc and Python with SciPy are
 needed. `.ci/run` installs the packages it can and fails if a tool is
@@ -85,6 +93,7 @@ customer's.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
+| latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
@@ -101,6 +110,16 @@ customer's.
 Current balance within 2% is a target of the active balance unit, which is
 not in this release, so it is not measured.
 
+Synthesis and timing of the whole design, IHP SG13G2, before placement. The
+slow corner is the platform's 1.08 V, 125 C library. Only data pins are
+timed, because the reset trees are unbuffered until placement.
+
+| quantity | target | measured | make target |
+|---|---|---|---|
+| cells | (none stated) | 128,703 | `make synth` |
+| cell area | (none stated) | 1.643 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner | 0 ns or more | +1.98 ns (`vadc_strobe` to the V trim), +3.31 ns between registers | `make sta` |
+
 ## Known issues
 
 Failing tests stay in the suite and are listed, with their reasons, in
@@ -113,18 +132,19 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - Mean Vout after a load step at N = 2 (2.8 mV) and after a restart at N = 1
   (3.4 mV) is outside 0.5 mV in the window the tests allow
   (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
-- After a missed V strobe the next token can wait up to 4 clocks to keep the
-  5-clock token spacing, so its latency is 13 clocks (`test-top_review_5`).
-- `rst_n` must stay low for at least 72 clocks. A shorter pulse may end
-  before the core reset is asserted, and the block is then not reset.
-- The pending plan queue in the DPWM keeps a head that belongs to the next
-  subcycle. A late plan followed by an on-time plan in the same queue is not
-  handled, which the latency of the loop rules out in normal operation.
-- Timing was checked once by synthesis and placement of an earlier
-  snapshot of the RTL, which failed 64 MHz at the slow corner on the sense
-  scheduling path (about -7.6 ns after placement without repair). The sense
-  unit has since registered its edge map, and the design has not been timed
-  again. `make synth` and `make pnr` were not run on this version.
+- Tokens are 4 clocks apart at least, because of the residue recurrence. A
+  miss closed by the next request therefore holds the token after it for
+  4 - L clocks at an ADC latency L. At L of 3 or more its latency is 12 clocks
+  at most, but at L = 2 and 1 it is 13 and 14 clocks. The top-level tests run
+  at L = 3.
+- The DPWM pending queue tells a late plan apart only by its subcycle index.
+  At N of 3 or more a late plan is dropped and the on-time plan behind it is
+  taken, but at N = 1 and 2 a late plan is used one subcycle or one period
+  late. Only the 14-clock case above, with `v_lead` at its minimum, makes a
+  plan late.
+- Timing was checked before placement only. `make pnr` was not run on this
+  version, so routed timing at the slow and fast corners, hold slack and the
+  gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
 - Not built: nonlinear transient path, active balance, phase manager,
