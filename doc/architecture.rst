@@ -414,7 +414,8 @@ name. They are part of the specification and keep their names.
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its
-time-out expires).
+time-out expires), or later by the wait of a token held behind a miss (see
+the sense notes).
 
 Rules for units not yet built
 -----------------------------
