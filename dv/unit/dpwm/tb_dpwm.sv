@@ -587,8 +587,8 @@ module tb_dpwm;
       if (plan_at <= late_at) plan_at = late_at + 1;
       if (late_left > 0 && k >= 1 && k + 1 < count_now && count_now >= 3) begin
         late_plan = plan_next;
-        late_at = next + window + $urandom_range(1, 2);
-        plan_at = -1;
+        late_at   = next + window + $urandom_range(1, 2);
+        plan_at   = -1;
         late_left--;
         // Its own subcycle runs Off, so no chain may continue into the next
         foreach (raw_was_on[i]) raw_was_on[i] = 0;

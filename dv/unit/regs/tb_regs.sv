@@ -609,7 +609,7 @@ class regs_env;
     model_core_reset();
     apb_idle();
     @(negedge vif.clk);
-    rst_n_drive   = 1'b0;
+    rst_n_drive = 1'b0;
     presetn_drive = 1'b0;
     seen = 1'b0;
     for (edges = 0; edges < width; edges++) begin
@@ -1018,7 +1018,7 @@ class regs_env;
         apb_read(AddrScale);
         check(last_rdata == 32'h4444 + w, "scale write before the pulse lost");
         rst_n_drive = 1'b0;
-        seen  = 1'b0;
+        seen = 1'b0;
         edges = 0;
         while (!seen && edges < HoldBound + 8) begin
           if (edges == widths[w]) rst_n_drive = 1'b1;
@@ -1051,6 +1051,7 @@ class regs_env;
   // RANDOM TRAFFIC
   task test_random(input int cycles_total);
     int done_delay;
+    int low_cycles;
     int addr;
     bit write;
     logic [127:0] observe_bits;
@@ -1077,8 +1078,9 @@ class regs_env;
 
       // Resets in the middle of traffic
       if ($urandom_range(0, 999) < 2) begin
-        pulse_rst_n($urandom_range(0, 2) != 0 ? 40 + $urandom_range(0, 20) : 1 + 2 * $urandom_range(0, 1),
-                    $urandom_range(0, 1) ? $urandom_range(0, 30) : -1);
+        low_cycles = $urandom_range(0, 2) != 0 ? 40 + $urandom_range(0, 20) :
+            1 + 2 * $urandom_range(0, 1);
+        pulse_rst_n(low_cycles, $urandom_range(0, 1) ? $urandom_range(0, 30) : -1);
         done_delay = -1;
       end
       if ($urandom_range(0, 999) < 3) presetn_drive = 1'b0;
