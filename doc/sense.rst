@@ -298,12 +298,11 @@ update of a learning token ends at its clock 3. A closing event less than 4
 clocks after the previous token's clock 0 waits in a one-entry hold until 4
 clocks have passed.
 
-This only happens when a miss closes less than 4 clocks before the next
-strobe, that is, after an early close (the next request issued while one is
-outstanding) at an ADC latency L below 4, or after a time-out that falls
-just before the next strobe. The token after it waits 4 - L clocks at most,
-so its latency stays within 12 clocks for L of 3 or more. At L of 1 or 2 it
-can reach 14 or 13 clocks.
+This only happens after a miss at an ADC latency L below 4. An early close
+(the next request issued while one is outstanding) comes L clocks before the
+next strobe, and a time-out at least L + 1 clocks before it. The token after
+the miss therefore waits 4 - L clocks at most, and its latency stays within
+12 clocks for L of 3 or more. At L of 1 or 2 it can reach 14 or 13 clocks.
 
 V trim
 ------
