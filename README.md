@@ -76,8 +76,8 @@ The whole design synthesizes to about 129,000 cells, above the 40,000 cells
 that one layout run is sized for, so `make pnr` takes it one unit at a time
 (`make pnr PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each
 from the same `syn/config.mk` and `syn/constraint.sdc`. `make synth` and
-`make sta` take the whole design. The cell count of each unit alone has not
-been measured.
+`make sta` take the whole design. The distributor alone is just at the
+limit (see Measured results).
 
 Verilator 5.052, slang, Yosys with read_slang, gcc and Python with SciPy are
 needed. `.ci/run` installs the packages it can and fails if a tool is
@@ -119,6 +119,20 @@ timed, because the reset trees are unbuffered until placement.
 | cells | (none stated) | 128,703 | `make synth` |
 | cell area | (none stated) | 1.643 mm2 | `make synth` |
 | worst setup slack at 64 MHz, slow corner | 0 ns or more | +1.98 ns (`vadc_strobe` to the V trim), +3.31 ns between registers | `make sta` |
+
+Each unit synthesized alone, as `make pnr` takes it, with `make synth
+PNR_TOP=<module>`:
+
+| module | cells |
+|---|---|
+| wv_dist | 40,239 |
+| wv_sense | 20,123 |
+| wv_comp | 14,869 |
+| wv_regs | 7,342 |
+| wv_ref | 5,974 |
+| wv_dpwm | 5,593 |
+| wv_comb | 5,024 |
+| wv_timebase | 3,912 |
 
 ## Known issues
 
