@@ -158,7 +158,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   plan late.
 - Timing was checked before placement only. `make pnr` was not run on this
   version, so routed timing at the slow and fast corners, hold slack and the
-  gate-level test are not measured.
+  gate-level test are not measured. The distributor alone is 40,239 cells,
+  just above the 40,000 cells that one layout run is sized for.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
 - Not built: nonlinear transient path, active balance, phase manager,
