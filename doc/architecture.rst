@@ -351,8 +351,10 @@ The external delay-line macro has 32 taps, a nominal tap of 1/42 tick
 (372 ps) and a tap that drifts by plus or minus 25% (279 to 465 ps). It delays
 every transition of a phase's PWM by that phase's code. Its replica line runs
 as a ring oscillator through a divide-by-16 when ring_en is high, at
-ring_code, and its output returns asynchronously. The scale and the clock high
-time come from registers until the calibration engine drives them.
+ring_code, and its output returns asynchronously. The calibration engine
+measures the scale and the clock high time against that ring in the
+background, and switching starts only once its first measurement is valid
+(see the DPWM notes).
 
 Observation points
 ------------------

@@ -230,7 +230,10 @@ of the scale from ``cal_dist_scale`` and of the high time from
 ``cal_dist_high_time``. They are copied when a token with ``tag.apply``
 arrives, and that token already uses the new values. They are also copied in
 every clock in which ``switching`` is low, so the first token after a start
-sees the programmed values.
+sees the programmed values. While ``cal_dist_track`` is high the scale and
+the high time are also copied with every token of subcycle 0, which is how
+the measured values of the calibration engine reach the plan at a period
+boundary.
 
 Limits
 ~~~~~~
@@ -320,6 +323,10 @@ Ports
      - in
      - 9 bits
      - clock high time, fine LSB
+   * - cal_dist_track
+     - in
+     - logic
+     - also copy scale and high time with every token of subcycle 0
    * - dist_dpwm_plan
      - out
      - plan_t

@@ -246,6 +246,184 @@ The output stage keeps active copies of ``min_on``, ``min_off``,
 clocks the output stage already uses the ``cfg`` values, so the edges of
 subcycle 0 of a new period are decided under the new configuration.
 
+Delay-line calibration
+----------------------
+
+The calibration engine (``wv_cal``) measures the delay-line scale in taps per
+tick and the clock high time in fine LSB against the replica ring of the
+macro. It runs in the background from reset, whether the regulator switches
+or not, and hands its latest accepted values to the distributor. Its
+registers sit in the window at 0x400 (``wv_regs_cal``, see the interface
+notes).
+
+Replica ring
+~~~~~~~~~~~~
+
+While ``ring_en`` is high the replica line runs as a ring oscillator at
+``ring_code`` behind a divide-by-16, so ``ring_out`` changes level once per
+16 passes through the line. With a tap delay t_tap and a fixed loop delay
+t_ring, its period is::
+
+   T_ring(code) = 32 * (code * t_tap + t_ring)
+
+A new code takes effect within one ``ring_out`` half period. While
+``ring_en`` is low, ``ring_out`` holds its level. ``ring_out`` is
+asynchronous to ``clk`` and enters through two synchronizers, one clocked on
+the rising and one on the falling edge of ``clk``. The engine needs every
+``ring_out`` level to last at least 2 clocks. The testbench macro has
+t_ring = 8 taps, so at code 0 and the fast extreme a level lasts 2.3 ticks.
+
+Sampling rule
+~~~~~~~~~~~~~
+
+We number the rising edges of ``clk`` and call t_m the time of edge m and H
+the clock high time. A ring transition at time t is first sampled by edge m
+when t_(m-1) < t <= t_m. It fell in the high half of the clock when, in
+addition, t <= t_(m-1) + H. Every count below follows from this rule, and
+the synchronizers add a fixed latency that cancels in every difference.
+
+Measurement cycle
+~~~~~~~~~~~~~~~~~
+
+Let W = 2^WINDOW. One cycle runs these steps and then starts the next.
+
+1. ``ring_code`` changes to CODE_HI. The engine lets 4 ring transitions pass,
+   counting only transitions first sampled after the clock edge that changed
+   the code. The window opens at the next rising transition of ``ring_out``
+   and closes at the W-th rising transition after it. C_hi is the number of
+   clock edges between the two, m(close) - m(open).
+2. ``ring_code`` changes to CODE_LO and C_lo is counted the same way.
+3. The scale is computed by one serial division (17 clocks) and checked.
+
+With 10 fraction bits and rounding half up::
+
+   scale = floor(2^(15+WINDOW) * (CODE_HI - CODE_LO) / (C_hi - C_lo) + 1/2)
+
+The fixed delay t_ring is the same in both windows and cancels in the
+difference.
+
+The high time is counted in the same windows. Each window holds exactly 2W
+ring transitions, the closing one included and the opening one not, and for
+each of them the engine records whether it fell in the high half. A block is
+2^HIGH_CYCLES cycles. At its end, with n_high the transitions that fell in
+the high half and n = 4 * W * 2^HIGH_CYCLES all transitions of the block::
+
+   high_time = floor(512 * n_high / n + 1/2)
+
+The share approaches the high-time fraction as the ring transitions spread
+evenly over the clock period. A ring whose half period is close to a small
+ratio of whole clock periods spreads them slowly, and the change of code
+between windows and the length of the block are there to break such cases
+up.
+
+Acceptance
+~~~~~~~~~~
+
+* A scale is accepted when CODE_HI > CODE_LO, C_hi > C_lo, no count
+  reached its limit (2^20 - 1 clocks per window) and SCALE_MIN <= scale <=
+  SCALE_MAX. An accepted scale moves into ``CAL_SCALE`` at once and adds one
+  to ``CAL_ACCEPTED``.
+* A high time is accepted when HIGH_MIN <= high_time <= HIGH_MAX. It moves
+  into ``CAL_HIGH_TIME`` at the end of its block.
+* The ring has stopped when no transition is seen for 256 clocks while
+  ``ring_en`` is high. The engine then drops ``ring_en`` for 16 clocks and
+  starts a new block. The scale of the cycle in progress and the high time
+  of the block in progress are lost.
+* Every rejected scale, every rejected high time and every stopped ring adds
+  one to ``CAL_REJECTED``, sets ``CAL_STATUS.FAULT`` and sets its interrupt
+  bit (IRQ_STATUS bit 8 for a value out of range, bit 9 for a stopped ring).
+  The values in ``CAL_SCALE`` and ``CAL_HIGH_TIME`` stay as they were.
+* ``CAL_STATUS.FAULT`` clears at the end of the next block in which nothing
+  was rejected and the ring did not stop. The top level carries it to the
+  protection unit as ``cal_prot_fault``.
+* ``CAL_STATUS.VALID`` is set once a scale and a high time have both been
+  accepted since reset, and stays set until ``rst_n``.
+
+The engine takes ``CAL_CODE`` and ``CAL_WINDOW`` at the start of every block
+and reads the limits when it checks a value. Clearing ``CAL_CTRL.ENABLE``
+drops ``ring_en`` at once and abandons the cycle and the block in progress.
+The accepted values stay. Setting it again starts a new block.
+
+Use of the values
+~~~~~~~~~~~~~~~~~
+
+The distributor uses ``cal_dist_scale`` and ``cal_dist_high_time``.
+
+* With ``CAL_CTRL.OVERRIDE`` low they carry ``CAL_SCALE`` and
+  ``CAL_HIGH_TIME``. The distributor copies them with the token of subcycle 0
+  of every period, and in every clock while switching is stopped. Every plan
+  of one period therefore uses one pair of values, and a new value first
+  places the off edges of subcycle 0 of a period.
+* With ``CAL_CTRL.OVERRIDE`` high they carry the staging registers ``SCALE``
+  and ``HIGH_TIME``, which the distributor copies only with an applied token
+  or while switching is stopped, as before calibration existed. Software that
+  sets OVERRIDE while switching follows it with an apply.
+
+Switching does not start before ``CAL_STATUS.VALID`` or ``CAL_CTRL.OVERRIDE``
+is set. Until then ``CTRL.ENABLE`` is held off at the timebase and the
+reference, so the timebase does not run and ``STATUS.SWITCHING`` stays low.
+VALID never falls while switching, but clearing OVERRIDE while VALID is low
+stops switching as clearing ``CTRL.ENABLE`` does.
+
+Error budget
+~~~~~~~~~~~~
+
+The scale must stay within a relative error of 1.5e-3 of t_clk / t_tap
+while it is in use, drift between measurements included. At the reset
+settings (codes 0 and 31, W = 512) and a macro between 0.75 and 1.25 of its
+nominal delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - term
+     - bound
+   * - window counts, each less than one clock off, so 2 / (C_hi - C_lo),
+       and C_hi - C_lo >= 9070 at the fast extreme
+     - 2.2e-4
+   * - rounding of the quotient, 0.5 / (1024 * scale)
+     - 1.5e-5
+   * - drift while a value is in use, up to 0.57 ms after the middle of its
+       CODE_HI window at the slow extreme, at a drift of 1.5e-3 per ms
+     - 8.6e-4
+   * - drift between the two windows of a cycle, t_ring up to 8 taps
+     - 7e-5
+   * - total
+     - 1.17e-3
+
+A cycle lasts W * (T_ring(CODE_HI) + T_ring(CODE_LO)) plus about 40 clocks:
+18,300 ticks (0.29 ms) with the nominal macro, 13,800 at the fast and 22,900
+at the slow extreme. A block of 16 cycles, and so the first valid
+measurement after reset, takes 4.6 ms nominal and at most 5.7 ms. The budget
+holds for a tap delay that drifts by at most 1.5e-3 of its value per ms. After
+a step of the tap delay the cycle in progress can return a scale off by up to
+1.3 times the step, and the budget holds again once the next full cycle has
+been accepted, at most two cycles, one period and the V lead after the step
+(0.72 ms at the slow extreme).
+
+The high time is rounded to whole fine LSB, because the distributor takes it
+in that unit. An off edge launched on the falling clock edge therefore
+carries up to 0.5 LSB of that rounding and the spread of the ring
+transitions, on top of the 0.48 LSB of tap rounding at the slow extreme and
+the scale error times the sub-edge part (0.42 LSB at the budget limit for
+x < 282 LSB, 0.07 LSB at a constant drift). Where all of these line up the
+sum exceeds the 1 LSB of the linearity target. Off edges launched on the
+rising clock edge carry no high-time error.
+
+Rules for verification
+~~~~~~~~~~~~~~~~~~~~~~
+
+* Expected C_hi, C_lo and n_high follow from the ring's own transition times
+  and the sampling rule, so a test that models the ring can predict
+  ``CAL_SCALE`` and ``CAL_HIGH_TIME`` exactly. Transitions closer than 1 ps
+  to a clock edge are left to either side.
+* The top-level testbench may read ``cal_dist_scale``,
+  ``cal_dist_high_time``, ``cal_valid`` and ``cal_prot_fault`` of ``wv_top``
+  by hierarchical name.
+* The existing top-level tests set ``CAL_CTRL.OVERRIDE`` with their staging
+  writes and write SCALE and HIGH_TIME from the known drift and clock duty.
+  Tests of the calibrated loop leave OVERRIDE clear and wait for VALID.
+
 Ports
 -----
 

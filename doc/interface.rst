@@ -129,11 +129,14 @@ Ports
    * - ring_en, ring_code
      - out
      - 1, 5
-     - Replica ring oscillator enable and its tap code.
+     - Replica ring oscillator enable and its tap code, driven by the
+       calibration engine. ``ring_en`` is low while ``CAL_CTRL.ENABLE`` is
+       low and in reset.
    * - ring_out
      - in
      - 1
-     - Ring output after the divide-by-16, asynchronous.
+     - Ring output after the divide-by-16, asynchronous. Every level must
+       last at least 2 clocks.
    * - power_good
      - out
      - 1
@@ -205,12 +208,10 @@ In reset every ``pwm_oe`` and ``stage_en`` is low.
 Outputs held in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Protection and the delay-line calibration engine are not part of this
-release. ``fault`` is held low and ``alert_n`` high, ``stage_fault_n`` is
-not read, ``ring_en`` is held low with ``ring_code`` at zero, and
-``ring_out`` is not read. The scale and clock high time come from the
-``SCALE`` and ``HIGH_TIME`` registers. ``power_good`` follows soft-start
-completion only.
+Protection is not part of this release. ``fault`` is held low and
+``alert_n`` high, ``stage_fault_n`` is not read, and ``power_good`` follows
+soft-start completion only. The calibration fault is formed
+(``cal_prot_fault``) but drives no output until protection takes it.
 
 APB port
 --------
@@ -362,9 +363,23 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - Rising edge of the target clamp.
+   * - 
+     - 
+     - CAL_REJECT [8]
+     - W1C
+     - 0
+     - direct
+     - A calibration value was out of its plausible range.
+   * - 
+     - 
+     - CAL_RING_STOP [9]
+     - W1C
+     - 0
+     - direct
+     - The replica ring stopped toggling.
    * - 0x010
      - IRQ_ENABLE
-     - [4:0]
+     - [4:0], [9:8]
      - RW
      - 0
      - direct
@@ -721,6 +736,159 @@ unmapped.
    * - 0xB00 to 0xBFF
      - reserved, unmapped
 
+Calibration window
+~~~~~~~~~~~~~~~~~~
+
+The delay-line calibration registers are direct. The engine takes
+``CAL_CODE`` and ``CAL_WINDOW`` at the start of each block, as the DPWM notes
+describe, so a write there is never refused and never disturbs a measurement
+in progress.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x400
+     - CAL_CTRL
+     - ENABLE [0]
+     - RW
+     - 1
+     - direct
+     - Run the calibration engine and the replica ring.
+   * - 
+     - 
+     - OVERRIDE [1]
+     - RW
+     - 0
+     - direct
+     - The distributor takes SCALE and HIGH_TIME instead of the measured
+       values, and switching may start without a valid measurement.
+   * - 0x404
+     - CAL_CODE
+     - CODE_LO [4:0]
+     - RW
+     - 0
+     - direct
+     - Low ring code.
+   * - 
+     - 
+     - CODE_HI [12:8]
+     - RW
+     - 31
+     - direct
+     - High ring code, above CODE_LO.
+   * - 0x408
+     - CAL_WINDOW
+     - WINDOW [3:0]
+     - RW
+     - 9
+     - direct
+     - log2 of the ring periods counted at each code, 8 to 12. Values
+       outside are taken as the nearest end.
+   * - 
+     - 
+     - HIGH_CYCLES [10:8]
+     - RW
+     - 4
+     - direct
+     - log2 of the cycles in a high-time block, 0 to 6. The value 7 is
+       taken as 6.
+   * - 0x40C
+     - CAL_SCALE_LIMIT
+     - SCALE_MIN [15:0]
+     - RW
+     - 30720
+     - direct
+     - Lowest plausible scale (30.0 taps per tick).
+   * - 
+     - 
+     - SCALE_MAX [31:16]
+     - RW
+     - 63488
+     - direct
+     - Highest plausible scale (62.0 taps per tick).
+   * - 0x410
+     - CAL_HIGH_LIMIT
+     - HIGH_MIN [8:0]
+     - RW
+     - 205
+     - direct
+     - Lowest plausible high time, fine LSB (40%).
+   * - 
+     - 
+     - HIGH_MAX [24:16]
+     - RW
+     - 307
+     - direct
+     - Highest plausible high time, fine LSB (60%).
+   * - 0x414
+     - CAL_STATUS
+     - VALID [0]
+     - RO
+     - 0
+     - 
+     - A scale and a high time have been accepted since reset.
+   * - 
+     - 
+     - FAULT [1]
+     - RO
+     - 0
+     - 
+     - A value was rejected or the ring stopped, and no clean block has
+       ended since.
+   * - 
+     - 
+     - RING_STOPPED [2]
+     - RO
+     - 0
+     - 
+     - The latest fault was a stopped ring.
+   * - 
+     - 
+     - BUSY [3]
+     - RO
+     - 0
+     - 
+     - The ring is enabled and a cycle is in progress.
+   * - 0x418
+     - CAL_SCALE
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Latest accepted scale, taps per tick with 10 fraction bits.
+   * - 0x41C
+     - CAL_HIGH_TIME
+     - [8:0]
+     - RO
+     - 0
+     - 
+     - Latest accepted clock high time, fine LSB.
+   * - 0x420
+     - CAL_ACCEPTED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Accepted scale measurements.
+   * - 0x424
+     - CAL_REJECTED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Rejected scales and high times, and stopped rings.
+
+Every other address of the window is unmapped. CAL_ACCEPTED and CAL_REJECTED
+stop at 65535 and are cleared only by rst_n.
+
 Notes on the fields:
 
 * VOLT, RESIDUE and CURRENT are signed and read sign-extended to 32 bits.
@@ -775,7 +943,8 @@ Interrupts
 and APPLY_REFUSED are set by the apply logic. SENSE_FAULT, RESIDUE_ERROR and
 TARGET_CLAMPED are set on a clock where the unit's level is high and was low
 on the previous clock, or on the first clock after core reset if it is high
-then.
+then. CAL_REJECT and CAL_RING_STOP are set on the clock where the
+calibration engine rejects a value or finds the ring stopped, once per event.
 
 Resets
 ------

@@ -39,7 +39,9 @@
 #define WV_IRQ_SENSE_FAULT_SHIFT       2u
 #define WV_IRQ_RESIDUE_ERROR_SHIFT     3u
 #define WV_IRQ_TARGET_CLAMPED_SHIFT    4u
-#define WV_IRQ_ALL_MASK                0x1Fu
+#define WV_IRQ_CAL_REJECT_SHIFT        8u
+#define WV_IRQ_CAL_RING_STOP_SHIFT     9u
+#define WV_IRQ_ALL_MASK                0x31Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -192,5 +194,61 @@
 #define WV_TEMP                        0x358u
 #define WV_TEMP_MASK                   0xFFFu
 #define WV_OBSERVE_RESET               0x00000000u
+
+/* DELAY-LINE CALIBRATION, direct */
+#define WV_CAL_CTRL                    0x400u
+#define WV_CAL_CTRL_RESET              0x00000001u
+#define WV_CAL_CTRL_ENABLE_SHIFT       0u
+#define WV_CAL_CTRL_ENABLE_MASK        0x1u
+#define WV_CAL_CTRL_OVERRIDE_SHIFT     1u
+#define WV_CAL_CTRL_OVERRIDE_MASK      0x1u
+
+#define WV_CAL_CODE                    0x404u
+#define WV_CAL_CODE_RESET              0x00001F00u
+#define WV_CAL_CODE_LO_SHIFT           0u
+#define WV_CAL_CODE_LO_MASK            0x1Fu
+#define WV_CAL_CODE_HI_SHIFT           8u
+#define WV_CAL_CODE_HI_MASK            0x1Fu
+
+#define WV_CAL_WINDOW                  0x408u
+#define WV_CAL_WINDOW_RESET            0x00000409u
+#define WV_CAL_WINDOW_WINDOW_SHIFT     0u
+#define WV_CAL_WINDOW_WINDOW_MASK      0xFu
+#define WV_CAL_WINDOW_HIGH_CYCLES_SHIFT 8u
+#define WV_CAL_WINDOW_HIGH_CYCLES_MASK 0x7u
+
+#define WV_CAL_SCALE_LIMIT             0x40Cu
+#define WV_CAL_SCALE_LIMIT_RESET       0xF8007800u
+#define WV_CAL_SCALE_MIN_SHIFT         0u
+#define WV_CAL_SCALE_MIN_MASK          0xFFFFu
+#define WV_CAL_SCALE_MAX_SHIFT         16u
+#define WV_CAL_SCALE_MAX_MASK          0xFFFFu
+
+#define WV_CAL_HIGH_LIMIT              0x410u
+#define WV_CAL_HIGH_LIMIT_RESET        0x013300CDu
+#define WV_CAL_HIGH_MIN_SHIFT          0u
+#define WV_CAL_HIGH_MIN_MASK           0x1FFu
+#define WV_CAL_HIGH_MAX_SHIFT          16u
+#define WV_CAL_HIGH_MAX_MASK           0x1FFu
+
+/* read only */
+#define WV_CAL_STATUS                  0x414u
+#define WV_CAL_STATUS_RESET            0x00000000u
+#define WV_CAL_STATUS_VALID_SHIFT      0u
+#define WV_CAL_STATUS_VALID_MASK       0x1u
+#define WV_CAL_STATUS_FAULT_SHIFT      1u
+#define WV_CAL_STATUS_FAULT_MASK       0x1u
+#define WV_CAL_STATUS_RING_STOPPED_SHIFT 2u
+#define WV_CAL_STATUS_RING_STOPPED_MASK 0x1u
+#define WV_CAL_STATUS_BUSY_SHIFT       3u
+#define WV_CAL_STATUS_BUSY_MASK        0x1u
+
+#define WV_CAL_SCALE                   0x418u
+#define WV_CAL_SCALE_MASK              0xFFFFu
+#define WV_CAL_HIGH_TIME               0x41Cu
+#define WV_CAL_HIGH_TIME_MASK          0x1FFu
+#define WV_CAL_ACCEPTED                0x420u
+#define WV_CAL_REJECTED                0x424u
+#define WV_CAL_READ_RESET              0x00000000u
 
 #endif
