@@ -66,6 +66,14 @@ package wv_pkg;
   localparam int unsigned TapFineW = TapW + TapFracW;
   localparam int unsigned ScaleW = 16;  // taps per tick, 10 fraction bits
 
+  // DELAY-LINE CALIBRATION
+  localparam int unsigned CalWindowW = 4;  // log2 of the ring periods per code
+  localparam int unsigned CalWindowMin = 8;
+  localparam int unsigned CalWindowMax = 12;
+  localparam int unsigned CalCyclesW = 3;  // log2 of the cycles per high-time block
+  localparam int unsigned CalCyclesMax = 6;
+  localparam int unsigned CalCountW = 16;  // accepted and rejected counters
+
   // TYPES
   typedef logic [TickW-1:0] tick_t;
   typedef logic [FineW-1:0] fine_t;
@@ -196,6 +204,31 @@ package wv_pkg;
     logic [ScaleW-1:0] scale;
     logic [FineFracW-1:0] high_time;  // measured clock high time, fine LSB
   } cfg_t;
+
+  // Calibration registers, all direct
+  typedef struct packed {
+    logic enable;
+    logic reg_override;  // distributor takes SCALE and HIGH_TIME instead
+    logic [TapW-1:0] code_lo;
+    logic [TapW-1:0] code_hi;
+    logic [CalWindowW-1:0] window;
+    logic [CalCyclesW-1:0] high_cycles;
+    logic [ScaleW-1:0] scale_min;
+    logic [ScaleW-1:0] scale_max;
+    logic [FineFracW-1:0] high_min;
+    logic [FineFracW-1:0] high_max;
+  } cal_cfg_t;
+
+  typedef struct packed {
+    logic valid;  // a scale and a high time accepted since reset
+    logic fault;  // rejection or stop, no clean block since
+    logic ring_stopped;  // latest fault was a stopped ring
+    logic busy;
+    logic [ScaleW-1:0] scale;
+    logic [FineFracW-1:0] high_time;
+    logic [CalCountW-1:0] accepted;
+    logic [CalCountW-1:0] rejected;
+  } cal_status_t;
 
   // STATUS
   typedef struct packed {
