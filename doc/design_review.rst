@@ -42,7 +42,9 @@ First review
      - medium
      - Round to the nearest 1/16 tap, scale error within 1.5e-3, and the
        measured clock high time chooses the launching edge.
-     - top_review_4 (47% duty clock, both drift extremes)
+     - top_review_4 (47% duty clock, both drift extremes, SCALE and
+       HIGH_TIME written), cal_random and cal_drift (measured scale and high
+       time against the ring)
    * - At S = 8 a blanking advance of 5 ticks makes one token read the
        residue before the previous one writes it, and a late strobe can be
        taken for the next sample.

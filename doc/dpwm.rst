@@ -314,7 +314,11 @@ The share approaches the high-time fraction as the ring transitions spread
 evenly over the clock period. A ring whose half period is close to a small
 ratio of whole clock periods spreads them slowly, and the change of code
 between windows and the length of the block are there to break such cases
-up.
+up. With a ring shaped like the testbench macro (t_ring = 8 taps) at 0.75 to
+1.25 of its nominal delay, a 45% to 55% clock and the reset settings, the high
+time stays within 1 LSB of the true value, rounding included (0.61 LSB worst
+in ``cal_random``). Rings of other fixed delays and shorter blocks were seen
+up to 2.3 LSB off, and the engine cannot tell such a case from a good one.
 
 Acceptance
 ~~~~~~~~~~
@@ -498,6 +502,48 @@ Ports
      - out
      - per phase pin, output enable (low is tri-state), stage enable, tap code
 
+.. list-table:: wv_cal
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - cfg
+     - in
+     - calibration registers (``cal_cfg_t``)
+   * - ring_out
+     - in
+     - replica ring output, asynchronous
+   * - ring_en, ring_code
+     - out
+     - ring enable and code
+   * - cal_status
+     - out
+     - accepted scale and high time, VALID, FAULT, RING_STOPPED, BUSY and
+       the two counters (``cal_status_t``)
+   * - cal_reject_event, cal_stop_event
+     - out
+     - one clock per rejected check and per stopped ring
+
+.. list-table:: wv_regs_cal
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - regs_ext_bus
+     - in
+     - register file bus, decoded for the window at 0x400
+   * - regs_cal_rsp
+     - out
+     - mapped, read-only and read data for the setup-phase address
+   * - regs_cal_cfg
+     - out
+     - the calibration registers
+   * - cal_status
+     - in
+     - read-back of the engine
+
 .. list-table:: wv_pwm_edge_cell
    :header-rows: 1
 
@@ -522,7 +568,10 @@ every testbench. The DPWM checker asserts at most one on edge per phase per
 period, the minimum on and off times at the pins, a stable code around every
 coarse edge, no change on a tri-stated phase other than its first on edge, no
 ``pwm`` high while ``pwm_oe`` is low, and no pending plan overwritten before
-use.
+use. ``wv_cal_chk`` asserts a ring code that stays put inside a window and
+matches its phase, the ring off while the engine is disabled or after a
+stop, the divider idle at every start, published values inside the limits,
+a sticky VALID, and counters that move only with their events.
 
 .. list-table::
    :header-rows: 1
@@ -547,3 +596,28 @@ use.
        one clock into a pulse, core reset in mid-traffic and a plan in the
        first clock after reset
      - pass (seeds 3 and 41)
+   * - cal_random
+     - ``CAL_SCALE``, ``CAL_HIGH_TIME``, the counters and every status bit
+       in every clock against the sampling rule applied to the transitions
+       of an independent ring model (random tap and fixed delay, random
+       phase, random 45% to 55% clock, random codes, windows 2^8 to 2^10
+       and blocks 2^0 to 2^3). Every scale within 2 / (C_hi - C_lo) plus
+       its rounding of t_clk / t_tap. Then six rings shaped like the macro
+       (t_ring = 8 taps, drift 0.75, 1.25 and random) at the reset settings,
+       with the high time within 1 LSB of the true value. Register reset
+       values, masks, read-only words and unmapped words
+     - pass (seed 5). Worst scale error 3.7e-4, worst high-time error
+       0.61 LSB on the macro-shaped rings and 2.3 LSB on the others
+   * - cal_faults
+     - scale above SCALE_MAX, high time below HIGH_MIN, CODE_HI below
+       CODE_LO, a ring stopped in mid-window and restarted, ENABLE cleared in
+       mid-window, reset in mid-measurement and a read in the first clock
+       after it, FAULT cleared by the next clean block
+     - pass (seed 6)
+   * - cal_drift
+     - tap delay drifting at 1.5e-3 per ms, both ways, at the slow extreme,
+       with the scale held to 1.5e-3 of the true value in every clock. Then
+       a 5% step, with the scale back within budget inside two cycles and
+       400 clocks
+     - pass (seed 7). Worst error 9.2e-4 while drifting, back within
+       budget 42,400 clocks after the step (bound 45,400)

@@ -11,6 +11,7 @@ module wv_dist
     input  trim_t    [NumPhases-1:0] bal_dist_trim,
     input  logic     [   ScaleW-1:0] cal_dist_scale,
     input  logic     [FineFracW-1:0] cal_dist_high_time,
+    input  logic                     cal_dist_track,
     output plan_t                    dist_dpwm_plan,
     output residue_t                 dist_comb_residue,
     output logic                     dist_comp_saturated,
@@ -25,6 +26,7 @@ module wv_dist
 
   // ACTIVE CONFIGURATION
   logic                  load_config;
+  logic                  load_cal;
   logic  [ MinTimeW-1:0] min_on_q;
   logic  [ MinTimeW-1:0] min_off_q;
   tick_t                 period_q;
@@ -34,17 +36,27 @@ module wv_dist
   // The apply token itself plans with the values it brings.
   assign load_config = !switching || (comb_dist_ctok.valid && comb_dist_ctok.tag.apply);
 
+  // Measured calibration values move in at every period boundary
+  assign load_cal = load_config
+                  || (cal_dist_track && comb_dist_ctok.valid && comb_dist_ctok.tag.subcycle == '0);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      min_on_q    <= '0;
-      min_off_q   <= '0;
-      period_q    <= '0;
+      min_on_q  <= '0;
+      min_off_q <= '0;
+      period_q  <= '0;
+    end else if (load_config) begin
+      min_on_q  <= cfg.min_on;
+      min_off_q <= cfg.min_off;
+      period_q  <= cfg.period;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       scale_q     <= '0;
       high_time_q <= '0;
-    end else if (load_config) begin
-      min_on_q    <= cfg.min_on;
-      min_off_q   <= cfg.min_off;
-      period_q    <= cfg.period;
+    end else if (load_cal) begin
       scale_q     <= cal_dist_scale;
       high_time_q <= cal_dist_high_time;
     end
@@ -59,8 +71,8 @@ module wv_dist
   assign min_on_now    = load_config ? cfg.min_on : min_on_q;
   assign min_off_now   = load_config ? cfg.min_off : min_off_q;
   assign period_now    = load_config ? cfg.period : period_q;
-  assign scale_now     = load_config ? cal_dist_scale : scale_q;
-  assign high_time_now = load_config ? cal_dist_high_time : high_time_q;
+  assign scale_now     = load_cal ? cal_dist_scale : scale_q;
+  assign high_time_now = load_cal ? cal_dist_high_time : high_time_q;
 
   // RESTART
   logic restart_event;

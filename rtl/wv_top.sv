@@ -110,6 +110,51 @@ module wv_top
       .ext_regs_irq_set  (ext_regs_irq_set)
   );
 
+  // DELAY-LINE CALIBRATION
+  cal_cfg_t regs_cal_cfg;
+  cal_status_t cal_status;
+  logic cal_reject_event;
+  logic cal_stop_event;
+  logic cal_valid;
+  logic cal_prot_fault;
+  logic cal_switch_ready;
+  logic [ScaleW-1:0] cal_dist_scale;
+  logic [FineFracW-1:0] cal_dist_high_time;
+  logic cal_dist_track;
+
+  wv_regs_cal u_regs_cal (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .regs_ext_bus(regs_ext_bus),
+      .regs_cal_rsp(regs_ext_rsp[SlotCal]),
+      .regs_cal_cfg(regs_cal_cfg),
+      .cal_status  (cal_status)
+  );
+
+  wv_cal u_cal (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .cfg             (regs_cal_cfg),
+      .ring_out        (ring_out),
+      .ring_en         (ring_en),
+      .ring_code       (ring_code),
+      .cal_status      (cal_status),
+      .cal_reject_event(cal_reject_event),
+      .cal_stop_event  (cal_stop_event)
+  );
+
+  // With OVERRIDE set the distributor takes the staged SCALE and HIGH_TIME
+  // at an apply, as it did before calibration.
+  assign cal_valid = cal_status.valid;
+  assign cal_prot_fault = cal_status.fault;
+  assign cal_switch_ready = cal_valid | regs_cal_cfg.reg_override;
+  assign cal_dist_track = ~regs_cal_cfg.reg_override;
+  assign cal_dist_scale = regs_cal_cfg.reg_override ? regs_cfg.scale : cal_status.scale;
+  assign cal_dist_high_time = regs_cal_cfg.reg_override ? regs_cfg.high_time : cal_status.high_time;
+
+  // Interrupt bits 9:8, the lowest of the unit bits
+  assign ext_regs_irq_set = ExtIrqW'({cal_stop_event, cal_reject_event});
+
   // TIME BASE
   logic run;
   logic sense_tb_apply_arm;
@@ -123,13 +168,17 @@ module wv_top
   logic tb_ready;
   tick_t tb_period;
 
-  // Switching enable is a direct control bit, not a staged field
-  assign run = regs_cfg.enable & tb_ready;
+  // Switching enable is a direct control bit, not a staged field. It waits
+  // for the first calibration unless software overrides the measured values.
+  logic switch_enable;
+
+  assign switch_enable = regs_cfg.enable & cal_switch_ready;
+  assign run = switch_enable & tb_ready;
 
   wv_timebase u_timebase (
       .clk                 (clk),
       .rst_n               (core_rst_n),
-      .enable              (regs_cfg.enable),
+      .enable              (switch_enable),
       .period              (regs_cfg.period),
       .count               (regs_cfg.count),
       .sense_tb_apply_arm  (sense_tb_apply_arm),
@@ -281,8 +330,9 @@ module wv_top
       .restart            (1'b0),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (bal_dist_trim),
-      .cal_dist_scale     (regs_cfg.scale),
-      .cal_dist_high_time (regs_cfg.high_time),
+      .cal_dist_scale     (cal_dist_scale),
+      .cal_dist_high_time (cal_dist_high_time),
+      .cal_dist_track     (cal_dist_track),
       .dist_dpwm_plan     (dist_dpwm_plan),
       .dist_comb_residue  (dist_comb_residue),
       .dist_comp_saturated(dist_comp_saturated),
@@ -348,7 +398,6 @@ module wv_top
 
   // UNITS NOT YET PRESENT
   // Register windows and interrupt bits of units not in this build
-  assign regs_ext_rsp[SlotCal]       = '0;
   assign regs_ext_rsp[SlotNlt]       = '0;
   assign regs_ext_rsp[SlotPhase]     = '0;
   assign regs_ext_rsp[SlotBal]       = '0;
@@ -356,12 +405,6 @@ module wv_top
   assign regs_ext_rsp[SlotFaultLog]  = '0;
   assign regs_ext_rsp[SlotTelem]     = '0;
   assign regs_ext_rsp[SlotSpare]     = '0;
-  assign ext_regs_irq_set            = '0;
-
-  // The calibration engine drives the replica ring. Until then the scale and
-  // high time come from registers and the ring stays off.
-  assign ring_en           = 1'b0;
-  assign ring_code         = '0;
 
   // Protection owns the fault and alert lines and the stage-fault pins.
   assign fault             = 1'b0;
@@ -369,12 +412,11 @@ module wv_top
   assign power_good        = ref_switching & ref_settled;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // ring_out: consumed by the delay-line calibration engine
-  // stage_fault_n: consumed by protection
+  // stage_fault_n and cal_prot_fault: consumed by protection
   // sense_phase_current: consumed by active balance and protection
   // dpwm_edge_write: latency observation point for the testbench
   logic unused_inputs;
-  assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write,
+  assign unused_inputs = ^{stage_fault_n, cal_prot_fault, sense_phase_current, dpwm_edge_write,
                            regs_ext_bus};
   /* verilator lint_on UNUSEDSIGNAL */
 

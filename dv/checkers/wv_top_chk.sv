@@ -91,7 +91,7 @@ module wv_top_chk
 
   // OUTPUTS HELD IN THIS RELEASE
   held_outputs :
-  assert property (@(posedge clk) disable iff (!started) !ring_en && !fault && alert_n);
+  assert property (@(posedge clk) disable iff (!started) !fault && alert_n);
 
 endmodule
 

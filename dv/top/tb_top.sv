@@ -34,6 +34,7 @@ module tb_top;
   localparam logic [11:0] AddrScale = 12'h1c0;
   localparam logic [11:0] AddrHighTime = 12'h1c4;
   localparam logic [11:0] AddrBank = 12'h200;
+  localparam logic [11:0] AddrCalCtrl = 12'h400;
   localparam logic [11:0] AddrVUnblanked = 12'h300;
   localparam logic [11:0] AddrVUnexpected = 12'h304;
   localparam logic [11:0] AddrVMissed = 12'h308;
@@ -343,6 +344,10 @@ module tb_top;
     reg_write(base + 12'h14, 32'(unsigned'(staged.bank[b].int_max)));
   endtask
 
+  // SCALE and HIGH_TIME come from set_delay_line and are used as written,
+  // unless a test clears this to run on the measured values.
+  bit cal_override = 1'b1;
+
   // Every staging register from the shadow copy
   task automatic write_config();
     reg_write(AddrPhase, {20'h0, staged.count, 4'h0, staged.populated});
@@ -369,6 +374,7 @@ module tb_top;
     for (int n = 0; n < 8; n++) reg_write(AddrSlewRate + 12'(4 * n), 32'(staged.slew_rate[n]));
     reg_write(AddrScale, 32'(staged.scale));
     reg_write(AddrHighTime, 32'(staged.high_time));
+    reg_write(AddrCalCtrl, {30'h0, cal_override, 1'b1});
     for (int b = 0; b < NumPhases; b++) write_bank(b);
     sb.staged = staged;
     sb.v_timeout = int'(staged.v_timeout);

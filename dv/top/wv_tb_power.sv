@@ -309,12 +309,15 @@ module wv_tb_power
   end
 
   // RING OSCILLATOR
-  // Replica line of 2 * (code + 8) taps per half cycle, divided by 16. Not
-  // read by this release, kept so the calibration port has a load.
+  // Replica line of 2 * (code + 8) taps per half cycle, divided by 16. The
+  // code and the tap delay are read at the start of every half cycle.
+  longint ring_half_ps;
+
   initial ring_out = 1'b0;
   always begin
     if (ring_en === 1'b1) begin
-      #((longint'((real'(ring_code) + 8.0) * tap_ps * 16.0 + 0.5)) * 1ps);
+      ring_half_ps = longint'((real'(ring_code) + 8.0) * tap_ps * 16.0 + 0.5);
+      #(ring_half_ps);
       ring_out = ~ring_out;
     end else begin
       @(ring_en);

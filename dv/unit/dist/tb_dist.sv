@@ -57,6 +57,7 @@ module tb_dist;
       .bal_dist_trim      (trim),
       .cal_dist_scale     (scale),
       .cal_dist_high_time (high_time),
+      .cal_dist_track     (1'b0),
       .dist_dpwm_plan     (plan),
       .dist_comb_residue  (residue),
       .dist_comp_saturated(saturated),

@@ -15,6 +15,7 @@ line.
  slow  ──►    │  │                                       residue)─┘   residue)    edges)      fine_code
               │  └──── pending and active edges ◄──────────────────────────────────┘
               └──────► wv_timebase (ticks, subcycle starts, apply boundary)
+ ring_out ──► wv_cal (replica ring windows, ring_en, ring_code) ──► scale and high time to wv_dist
  APB4 ──► wv_regs (staging copies, apply, status, irq)      wv_reset_ctrl (rst_n hold, core reset)
 ```
 
@@ -41,14 +42,20 @@ line.
 - DPWM with rising or falling coarse launch chosen against the measured
   clock high time, a 5-bit delay-line code, 4-bit sigma-delta dither and a
   last guard on the minimum on and off times.
+- Background delay-line calibration against the replica ring: taps per tick
+  from the difference of two window counts and one serial division, the
+  clock high time from the share of ring transitions in the high half of the
+  clock, plausibility limits, a stopped-ring watchdog, and new values taken
+  by the distributor at a period boundary. Switching starts once the first
+  measurement is valid, or at once when software overrides it with the
+  SCALE and HIGH_TIME registers.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
 Not in this release: the nonlinear transient path, active balance, phase
-manager, protection, telemetry beyond the live values, and the background
-delay-line calibration. Their ports are present and held inactive, as
-doc/interface.rst states.
+manager, protection and telemetry beyond the live values. Their ports are
+present and held inactive, as doc/interface.rst states.
 
 ## Layout
 
@@ -96,6 +103,9 @@ customer's.
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
+| delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
+| delay-line scale while the tap drifts at 1.5e-3 per ms | within 1.5e-3 | 9.2e-4 worst | `test-cal_drift` |
+| clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.61 fine LSB worst | `test-cal_random` |
 | planted faults caught | every row | 30 of 30 | `make mutants` |
 
 Current balance within 2% is a target of the active balance unit, which is
@@ -128,5 +138,16 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
 - Not built: nonlinear transient path, active balance, phase manager,
-  protection, full telemetry, background delay-line calibration, and the
-  diode-emulation current average. Their ports are held inactive.
+  protection, full telemetry and the diode-emulation current average. Their
+  ports are held inactive. The calibration fault is formed
+  (`cal_prot_fault`) but nothing acts on it until protection exists.
+- The clock high time reaches the distributor in whole fine LSB, so an off
+  edge launched on the falling clock edge carries up to 0.5 LSB of its
+  rounding on top of the tap rounding and the scale error. At the slow
+  extreme these can add up past the 1 LSB linearity target. The high time
+  is also only as good as the spread of the ring transitions over the clock,
+  and a ring close to a small ratio of the clock period can miss by more
+  than 1 LSB.
+- The top-level tests other than those of calibration run with
+  `CAL_CTRL.OVERRIDE` set and the SCALE and HIGH_TIME registers written from
+  the known drift and clock duty.
