@@ -148,6 +148,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   is also only as good as the spread of the ring transitions over the clock,
   and a ring close to a small ratio of the clock period can miss by more
   than 1 LSB.
-- The top-level tests other than those of calibration run with
-  `CAL_CTRL.OVERRIDE` set and the SCALE and HIGH_TIME registers written from
-  the known drift and clock duty.
+- The top-level tests run with `CAL_CTRL.OVERRIDE` set and the SCALE and
+  HIGH_TIME registers written from the known drift and clock duty. DPWM
+  linearity on the measured values (drift 0.75 and 1.25, 45% and 55% clock
+  duty, a slow drift and a step in drift) has no top-level test in this
+  tree yet, so that target is not measured after calibration.
