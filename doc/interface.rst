@@ -157,21 +157,56 @@ Sense ports
 
 The V ADC gets exactly one ``vadc_req`` per subcycle while the regulator
 runs. It samples Vout at the request and answers with one ``vadc_strobe``
-after a fixed latency of 1 to 6 clocks. Requests and strobes pair in order,
-and a request is outstanding from the clock after it is issued.
+after a fixed latency of 1 to 6 clocks, which software writes to
+``V_LATENCY``. Requests and strobes pair in order, and a request is
+outstanding from the clock after it is issued.
 
+* A strobe in a clock where a request is outstanding pairs with it and
+  closes it, whatever its age.
 * A request issued at clock R that has no strobe by clock
-  R + 6 + ``V_TIMEOUT`` closes as a miss. So does an outstanding request
-  when the next one is issued, and a strobe with ``vadc_valid`` low. A miss
-  leaves the previous command in force for that subcycle and counts in
-  ``V_MISSED``.
+  R + ``V_LATENCY`` + ``V_TIMEOUT`` closes as a miss in that clock. So does an
+  outstanding request when the next one is issued, and a strobe with
+  ``vadc_valid`` low. A miss leaves the previous command in force for that
+  subcycle and counts in ``V_MISSED``.
 * A strobe with no request outstanding is ignored and counted
-  (``V_UNEXPECTED``).
+  (``V_UNEXPECTED``). A strobe that comes after its request has closed is
+  such a strobe, unless the next request is already outstanding, in which
+  case it pairs with that one.
 * When the count of consecutive misses exceeds ``V_MISS_LIMIT``, the sense
   fault (``STATUS.SENSE_FAULT``) is set and stays set until rst_n. A good
   strobe clears the consecutive count.
 * A request whose sampling instant could not be moved clear of every edge
   is issued at its nominal instant and counted (``V_UNBLANKED``).
+
+``V_LATENCY`` must not be below the ADC's latency, or every strobe comes
+after its time-out. A larger value only moves the time-out later, and its
+reset value of 6 suits every ADC.
+
+The loop latency is 11 clocks from a strobe, or from the time-out or early
+close of a miss, to the pending edge register. A token that closes less than
+4 clocks after the previous one waits for the difference, because of the
+residue recurrence. No token waits when all of these hold:
+
+* ``V_LATENCY`` equals the ADC's latency,
+* ``V_TIMEOUT`` + 4 is at most D_min, the shortest spacing of two requests,
+* the strobe comes ``V_LATENCY`` clocks or more after the request it pairs
+  with, which a strobe late past its time-out and paired with the next
+  request does not.
+
+With S_min = floor(P/N) the shortest subcycle and M = 2^``RIPPLE_STEPS`` the
+number of sampling offsets, D_min is S_min for M = 1, and
+max(5, S_min - ceil(S_min/M) - 1) for M of 2 or more. The one exception is
+the request after an apply that raises ``V_LEAD``, which comes earlier by the
+increase. Requests are never less than 5 ticks apart, so ``V_TIMEOUT`` of 0
+or 1 meets the rule at every setting. At
+N = 8 and P = 64 the largest ``V_TIMEOUT`` is 4, 1, 2 and 3 for M = 1, 2, 4
+and 8.
+
+Outside these conditions pairing and counting are unchanged and the
+residue recurrence stays safe, but a token can wait up to 3 clocks. The token
+after a miss waits 4 - L clocks at most at an ADC latency L below 4, so its
+loop latency can reach 15 - L clocks, above the 12-clock target at L of 1
+and 2.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
 phase, at most one per clock. Results return in request order, each with its
@@ -431,7 +466,7 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - RW
      - 6
      - staging
-     - Strobe time-out in clocks after the longest ADC latency (6).
+     - Strobe time-out in clocks after ``V_LATENCY``.
    * - 
      - 
      - V_MISS_LIMIT [23:16]
@@ -439,6 +474,13 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 8
      - staging
      - Consecutive misses tolerated before the sense fault.
+   * - 
+     - 
+     - V_LATENCY [26:24]
+     - RW
+     - 6
+     - staging
+     - V ADC latency in clocks, 1 to 6. Values 0 and 7 act as 6.
    * - 0x084
      - V_OFFSET
      - [15:0]

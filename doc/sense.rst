@@ -250,8 +250,8 @@ The sense unit keeps its own copy of its configuration fields. The copy
 follows ``cfg`` in the first clock after reset and in every clock with
 ``run`` low. While ``run`` is high it is taken at the apply:
 
-* ``v_lead``, ``v_blank``, ``ripple_steps`` (for offsets), ``v_timeout``,
-  ``v_miss_limit``, ``i_blank``, ``i_offset``, ``i_gain`` and
+* ``v_lead``, ``v_blank``, ``ripple_steps`` (for offsets), ``v_latency``,
+  ``v_timeout``, ``v_miss_limit``, ``i_blank``, ``i_offset``, ``i_gain`` and
   ``slow_avg_log2`` are taken in the decision clock of the marked request.
   They act from the marked request's own time-out and from the next request's
   timing on.
@@ -262,21 +262,22 @@ follows ``cfg`` in the first clock after reset and in every clock with
 Pairing and time-out
 --------------------
 
-The V ADC answers after a fixed latency of 1 to 6 clocks. Requests
-and strobes pair in order, at most one request is outstanding, and a request
-is outstanding from the clock after it is issued.
+The V ADC answers after a fixed latency of 1 to 6 clocks, and ``v_latency``
+holds it. Values 0 and 7 act as 6. Requests and strobes pair in order, at
+most one request is outstanding, and a request is outstanding from the clock
+after it is issued.
 
-* A strobe in a clock where a request is outstanding pairs with it and closes
-  it. ``tag.sample_ok`` is ``vadc_valid``.
-* A request issued at clock R times out at clock R + 6 + ``v_timeout`` if no
-  strobe has come by then. It closes as a miss in that clock.
+* A strobe in a clock where a request is outstanding pairs with it and
+  closes it. ``tag.sample_ok`` is ``vadc_valid``.
+* A request issued at clock R times out at clock
+  R + ``v_latency`` + ``v_timeout`` if no strobe has come by then. It closes
+  as a miss in that clock.
 * If the next request is issued while one is still outstanding, the
   outstanding one closes as a miss in that clock.
 * A strobe while no request is outstanding is ignored and counted in
-  ``sense_v_unexpected``. A doubled strobe that comes before the next request
-  is therefore ignored. A strobe that is late past its time-out, or doubled
-  after the next request, cannot be told apart and pairs with the next
-  request.
+  ``sense_v_unexpected``. A doubled strobe, or one late past its time-out,
+  that comes before the next request is therefore ignored. One that comes
+  after the next request cannot be told apart and pairs with that request.
 
 Every closed request produces one token, so every requested subcycle gets
 exactly one token. A miss (a time-out, an early close, or a strobe with
@@ -298,11 +299,27 @@ update of a learning token ends at its clock 3. A closing event less than 4
 clocks after the previous token's clock 0 waits in a one-entry hold until 4
 clocks have passed.
 
-This only happens after a miss at an ADC latency L below 4. An early close
-(the next request issued while one is outstanding) comes L clocks before the
-next strobe, and a time-out at least L + 1 clocks before it. The token after
-the miss therefore waits 4 - L clocks at most, and its latency stays within
-12 clocks for L of 3 or more. At L of 1 or 2 it can reach 14 or 13 clocks.
+Take D as the spacing of a request from the previous one, L as the ADC
+latency and T as ``v_timeout``. With ``v_latency`` = L the closing events
+fall as follows:
+
+* A miss closed by its time-out comes T + L clocks after its request, and
+  the next strobe D + L clocks after it, so the two closing events are
+  D - T clocks apart. A late strobe inside the time-out is nearer its own
+  request and leaves more.
+* The next request closes a miss early only when D is at most L + T. The next
+  strobe is then L clocks after the early close.
+
+The gap is therefore max(D - T, L), and nothing waits when T + 4 is at most
+D or L is 4 or more. The bound on T and the shortest spacing D_min are in the
+interface notes (Sense ports). The scheduler never lets a request advanced
+by blanking follow an outstanding request, and it places such a request at
+least 4 ticks after the previous close, so an advanced request never brings
+its token nearer.
+
+The hold is kept for the settings outside that bound, and for a strobe late
+past its time-out that pairs with the next request. A wait is at most
+3 clocks, because two closing events are at least 1 clock apart.
 
 V trim
 ------
@@ -404,6 +421,13 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
   clocks of the previous request.
 * At most two requests between issue and token (one outstanding, one in the
   hold), and the hold never overruns.
+* Pairing as above, with the checker's own copy of ``v_latency`` and
+  ``v_timeout``: a token in every clock where a request closes and the
+  previous token is 4 clocks back, and a wait only after a strobe less than
+  ``v_latency`` clocks after its request, a request less than
+  ``v_timeout`` + 4 clocks after the previous one, or a token that waited
+  itself. The last check starts at the second request issued under new
+  values.
 * Every request tag has N in 1 to 8, bank N - 1, a subcycle below N and the
   length from the start table.
 * Tokens at least 4 clocks apart, ``volt`` zero on a missed token, and while
@@ -437,7 +461,13 @@ note. Every test runs with random initial state and a cycle watchdog.
        and subcycle starts alone at every position of an 8-tick subcycle
    * - sense_faults
      - missing, invalid, late, doubled and unexpected strobes, early close
-       with a 2-clock latency (hold), miss limits and a dead ADC
+       with a 2-clock latency and ``v_latency`` of 6 or 2 (hold), ``v_latency``
+       above the ADC latency and at 0 and 7, miss limits and a dead ADC
+   * - sense_latency
+     - ADC latencies 1 to 6 with ``v_latency`` equal to it, missed, late and
+       invalid strobes at N = 8 and P = 64 with every ripple step setting and
+       at random N and P, ``v_timeout`` at the bound of the interface notes:
+       no token may wait
    * - sense_ripple
      - a sawtooth ripple at N = 1, 2, 4, 8 with learning, which the learned
        table must remove, and with learning frozen

@@ -68,7 +68,7 @@
 
 /* V SENSING, staged */
 #define WV_V_TIMING                    0x080u
-#define WV_V_TIMING_RESET              0x00086114u
+#define WV_V_TIMING_RESET              0x06086114u
 #define WV_V_TIMING_V_LEAD_SHIFT       0u
 #define WV_V_TIMING_V_LEAD_MASK        0x7Fu
 #define WV_V_TIMING_V_BLANK_SHIFT      8u
@@ -77,6 +77,8 @@
 #define WV_V_TIMING_V_TIMEOUT_MASK     0x7u
 #define WV_V_TIMING_V_MISS_LIMIT_SHIFT 16u
 #define WV_V_TIMING_V_MISS_LIMIT_MASK  0xFFu
+#define WV_V_TIMING_V_LATENCY_SHIFT    24u
+#define WV_V_TIMING_V_LATENCY_MASK     0x7u
 
 #define WV_V_OFFSET                    0x084u
 #define WV_V_OFFSET_RESET              0x00000000u
