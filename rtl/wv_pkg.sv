@@ -168,8 +168,9 @@ package wv_pkg;
     // V sensing
     logic [LeadW-1:0] v_lead;
     logic [2:0] v_blank;  // ticks each side of an edge
-    logic [2:0] v_timeout;  // ticks after the expected strobe
+    logic [2:0] v_timeout;  // ticks after v_latency
     logic [7:0] v_miss_limit;
+    logic [2:0] v_latency;  // V ADC latency, 0 and 7 act as 6
     logic signed [VOffsetW-1:0] v_offset;
     logic [GainW-1:0] v_gain;
     logic [RippleStepsW-1:0] ripple_steps;

@@ -105,6 +105,7 @@ module wv_regs
     cfg.v_blank         = 3'd1;
     cfg.v_timeout       = 3'd6;
     cfg.v_miss_limit    = 8'd8;
+    cfg.v_latency       = 3'd6;
     cfg.v_gain          = GainW'(16384);
     cfg.ripple_shift    = 4'd4;
     cfg.i_blank         = 3'd1;
@@ -216,6 +217,7 @@ module wv_regs
         word[10:8]  = cfg_q.v_blank;
         word[14:12] = cfg_q.v_timeout;
         word[23:16] = cfg_q.v_miss_limit;
+        word[26:24] = cfg_q.v_latency;
       end
       AddrVOffset: word[15:0] = cfg_q.v_offset;
       AddrVGain: word[15:0] = cfg_q.v_gain;
@@ -414,6 +416,7 @@ module wv_regs
             cfg_q.v_blank      <= write_word[10:8];
             cfg_q.v_timeout    <= write_word[14:12];
             cfg_q.v_miss_limit <= write_word[23:16];
+            cfg_q.v_latency    <= write_word[26:24];
           end
           AddrVOffset:                       cfg_q.v_offset <= write_word[15:0];
           AddrVGain:                         cfg_q.v_gain <= write_word[15:0];

@@ -118,6 +118,7 @@ module wv_sense
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg_copy        (sched_copy),
+      .cfg_v_latency   (cfg.v_latency),
       .cfg_v_timeout   (cfg.v_timeout),
       .cfg_v_miss_limit(cfg.v_miss_limit),
       .vadc_req        (vadc_req),

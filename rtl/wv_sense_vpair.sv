@@ -5,6 +5,7 @@ module wv_sense_vpair
     input  logic             clk,
     input  logic             rst_n,
     input  logic             cfg_copy,
+    input  logic [      2:0] cfg_v_latency,
     input  logic [      2:0] cfg_v_timeout,
     input  logic [      7:0] cfg_v_miss_limit,
     input  logic             vadc_req,
@@ -27,16 +28,20 @@ module wv_sense_vpair
   localparam int unsigned CloseGap = 3;  // in the clock before the request
 
   // FIELDS
-  logic [2:0] timeout_q;
+  logic [2:0] latency;
+  logic [3:0] timeout_age_q;  // request age at which a miss closes
   logic [7:0] miss_limit_q;
+
+  assign latency = (cfg_v_latency == 3'd0 || cfg_v_latency > 3'(LatencyMax))
+                 ? 3'(LatencyMax) : cfg_v_latency;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      timeout_q    <= '0;
-      miss_limit_q <= '0;
+      timeout_age_q <= 4'(LatencyMax);
+      miss_limit_q  <= '0;
     end else if (cfg_copy) begin
-      timeout_q    <= cfg_v_timeout;
-      miss_limit_q <= cfg_v_miss_limit;
+      timeout_age_q <= 4'(latency) + 4'(cfg_v_timeout);
+      miss_limit_q  <= cfg_v_miss_limit;
     end
   end
 
@@ -56,7 +61,7 @@ module wv_sense_vpair
 
   assign paired = vadc_strobe && outstanding_q;
   assign unexpected = vadc_strobe && !outstanding_q;
-  assign timed_out = outstanding_q && !vadc_strobe && (age_q == 4'(LatencyMax) + 4'(timeout_q));
+  assign timed_out = outstanding_q && !vadc_strobe && (age_q == timeout_age_q);
   assign cut_short = outstanding_q && !vadc_strobe && !timed_out && vadc_req;
   assign close = paired || timed_out || cut_short;
   assign close_ok = paired && vadc_valid;
@@ -87,8 +92,10 @@ module wv_sense_vpair
 
   // TOKEN SPACING
   // A closing event less than four clocks after the previous token waits in
-  // a one-entry hold. Only a miss closed shortly before the next strobe does
-  // this, and at an ADC latency of 3 or more the wait is one clock at most.
+  // a one-entry hold. With v_latency at the ADC latency and v_timeout inside
+  // its bound a miss closes early enough that this never happens, so the
+  // hold only covers a time-out past the bound and a late strobe taken by
+  // the next request.
   tag_t event_tag;
   logic [VAdcW-1:0] event_data;
   logic hold_valid_q;
