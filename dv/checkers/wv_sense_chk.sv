@@ -8,6 +8,10 @@ module wv_sense_chk
     input tick_t                                 period,
     input tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
     input logic                                  vadc_req,
+    input logic                                  vadc_strobe,
+    input logic                                  cfg_copy,
+    input logic   [          2:0]                cfg_v_latency,
+    input logic   [          2:0]                cfg_v_timeout,
     input tag_t                                  sched_tag,
     input logic                                  launch,
     input logic                                  hold_overrun,
@@ -58,6 +62,98 @@ module wv_sense_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_flight <= 16'd2);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !hold_overrun);
+
+  // PAIRING
+  // Own copy of the pairing fields, taken on the same copy strobe
+  logic [2:0] latency;
+  logic [2:0] latency_q;
+  logic [2:0] timeout_q;
+  logic [1:0] settled_q;  // requests issued under the present fields, up to 2
+
+  assign latency = (cfg_v_latency == 3'd0 || cfg_v_latency == 3'd7) ? 3'd6 : cfg_v_latency;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      latency_q <= 3'd6;
+      timeout_q <= '0;
+      settled_q <= '0;
+    end else begin
+      if (cfg_copy) begin
+        latency_q <= latency;
+        timeout_q <= cfg_v_timeout;
+      end
+      if (cfg_copy && (latency != latency_q || cfg_v_timeout != timeout_q)) begin
+        settled_q <= '0;
+      end else if (vadc_req && settled_q != 2'd2) begin
+        settled_q <= settled_q + 2'd1;
+      end
+    end
+  end
+
+  logic outstanding_q;
+  logic [4:0] age_q;
+  logic [4:0] since_request_q;
+  logic [4:0] request_gap_q;  // spacing of the latest request from the one before
+  logic [2:0] since_launch_q;
+  logic expect_hold_q;
+  logic waited_q;  // the latest closing event waited
+  logic strobe_paired;
+  logic timed_out;
+  logic cut_short;
+  logic close;
+  logic expect_launch;
+  logic enter_hold;
+
+  assign strobe_paired = vadc_strobe && outstanding_q;
+  assign timed_out = outstanding_q && !vadc_strobe && (age_q == 5'(latency_q) + 5'(timeout_q));
+  assign cut_short = outstanding_q && !vadc_strobe && !timed_out && vadc_req;
+  assign close = strobe_paired || timed_out || cut_short;
+  assign expect_launch = (since_launch_q >= 3'd4) && (expect_hold_q || close);
+  assign enter_hold = close && (expect_hold_q || since_launch_q < 3'd4);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q   <= 1'b0;
+      age_q           <= '0;
+      since_request_q <= '1;
+      request_gap_q   <= '1;
+      since_launch_q  <= '1;
+      expect_hold_q   <= 1'b0;
+      waited_q        <= 1'b0;
+    end else begin
+      outstanding_q <= vadc_req || (outstanding_q && !close);
+      if (vadc_req) begin
+        age_q           <= 5'd1;
+        since_request_q <= 5'd1;
+        request_gap_q   <= since_request_q;
+      end else begin
+        if (age_q != '1) age_q <= age_q + 5'd1;
+        if (since_request_q != '1) since_request_q <= since_request_q + 5'd1;
+      end
+      if (expect_launch) begin
+        since_launch_q <= 3'd1;
+      end else if (since_launch_q != '1) begin
+        since_launch_q <= since_launch_q + 3'd1;
+      end
+      if (enter_hold) begin
+        expect_hold_q <= 1'b1;
+      end else if (expect_launch) begin
+        expect_hold_q <= 1'b0;
+      end
+      if (close) waited_q <= enter_hold;
+    end
+  end
+
+  // A token leaves in every clock where a request closes or one waits, once
+  // the previous token is four clocks back
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch == expect_launch);
+
+  // With v_latency at the ADC latency and v_timeout + 4 within the request
+  // spacing, a miss closes early enough that the next token never waits
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    enter_hold && settled_q == 2'd2 |->
+      waited_q || (strobe_paired && age_q < 5'(latency_q))
+      || request_gap_q < 5'(timeout_q) + 5'd4);
 
   // REQUEST TAG
   tick_t  expected_sublen;
@@ -154,6 +250,10 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .period              (tb_period),
     .tb_starts           (tb_starts),
     .vadc_req            (vadc_req),
+    .vadc_strobe         (vadc_strobe),
+    .cfg_copy            (sched_copy),
+    .cfg_v_latency       (cfg.v_latency),
+    .cfg_v_timeout       (cfg.v_timeout),
     .sched_tag           (sched_tag),
     .launch              (launch),
     .hold_overrun        (hold_overrun),

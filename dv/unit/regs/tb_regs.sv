@@ -287,6 +287,7 @@ class regs_env;
     c.v_blank = m_word[AddrVTiming][10:8];
     c.v_timeout = m_word[AddrVTiming][14:12];
     c.v_miss_limit = m_word[AddrVTiming][23:16];
+    c.v_latency = m_word[AddrVTiming][26:24];
     c.v_offset = m_word[AddrVOffset][15:0];
     c.v_gain = m_word[AddrVGain][15:0];
     c.ripple_steps = m_word[AddrRipple][1:0];

@@ -22,7 +22,7 @@ module tb_sense;
   );
 
   localparam int Ring = 8192;  // history depth in clocks
-  localparam int LatencyMax = 6;
+  localparam int LatencyMax = 6;  // v_latency of 0 and 7 acts as this
   localparam int MaxPeriods = 4096;
 
   // CLOCK, RESET AND DUT
@@ -149,6 +149,29 @@ module tb_sense;
 
   function automatic int legal(input int count);
     return count < 1 ? 1 : count > 8 ? 8 : count;
+  endfunction
+
+  function automatic int legal_latency(input int latency);
+    return (latency < 1 || latency > LatencyMax) ? LatencyMax : latency;
+  endfunction
+
+  // Shortest request spacing D_min of the interface notes, and the largest
+  // v_timeout that keeps every token out of the hold
+  function automatic int shortest_spacing(input int period, input int count, input int steps);
+    int shortest;
+    int offsets;
+    int spacing;
+    shortest = period / count;
+    offsets  = 1 << steps;
+    if (offsets == 1) return shortest;
+    spacing = shortest - (shortest + offsets - 1) / offsets - 1;
+    return spacing < 5 ? 5 : spacing;
+  endfunction
+
+  function automatic int timeout_bound(input int period, input int count, input int steps);
+    int bound;
+    bound = shortest_spacing(period, count, steps) - 4;
+    return bound > 7 ? 7 : bound;
   endfunction
 
   function automatic int grid(input int k, input int period, input int count);
@@ -504,7 +527,15 @@ module tb_sense;
   int ref_unexpected;
   int ref_miss_run;
   bit ref_fault;
+  bit ref_last_missed;
+  int ref_last_request;
+  int ref_request_gap;
+  bit latency_check;  // no token may wait
+  int stat_waits_early;  // waits after a strobe before its v_latency
+  int stat_after_miss;  // tokens after a miss that did not wait
+  int stat_after_miss_short;  // the same at an ADC latency of 1 or 2
   int ref_timeout;  // copies of the scheduling fields
+  int ref_latency;
   int ref_miss_limit;
 
   // Expected tokens, by clock
@@ -799,6 +830,7 @@ module tb_sense;
       sched_blank = int'(cfg.v_blank);
       sched_steps = int'(cfg.ripple_steps);
       ref_timeout = int'(cfg.v_timeout);
+      ref_latency = legal_latency(int'(cfg.v_latency));
       ref_miss_limit = int'(cfg.v_miss_limit);
     end
 
@@ -823,6 +855,9 @@ module tb_sense;
     ref_last_close = -100;
     ref_last_launch = -100;
     ref_hold = 1'b0;
+    ref_last_missed = 1'b0;
+    ref_last_request = -100;
+    ref_request_gap = 0;
     ref_missed = 0;
     ref_unexpected = 0;
     ref_miss_run = 0;
@@ -841,6 +876,7 @@ module tb_sense;
     trim_shift = 0;
     trim_enable = 0;
     ref_timeout = 0;
+    ref_latency = LatencyMax;
     ref_miss_limit = 0;
     for (int i = 0; i < Ring; i++) begin
       token_due[i] = 1'b0;
@@ -898,6 +934,7 @@ module tb_sense;
     bit   close;
     bit   close_ok;
     bit   gap_ok;
+    bit   waits;
     tag_t event_tag;
     int   event_data;
 
@@ -935,6 +972,7 @@ module tb_sense;
       sched_blank = int'(cfg.v_blank);
       sched_steps = int'(cfg.ripple_steps);
       ref_timeout = int'(cfg.v_timeout);
+      ref_latency = legal_latency(int'(cfg.v_latency));
       ref_miss_limit = int'(cfg.v_miss_limit);
       trim_offset = int'(cfg.v_offset);
       trim_gain = int'(cfg.v_gain);
@@ -965,7 +1003,7 @@ module tb_sense;
     // Pairing
     paired = vadc_strobe && ref_out;
     unexpected = vadc_strobe && !ref_out;
-    timed_out = ref_out && !vadc_strobe && (ref_age == LatencyMax + ref_timeout);
+    timed_out = ref_out && !vadc_strobe && (ref_age == ref_latency + ref_timeout);
     cut_short = ref_out && !vadc_strobe && !timed_out && vadc_req;
     close = paired || timed_out || cut_short;
     close_ok = paired && vadc_valid;
@@ -985,6 +1023,22 @@ module tb_sense;
     last_close_log[cyc%Ring] = ref_last_close;
 
     gap_ok = cyc - ref_last_launch >= 4;
+    waits = close && (ref_hold || !gap_ok);
+    if (waits && latency_check) begin
+      check(paired && ref_age < ref_latency, $sformatf(
+            "token waits with v_latency %0d, v_timeout %0d, age %0d, request spacing %0d",
+            ref_latency,
+            ref_timeout,
+            ref_age,
+            ref_request_gap
+            ));
+    end
+    if (waits && paired && ref_age < ref_latency) stat_waits_early++;
+    if (close && !waits && ref_last_missed) begin
+      stat_after_miss++;
+      if (v_latency <= 2) stat_after_miss_short++;
+    end
+    if (close) ref_last_missed = !close_ok;
     if (gap_ok && (ref_hold || close)) begin
       launch_token(ref_hold ? ref_hold_tag : event_tag, ref_hold ? ref_hold_data : event_data);
       ref_last_launch = cyc;
@@ -1003,6 +1057,8 @@ module tb_sense;
     end
 
     if (vadc_req) begin
+      ref_request_gap = cyc - ref_last_request;
+      ref_last_request = cyc;
       ref_out = 1'b1;
       ref_age = 1;
       ref_out_tag = request_tag;
@@ -1216,6 +1272,7 @@ module tb_sense;
     cfg.v_lead = 7'd20;
     cfg.v_blank = 3'd1;
     cfg.v_timeout = 3'd2;
+    cfg.v_latency = 3'd6;
     cfg.v_miss_limit = 8'd8;
     cfg.v_gain = 16'd16384;
     cfg.ripple_shift = 4'd4;
@@ -1361,14 +1418,22 @@ module tb_sense;
       cfg.v_timeout <= 3'($urandom_range(0, 7));
       cfg.v_miss_limit <= 8'($urandom_range(0, 3));
       v_latency = int'($urandom_range(round % 3 == 0 ? 1 : 4, 6));
+      // at or above the ADC latency, and the two values that act as 6
+      case (round % 4)
+        0: cfg.v_latency <= 3'(v_latency);
+        1: cfg.v_latency <= 3'($urandom_range(v_latency, 6));
+        2: cfg.v_latency <= 3'd0;
+        default: cfg.v_latency <= 3'd7;
+      endcase
       cfg.v_blank <= 3'($urandom_range(0, 2));
       run_segment(int'($urandom_range(1, 8)), int'($urandom_range(64, 256)),
                   19 + int'($urandom_range(0, 40)), int'($urandom_range(0, 3)), 10);
     end
-    // missing strobes at eight phases with a short latency close early and
-    // put the next token in the hold
+    // missing strobes at eight phases with a short latency and a time-out past
+    // its bound close early and put the next token in the hold
     for (int round = 0; round < 4; round++) begin
       cfg.v_timeout <= 3'd7;
+      cfg.v_latency <= round < 2 ? 3'd6 : 3'd2;
       cfg.v_miss_limit <= 8'd200;
       v_latency = 2;
       run_segment(8, 64, 19 + int'($urandom_range(0, 10)), round % 2 == 0 ? 0 : 3, 10);
@@ -1380,6 +1445,37 @@ module tb_sense;
     run_segment(2, 100, 30, 0, 6);
     check(sense_fault, "dead ADC did not raise the sense fault");
     v_latency = 5;
+  endtask
+
+  // Every ADC latency with v_latency at it and v_timeout at its bound, at
+  // N = 8, P = 64 with each ripple step setting, then at random N and P
+  task automatic test_latency();
+    fault_percent = 30;
+    latency_check = 1'b1;
+    cfg.v_miss_limit <= 8'd200;
+    for (int latency = 1; latency <= LatencyMax; latency++) begin
+      for (int steps = 0; steps < 4; steps++) begin
+        v_latency = latency;
+        cfg.v_latency <= 3'(latency);
+        cfg.v_timeout <= 3'(timeout_bound(64, 8, steps));
+        cfg.v_blank   <= 3'($urandom_range(0, 2));
+        run_segment(8, 64, 19 + latency + int'($urandom_range(0, 8)), steps, 16);
+      end
+    end
+    for (int round = 0; round < 24; round++) begin
+      int count;
+      int period;
+      int steps;
+      count = int'($urandom_range(1, 8));
+      period = int'($urandom_range(64, 256));
+      steps = int'($urandom_range(0, 3));
+      v_latency = round < 8 ? 1 + round % 2 : int'($urandom_range(1, LatencyMax));
+      cfg.v_latency <= 3'(v_latency);
+      cfg.v_timeout <= 3'(timeout_bound(period, count, steps));
+      cfg.v_blank   <= 3'($urandom_range(0, 2));
+      run_segment(count, period, 19 + v_latency + int'($urandom_range(0, 30)), steps, 8);
+    end
+    latency_check = 1'b0;
   endtask
 
   task automatic test_ripple();
@@ -1565,6 +1661,10 @@ module tb_sense;
     stat_holds = 0;
     stat_collisions = 0;
     stat_tokens_ok = 0;
+    stat_waits_early = 0;
+    stat_after_miss = 0;
+    stat_after_miss_short = 0;
+    latency_check = 1'b0;
     errors = 0;
     watchdog_limit = 3_000_000;
     v_check = 1'b1;
@@ -1604,6 +1704,7 @@ module tb_sense;
         test_blank_starts();
       end
       "faults": test_faults();
+      "latency": test_latency();
       "ripple": test_ripple();
       "current": test_current();
       "slow": test_slow();
@@ -1618,6 +1719,9 @@ module tb_sense;
     $display("%s: %0d missed, %0d unexpected, %0d held, %0d marks (%0d arms deferred)", test_name,
              ref_missed, ref_unexpected, stat_holds, stat_marks, stat_deferred_arms);
     $display(
+        "%s: %0d tokens after a miss without a wait (%0d at latency 1 and 2), %0d waits after an early strobe",
+        test_name, stat_after_miss, stat_after_miss_short, stat_waits_early);
+    $display(
         "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked), %0d slow averages",
         test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, slow_averages);
     case (test_name)
@@ -1625,6 +1729,9 @@ module tb_sense;
       "blank": check(stat_early > 50 && ref_unblanked > 5, "blanking not exercised");
       "faults":
       check(ref_missed > 50 && ref_unexpected > 20 && stat_holds > 0, "faults not exercised");
+      "latency":
+      check(ref_missed > 200 && stat_after_miss_short > 100 && ref_unexpected > 20,
+            "misses at short latencies not exercised");
       "ripple": check(stat_tokens_ok > 500, "too few ripple samples");
       "current":
       check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10,

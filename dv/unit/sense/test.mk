@@ -11,7 +11,7 @@ SENSE_RUN = $(BUILD)/sense/tb +verilator+rand+reset+2
 
 TESTS += test-sense_sched test-sense_blank test-sense_faults test-sense_ripple \
          test-sense_current test-sense_slow test-sense_apply test-sense_reset \
-         test-sense_timebase
+         test-sense_timebase test-sense_latency
 
 test-sense_sched: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_sched 60 $(SENSE_RUN) +verilator+seed+11 +seed=11 +test=sched
@@ -40,3 +40,6 @@ test-sense_reset: $(BUILD)/sense/tb
 test-sense_timebase: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_timebase 60 $(SENSE_RUN) +verilator+seed+19 +seed=19 +test=apply \
 	  +real_timebase
+
+test-sense_latency: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_latency 60 $(SENSE_RUN) +verilator+seed+20 +seed=20 +test=latency
