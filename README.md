@@ -93,7 +93,8 @@ customer's.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
-| latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
+| latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3 | 12 clocks or less | 11 clocks (the scoreboard fails any token above 12) | `test-top_review_5` |
+| latency of the token after a missed, late or invalid strobe, from its wait in the sense unit, ADC latency 1 to 6 with `V_LATENCY` equal to it and `V_TIMEOUT` at its bound, N = 8, P = 64 and random N and P | 12 clocks or less | no wait, so 11 clocks (731 tokens after a miss, 335 of them at latency 1 and 2) | `test-sense_latency` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
@@ -146,16 +147,20 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - Mean Vout after a load step at N = 2 (2.8 mV) and after a restart at N = 1
   (3.4 mV) is outside 0.5 mV in the window the tests allow
   (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
-- Tokens are 4 clocks apart at least, because of the residue recurrence. A
-  miss closed by the next request therefore holds the token after it for
-  4 - L clocks at an ADC latency L. At L of 3 or more its latency is 12 clocks
-  at most, but at L = 2 and 1 it is 13 and 14 clocks. The top-level tests run
-  at L = 3.
+- Tokens are 4 clocks apart at least, because of the residue recurrence. The
+  V time-out counts from `V_LATENCY`, so with `V_LATENCY` at the ADC latency
+  and `V_TIMEOUT` within the bound of the interface notes no token waits
+  behind a miss at any latency from 1 to 6. Past that bound the token after a
+  miss still waits 4 - L clocks at an ADC latency L, and its latency is 13
+  and 14 clocks at L = 2 and 1. The top-level tests run at L = 3 with
+  `V_LATENCY` at its reset value, so L = 1 and 2 were run in the sense unit
+  test only. A strobe late past its time-out that the next request takes can
+  still make that token wait up to 3 clocks.
 - The DPWM pending queue tells a late plan apart only by its subcycle index.
   At N of 3 or more a late plan is dropped and the on-time plan behind it is
   taken, but at N = 1 and 2 a late plan is used one subcycle or one period
-  late. Only the 14-clock case above, with `v_lead` at its minimum, makes a
-  plan late.
+  late. Only the 14-clock case above, past the `V_TIMEOUT` bound and with
+  `v_lead` at its minimum, makes a plan late.
 - Timing was checked before placement only. `make pnr` was not run on this
   version, so routed timing at the slow and fast corners, hold slack and the
   gate-level test are not measured. The distributor alone is 40,239 cells,
