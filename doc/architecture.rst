@@ -111,6 +111,9 @@ Units
    * - DPWM
      - wv_dpwm
      - dither, pending and active edge registers, output stages
+   * - active balance
+     - wv_bal, wv_regs_bal
+     - per-phase trim integrators, cycle-by-cycle current limit
 
 Common pieces are the package wv_pkg (widths, the loop token, the plan and
 edge structs, the configuration and status structs, the 1/N constants) and
@@ -246,7 +249,8 @@ a valid sample, with the reference R held at clock 2::
    e_prev = e    u_prev = u
 
 The integrator is held when the tag's hold bit is set, when the distributor
-reports residue saturation, when the previous token had sat_hi and I > 0, or
+reports residue saturation or the balance unit a current limit
+(``bal_comp_hold``, ORed with the saturation flag on the same clock), when the previous token had sat_hi and I > 0, or
 when it had sat_lo and I < 0. A token with an invalid sample outputs u_prev
 and changes no state. A preset, accepted only while switching is stopped,
 sets integ to ``preset << 16``, u_prev to the preset, e_prev to zero and clears
@@ -354,6 +358,11 @@ as a ring oscillator through a divide-by-16 when ring_en is high, at
 ring_code, and its output returns asynchronously. The scale and the clock high
 time come from registers until the calibration engine drives them.
 
+A limit event of the balance unit arms a cut in a phase's output stage. The
+cut ends the phase's present or next pulse once its minimum on time has
+passed, with a coarse off edge, and adds no edge. The balance unit's note
+gives the exact rule and how a cut stands against the residue.
+
 Observation points
 ------------------
 
@@ -408,6 +417,19 @@ name. They are part of the specification and keep their names.
    * - ref_comp_preset, ref_comp_preset_value
      - logic, ontime_t
      - integrator preset strobe and value at soft start
+   * - bal_dist_trim
+     - trim_t per phase
+     - balance trims, sampled by the distributor on the clock of
+       ``comb_dist_ctok.valid``
+   * - bal_dpwm_cut
+     - logic per phase
+     - one-clock limit event, arms a cut in the output stage
+   * - bal_prot_limit
+     - logic per phase
+     - the same limit events, for protection
+   * - bal_comp_hold
+     - logic
+     - compensator integrator hold after limit events
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its

@@ -362,9 +362,23 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - Rising edge of the target clamp.
+   * - 
+     - 
+     - BAL_LIMIT [14]
+     - W1C
+     - 0
+     - direct
+     - A balance limit event occurred.
+   * - 
+     - 
+     - BAL_CLIP [15]
+     - W1C
+     - 0
+     - direct
+     - A balance integrator reached its clip in an update.
    * - 0x010
      - IRQ_ENABLE
-     - [4:0]
+     - [4:0], [15:14]
      - RW
      - 0
      - direct
@@ -731,6 +745,109 @@ Notes on the fields:
 * The RO values at 0x300 and 0x340 come from the units and read zero after
   rst_n until a unit updates them.
 
+Active balance window
+~~~~~~~~~~~~~~~~~~~~~
+
+The balance unit's registers follow the rules above. Its configuration
+fields are staging copies, in force after an apply and whenever the regulator
+is not switching. Their use is described in the balance unit's note.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x700
+     - BAL_CTRL
+     - ENABLE [0]
+     - RW
+     - 0
+     - staging
+     - Balance loop on. Off, every trim and integrator is zero.
+   * - 
+     - 
+     - LIMIT_ENABLE [1]
+     - RW
+     - 0
+     - staging
+     - Cycle-by-cycle current limit on.
+   * - 0x704
+     - BAL_GAIN
+     - [15:0]
+     - RW
+     - 0
+     - staging
+     - Integrator gain, fine LSB per 1/16 I-ADC LSB per period, 20
+       fraction bits.
+   * - 0x708
+     - BAL_CLIP
+     - [13:0]
+     - RW
+     - 1024
+     - staging
+     - Integrator bound, fine LSB.
+   * - 0x70C
+     - BAL_LIMIT
+     - LIMIT [14:0]
+     - RW
+     - 0x7FFF
+     - staging
+     - Current limit, 1/16 I-ADC LSB.
+   * - 
+     - 
+     - SLOPE [27:16]
+     - RW
+     - 0
+     - staging
+     - Current rise per tick of on-time, 1/16 I-ADC LSB, for the peak
+       estimate.
+   * - 0x710
+     - BAL_STATUS
+     - AT_CLIP [7:0]
+     - RO
+     - 0
+     - 
+     - Phases whose integrator is at a bound after the latest update.
+   * - 0x714
+     - BAL_LIMITED
+     - [7:0]
+     - W1C
+     - 0
+     - direct
+     - Phases with a limit event since the bit was cleared. A set on the
+       clock of a clear wins.
+   * - 0x718
+     - BAL_LIMIT_EVENTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Limit events of all phases, saturating at 65535, cleared by rst_n.
+       Events of two phases on one clock count two.
+   * - 0x720 + 4n
+     - BAL_TRIMn (n = 0 to 7)
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Trim t[n] handed to the distributor, fine LSB, signed.
+   * - 0x740 + 4n
+     - BAL_CORRn (n = 0 to 7)
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Integer part xi[n] of the integrator, fine LSB, signed.
+
+Every other address of the window is unmapped. BAL_TRIMn and BAL_CORRn read
+sign-extended to 32 bits.
+
 Apply
 -----
 
@@ -772,7 +889,9 @@ Interrupts
 ----------
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. APPLY_DONE
-and APPLY_REFUSED are set by the apply logic. SENSE_FAULT, RESIDUE_ERROR and
+and APPLY_REFUSED are set by the apply logic. BAL_LIMIT is set on every clock
+with a limit event of any phase, and BAL_CLIP at the end of an update in
+which an integrator's clamp acted. SENSE_FAULT, RESIDUE_ERROR and
 TARGET_CLAMPED are set on a clock where the unit's level is high and was low
 on the previous clock, or on the first clock after core reset if it is high
 then.

@@ -39,7 +39,9 @@
 #define WV_IRQ_SENSE_FAULT_SHIFT       2u
 #define WV_IRQ_RESIDUE_ERROR_SHIFT     3u
 #define WV_IRQ_TARGET_CLAMPED_SHIFT    4u
-#define WV_IRQ_ALL_MASK                0x1Fu
+#define WV_IRQ_BAL_LIMIT_SHIFT         14u
+#define WV_IRQ_BAL_CLIP_SHIFT          15u
+#define WV_IRQ_ALL_MASK                0xC01Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -192,5 +194,47 @@
 #define WV_TEMP                        0x358u
 #define WV_TEMP_MASK                   0xFFFu
 #define WV_OBSERVE_RESET               0x00000000u
+
+/* ACTIVE BALANCE, window 0x700; BAL_CTRL to BAL_LIMIT are staged */
+#define WV_BAL_CTRL                    0x700u
+#define WV_BAL_CTRL_RESET              0x00000000u
+#define WV_BAL_CTRL_ENABLE_SHIFT       0u
+#define WV_BAL_CTRL_ENABLE_MASK        0x1u
+#define WV_BAL_CTRL_LIMIT_ENABLE_SHIFT 1u
+#define WV_BAL_CTRL_LIMIT_ENABLE_MASK  0x1u
+
+#define WV_BAL_GAIN                    0x704u
+#define WV_BAL_GAIN_RESET              0x00000000u
+#define WV_BAL_GAIN_MASK               0xFFFFu
+
+#define WV_BAL_CLIP                    0x708u
+#define WV_BAL_CLIP_RESET              0x00000400u
+#define WV_BAL_CLIP_MASK               0x3FFFu
+
+#define WV_BAL_LIMIT                   0x70Cu
+#define WV_BAL_LIMIT_RESET             0x00007FFFu
+#define WV_BAL_LIMIT_LIMIT_SHIFT       0u
+#define WV_BAL_LIMIT_LIMIT_MASK        0x7FFFu
+#define WV_BAL_LIMIT_SLOPE_SHIFT       16u
+#define WV_BAL_LIMIT_SLOPE_MASK        0xFFFu
+
+#define WV_BAL_STATUS                  0x710u
+#define WV_BAL_STATUS_RESET            0x00000000u
+#define WV_BAL_STATUS_AT_CLIP_SHIFT    0u
+#define WV_BAL_STATUS_AT_CLIP_MASK     0xFFu
+
+/* write 1 to clear */
+#define WV_BAL_LIMITED                 0x714u
+#define WV_BAL_LIMITED_RESET           0x00000000u
+#define WV_BAL_LIMITED_MASK            0xFFu
+
+#define WV_BAL_LIMIT_EVENTS            0x718u
+#define WV_BAL_LIMIT_EVENTS_RESET      0x00000000u
+#define WV_BAL_LIMIT_EVENTS_MASK       0xFFFFu
+
+/* read only, signed fine LSB, sign-extended */
+#define WV_BAL_TRIM(n)                 (0x720u + 4u * (unsigned)(n))
+#define WV_BAL_CORR(n)                 (0x740u + 4u * (unsigned)(n))
+#define WV_BAL_VALUE_RESET             0x00000000u
 
 #endif

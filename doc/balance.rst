@@ -1,0 +1,300 @@
+Active balance
+==============
+
+The balance unit (``wv_bal``) evens out the phase currents and limits each
+phase's current pulse by pulse. Once per switching period it compares every
+active phase's midpoint current with the mean of the active phases and moves
+a per-phase integrator against the error. The integrators become trims that
+the distributor adds to the Mod edge, and the residue takes each trim back,
+so the total on-time delivered is unchanged. Independently of the trims,
+every current sample is compared with a programmed limit, and a sample above
+it ends that phase's pulse early in the output stage.
+
+Both functions are off at reset (``BAL_CTRL``), so the trims are zero and no
+pulse is cut until software enables them.
+
+Trim and residue
+----------------
+
+The distributor adds the trim t[n] of phase n only when phase n is the Mod
+phase, and the residue of that plan carries -t[n] into the next command. The
+next Mod phase in firing order is phase n+1 (phase 0 after phase N-1), so in
+steady state the on-time of phase n moves by t[n] - t[n-1], not by t[n]. A
+trim made of one integrator per phase would couple every phase to its
+neighbour, and at N = 8 that coupling costs 67 degrees of the loop's phase
+margin.
+
+We therefore keep one integrator x[n] per phase, which is the on-time shift
+that phase n should get, and hand the distributor its running sum::
+
+   t[n] = (xi[0] - xbar) + (xi[1] - xbar) + ... + (xi[n] - xbar)
+
+with xi the integer part of x and xbar the mean of xi over the active phases.
+Then t[n] - t[n-1] = xi[n] - xbar for every n (the ring closes because the
+terms sum to zero), and each phase's loop is a plain integrator around its
+own inductor. The same holds along a chain, because the Mod phase of
+consecutive subcycles also follows firing order, and after a skip, because
+slot rotation keeps the order.
+
+The trim a phase gets is still clipped by the distributor to the subcycle and
+the minimum times. A clipped trim is taken back only in part, which the
+integrators then see as an ordinary current error.
+
+Balance update
+--------------
+
+An update starts at every period boundary (``tb_period_start``) while the
+regulator is switching and ``ENABLE`` is in force. Its inputs are:
+
+* N, the phase count in force (``tb_count``) at the boundary. Phases n < N
+  are active, every other phase is shed.
+* i[n], the trimmed current of phase n from the sense unit at the boundary.
+* the set F of active phases whose current is fresh. Phase n is fresh when a
+  sample of phase n arrived since the previous boundary, no limit event of
+  phase n was decided since then, and ``nlt_bal_hold`` was low on every
+  clock since then. The boundary clock itself belongs to the period it ends.
+
+A current result of phase n (``iadc_strobe`` and ``iadc_valid`` with
+``iadc_phase`` = n) arrives two clocks after its strobe, which is the clock
+in which the sense unit's trimmed current of that phase takes the new value.
+
+The update works in exact integers. ``>>>`` is an arithmetic shift (floor)
+and recip(n) is the shared constant round(2^20/n)::
+
+   for every active n with n >= N_prev:   x[n] = 0           (phase added)
+
+   if F is not empty:
+     mean = ((sum of i[n] over F) * recip(|F|) + 2^19) >>> 20
+     for n in F:
+       e[n] = i[n] - mean
+       x[n] = clamp(x[n] - e[n] * GAIN, -(CLIP << 20), CLIP << 20)
+
+   for n < N:
+     xi[n] = x[n] >>> 20
+   xbar = ((xi[0] + ... + xi[N-1]) * recip(N) + 2^19) >>> 20
+   for n < N:
+     t[n] = t[n-1] + xi[n] - xbar         (t[-1] = 0)
+
+N_prev is the N of the previous update, or 0 after a stop, so the first
+update after a start clears every active integrator. The products with
+recip are sums of shifted copies, as in the comb, and use no multiplier.
+
+Shed phases (n >= N) keep x[n] and t[n] frozen. Their trims are not used by
+the distributor, which plans a shed phase as Tri.
+
+While ``ENABLE`` is not in force, or the regulator is not switching, every
+x[n] and t[n] is zero and ``bal_dist_trim`` is zero. The trims change only
+in the 40 clocks after a period boundary, and the distributor samples them
+with each token (``comb_dist_ctok.valid``).
+
+An update in which the clamp of any integrator acts (the unclamped value
+lies outside the bounds) sets ``IRQ_STATUS.BAL_CLIP``. ``BAL_STATUS.AT_CLIP`` shows the phases whose x is at
+a bound after the latest update.
+
+Choosing the gain
+~~~~~~~~~~~~~~~~~
+
+The gain is in fine LSB of on-time per 1/16 I-ADC LSB of error per period,
+with 20 fraction bits. For a phase with inductance L and total series
+resistance R, at input voltage Vin, period P ticks of T = 15.625 ns and A
+amperes per 1/16 I-ADC LSB, a loop gain of one half per time constant L/R
+(a damping of about 0.7) is reached with::
+
+   GAIN = 2^19 * 512 * A * R^2 * P^2 * T / (Vin * L)
+
+For the plant of the top-level tests (L = 150 nH, R = 0.5 mOhm, Vin = 12 V,
+A = 1/128 A) that is 18.6 at P = 64 and 298 at P = 256. The error then
+settles with a time constant of about 2L/R. ``CLIP`` must cover the largest
+on-time shift needed. A 10% resistance mismatch needs a few fine LSB, but
+the chain bias at N = 5 and 7 (below) needs up to 512.
+
+Cycle-by-cycle limit
+--------------------
+
+A limit event of phase n is decided in the clock in which a current sample of
+phase n arrives, while ``LIMIT_ENABLE`` is in force, the regulator is
+switching and n < N::
+
+   ripple = min(32767, SLOPE * (u >> 10))
+   event  = i[n] + ripple > LIMIT
+
+where i[n] is the new trimmed current and u the latest compensator output
+(``comp_comb_utok.ontime``), so u >> 10 is half the on-time per period in
+ticks and ripple the rise from the midpoint to the end of the pulse. Because
+ripple is never negative, a midpoint sample above ``LIMIT`` is an event by
+itself, and ``SLOPE`` = 0 compares the midpoint alone.
+
+The event leaves the unit one clock later as a one-clock pulse on
+``bal_dpwm_cut[n]`` and ``bal_prot_limit[n]``. It sets ``BAL_LIMITED`` bit n
+and ``IRQ_STATUS.BAL_LIMIT`` and adds one to ``BAL_LIMIT_EVENTS``.
+
+Cut in the output stage
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The output stage arms a cut for phase n on ``bal_dpwm_cut[n]``. An armed cut
+acts on the phase's present pulse if the phase is high, and otherwise on its
+next pulse:
+
+* The pulse ends at the first clock at which the phase has been high for its
+  minimum on time, or at once if it already has. The off edge is coarse, on
+  the rising clock edge with code 0. If the planned off edge comes first, the
+  pulse ends there as planned.
+* The first off edge of the phase while the cut is armed disarms it. Each
+  event therefore shortens at most one pulse.
+* After an off edge taken under a cut, the phase takes no on edge at a
+  subcycle start whose previous plan for it was On. Those are the subcycles in
+  which the distributor continues the chain, and a new edge there would be a
+  second on edge in the phase's period. The block ends at the first subcycle
+  start whose previous plan was not On, which comes before the phase is
+  newest again, because the last position is never On.
+* Stopping the outputs (switching low or the reset request) disarms every cut
+  and ends every block.
+
+A cut never adds an edge, so the two-edge rule and the minimum on and off
+times hold as without it.
+
+Conservation, residue and integrators
+-------------------------------------
+
+The distributor does not learn of a cut. Its arithmetic, its residue and the
+plan are exactly as specified for the distributor, and the residue is never
+charged with the on-time a cut removes. For the conservation invariant the
+commanded on-time is the command c, the planned on-time is the plan's
+delivered sum, and the on-time at the pins is the planned sum minus what the
+cuts removed. A subcycle in which a phase was cut is therefore exempt from
+the check of planned against pin on-time for that phase, and nothing else
+changes. A cut removes on-time on purpose, as a fault action does, so the
+residue cannot wind up through it.
+
+Two integrators could wind up through a cut, and both are held:
+
+* The balance integrator of a cut phase is held for the period of the event
+  (the phase is not fresh), because its sample is above the limit and its
+  trim does not act while the pulse is cut.
+* The compensator's integrator is held while ``bal_comp_hold`` is high. It
+  rises on the clock after a limit event and falls at the second period
+  boundary after the latest event. The compensator sees it ORed with the
+  distributor's saturation flag, on the same clock.
+
+Chain bias at N = 5 and 7
+-------------------------
+
+When N does not divide P the subcycles differ by one tick, and a phase that
+is newest in subcycle k-1 and chained in subcycle k gets
+u + S(k-1) - S(k), up to one tick away from u. The bias is fixed for each
+phase, so the balance integrators absorb it as they absorb a resistance
+mismatch, provided ``CLIP`` is at least 512. At P = 64 and 12 V this needs
+duty above one subcycle, so the tests run it at a lower Vin.
+
+Registers
+---------
+
+The registers of window 0x700 are listed in the interface specification.
+Every configuration field is a staging copy. It moves into force when an
+apply takes effect (``bus.apply_done``) and in every clock in which the
+regulator is not switching.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - clk, rst_n
+     - in
+     - logic
+     - clock and core reset
+   * - switching
+     - in
+     - logic
+     - outputs enabled
+   * - tb_period_start
+     - in
+     - logic
+     - period boundary strobe
+   * - tb_count
+     - in
+     - count_t
+     - N in force
+   * - sense_bal_current
+     - in
+     - cur_t x 8
+     - trimmed phase currents
+   * - iadc_strobe, iadc_valid, iadc_phase
+     - in
+     - logic, logic, phase_t
+     - current ADC result port, to see which phase got a sample
+   * - comp_bal_utok
+     - in
+     - utok_t
+     - compensator output, for the ripple estimate
+   * - nlt_bal_hold
+     - in
+     - logic
+     - transient event in progress
+   * - regs_bal_bus
+     - in
+     - regbus_t
+     - register bus
+   * - bal_regs_rsp
+     - out
+     - regrsp_t
+     - register window response
+   * - bal_regs_irq
+     - out
+     - 2 bits
+     - BAL_LIMIT and BAL_CLIP interrupt sets
+   * - bal_dist_trim
+     - out
+     - trim_t x 8
+     - trims, fine LSB, signed
+   * - bal_dpwm_cut
+     - out
+     - 8 bits
+     - one-clock limit event per phase, to the output stage
+   * - bal_prot_limit
+     - out
+     - 8 bits
+     - the same events, for protection
+   * - bal_comp_hold
+     - out
+     - logic
+     - compensator integrator hold after limit events
+
+Verification
+------------
+
+The checker ``wv_bal_chk`` is bound to the unit and asserts:
+
+* trims are zero while balance is off or the regulator is stopped,
+* every integrator stays within its clip, and every trim difference equals
+  its integrator's integer part minus their mean to within the rounding of
+  that mean,
+* trims change only within 40 clocks of a period boundary,
+* a limit event only for an active phase, one clock after its sample
+  arrives, and never while the limit is off,
+* ``bal_comp_hold`` is high on the clock after every event.
+
+The unit test ``bal_directed`` drives ``wv_bal`` with period strobes, current
+samples and register writes, and compares every trim, integrator, event and
+counter with a model of the equations above written in the testbench. It
+covers every N from 1 to 8, stale samples, holds, N changes up and down,
+clip at both bounds, limit events with and without slope, and reset in the
+middle of an update.
+
+At the top level the following cases are the plan, each in the buck plant
+with plus and minus 10% L and DCR mismatch:
+
+* per-phase mean current within 2% of the phase average at N = 2 to 8 and
+  P = 64, 100 and 256, worst seed of several (``make test-top_balance``),
+* convergence from the worst mismatch at every N,
+* balance through a phase-count change and through a load step,
+* a limit cut of a newest Mod pulse, of a chained Mod pulse and of a phase
+  that is On for the whole subcycle, with the two-edge rule and the minimum
+  times checked at the pins,
+* a limit event during a load step,
+* the chain bias at N = 5 and 7 absorbed by the balance loop.
