@@ -125,8 +125,8 @@ ripple is never negative, a midpoint sample above ``LIMIT`` is an event by
 itself, and ``SLOPE`` = 0 compares the midpoint alone.
 
 The event leaves the unit one clock later as a one-clock pulse on
-``bal_dpwm_cut[n]`` and ``bal_prot_limit[n]``. It sets ``BAL_LIMITED`` bit n
-and ``IRQ_STATUS.BAL_LIMIT`` and adds one to ``BAL_LIMIT_EVENTS``.
+``bal_dpwm_cut[n]`` and ``bal_prot_limit[n]``. On that clock it sets
+``IRQ_STATUS.BAL_LIMIT`` and adds one to ``BAL_LIMIT_EVENTSn``.
 
 Cut in the output stage
 ~~~~~~~~~~~~~~~~~~~~~~~

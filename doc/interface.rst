@@ -814,22 +814,6 @@ is not switching. Their use is described in the balance unit's note.
      - 0
      - 
      - Phases whose integrator is at a bound after the latest update.
-   * - 0x714
-     - BAL_LIMITED
-     - [7:0]
-     - W1C
-     - 0
-     - direct
-     - Phases with a limit event since the bit was cleared. A set on the
-       clock of a clear wins.
-   * - 0x718
-     - BAL_LIMIT_EVENTS
-     - [15:0]
-     - RO
-     - 0
-     - 
-     - Limit events of all phases, saturating at 65535, cleared by rst_n.
-       Events of two phases on one clock count two.
    * - 0x720 + 4n
      - BAL_TRIMn (n = 0 to 7)
      - [31:0]
@@ -844,6 +828,13 @@ is not switching. Their use is described in the balance unit's note.
      - 0
      - 
      - Integer part xi[n] of the integrator, fine LSB, signed.
+   * - 0x760 + 4n
+     - BAL_LIMIT_EVENTSn (n = 0 to 7)
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Limit events of phase n, saturating at 65535, cleared by rst_n.
 
 Every other address of the window is unmapped. BAL_TRIMn and BAL_CORRn read
 sign-extended to 32 bits.

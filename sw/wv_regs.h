@@ -223,18 +223,14 @@
 #define WV_BAL_STATUS_AT_CLIP_SHIFT    0u
 #define WV_BAL_STATUS_AT_CLIP_MASK     0xFFu
 
-/* write 1 to clear */
-#define WV_BAL_LIMITED                 0x714u
-#define WV_BAL_LIMITED_RESET           0x00000000u
-#define WV_BAL_LIMITED_MASK            0xFFu
-
-#define WV_BAL_LIMIT_EVENTS            0x718u
-#define WV_BAL_LIMIT_EVENTS_RESET      0x00000000u
-#define WV_BAL_LIMIT_EVENTS_MASK       0xFFFFu
-
 /* read only, signed fine LSB, sign-extended */
 #define WV_BAL_TRIM(n)                 (0x720u + 4u * (unsigned)(n))
 #define WV_BAL_CORR(n)                 (0x740u + 4u * (unsigned)(n))
 #define WV_BAL_VALUE_RESET             0x00000000u
+
+/* read only, 16 bits, saturating */
+#define WV_BAL_LIMIT_EVENTS(n)         (0x760u + 4u * (unsigned)(n))
+#define WV_BAL_LIMIT_EVENTS_MASK       0xFFFFu
+#define WV_BAL_LIMIT_EVENTS_RESET      0x00000000u
 
 #endif
