@@ -75,7 +75,8 @@ and recip(n) is the shared constant round(2^20/n)::
    for n < N:
      t[n] = t[n-1] + xi[n] - xbar         (t[-1] = 0)
 
-N_prev is the N of the previous update, or 0 after a stop, so the first
+GAIN and CLIP are the values in force at the boundary. N_prev is the N of
+the previous update, or 0 after a stop, so the first
 update after a start clears every active integrator. The products with
 recip are sums of shifted copies, as in the comb, and use no multiplier.
 
@@ -118,9 +119,9 @@ switching and n < N::
    ripple = min(32767, SLOPE * (u >> 10))
    event  = i[n] + ripple > LIMIT
 
-where i[n] is the new trimmed current and u the latest compensator output
-(``comp_comb_utok.ontime``), so u >> 10 is half the on-time per period in
-ticks and ripple the rise from the midpoint to the end of the pulse. Because
+where i[n] is the new trimmed current and u the compensator output
+(``comp_comb_utok.ontime``) of the latest token before that clock, so
+u >> 10 is half the on-time per period in ticks and ripple the rise from the midpoint to the end of the pulse. Because
 ripple is never negative, a midpoint sample above ``LIMIT`` is an event by
 itself, and ``SLOPE`` = 0 compares the midpoint alone.
 

@@ -221,6 +221,23 @@ package wv_pkg;
     logic [SAdcW-1:0] temp;  // averaged temperature code
   } observe_t;
 
+  // ACTIVE BALANCE
+  localparam int unsigned BalGainW = 16;  // integrator gain, 20 fraction bits
+  localparam int unsigned BalClipW = 14;  // integrator bound, fine LSB
+  localparam int unsigned BalLimitW = 15;  // current limit, 1/16 I-ADC LSB
+  localparam int unsigned BalSlopeW = 12;  // current rise per tick of on-time
+  localparam int unsigned BalIntFracW = 20;
+  localparam int unsigned BalIntW = BalClipW + BalIntFracW + 1;  // signed integrator
+
+  typedef struct packed {
+    logic enable;
+    logic limit_enable;
+    logic [BalGainW-1:0] gain;
+    logic [BalClipW-1:0] clip;
+    logic [BalLimitW-1:0] limit;
+    logic [BalSlopeW-1:0] slope;
+  } bal_cfg_t;
+
   // REGISTER WINDOWS OF THE UNITS
   // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
   // of 64 words. Each window belongs to one unit's register block, which

@@ -1,0 +1,138 @@
+// Assertions on the active balance unit, bound to every wv_bal instance.
+module wv_bal_chk
+  import wv_pkg::*;
+(
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic                               running,
+    input logic                               switching,
+    input logic                               limit_enable,
+    input logic                               tb_period_start,
+    input count_t                             tb_count,
+    input logic                               iadc_strobe,
+    input logic                               iadc_valid,
+    input phase_t                             iadc_phase,
+    input logic                               update_idle,
+    input count_t                             update_count,
+    input logic   [NumPhases-1:0][BalClipW:0] correction,
+    input trim_t  [NumPhases-1:0]             bal_dist_trim,
+    input logic   [NumPhases-1:0]             bal_dpwm_cut,
+    input logic   [NumPhases-1:0]             bal_prot_limit,
+    input logic                               bal_comp_hold
+);
+
+  localparam int unsigned TrimWindow = 40;  // clocks after a boundary
+
+  // Flops come up random, so nothing is checked before the first reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // CLOCKS SINCE THE BOUNDARY
+  int unsigned since_boundary;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_boundary <= 1000;
+    end else if (tb_period_start) begin
+      since_boundary <= 1;
+    end else if (since_boundary < 1000) begin
+      since_boundary <= since_boundary + 1;
+    end
+  end
+
+  // TRIMS AGAINST THE INTEGRATORS
+  // With the update idle, t[0] = xi[0] - xbar and t[n] - t[n-1] = xi[n] - xbar
+  // for every active phase, xbar taken with a plain product here.
+  function automatic logic trims_consistent(input count_t count,
+                                            input logic [NumPhases-1:0][BalClipW:0] corr,
+                                            input trim_t [NumPhases-1:0] trim);
+    longint sum;
+    longint mean;
+    longint running_sum;
+    sum = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (n < int'(count)) sum += longint'($signed(corr[n]));
+    end
+    mean = (sum * longint'(recip(count)) + (longint'(1) << 19)) >>> 20;
+    running_sum = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (n < int'(count)) begin
+        running_sum += longint'($signed(corr[n])) - mean;
+        if (running_sum != longint'(trim[n])) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  trims_zero_when_off :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   !running |=> bal_dist_trim == '0);
+
+  trims_follow_integrators :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   running && update_idle && $past(
+      running
+  ) && $past(
+      update_idle
+  ) |-> trims_consistent(
+      update_count, correction, bal_dist_trim
+  ));
+
+  trims_change_after_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
+      running
+  ) && bal_dist_trim != $past(
+      bal_dist_trim
+  ) |-> since_boundary <= TrimWindow);
+
+  update_done_by_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   running && tb_period_start |-> update_idle);
+
+  // LIMIT EVENTS
+  at_most_one_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(bal_dpwm_cut));
+
+  protection_sees_every_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bal_prot_limit == bal_dpwm_cut);
+
+  compensator_held_with_event :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) |bal_dpwm_cut |-> bal_comp_hold);
+
+  no_hold_while_stopped :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !switching |=> !bal_comp_hold);
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_phase
+    event_follows_sample :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bal_dpwm_cut[n] |-> $past(
+        iadc_strobe && iadc_valid && iadc_phase == phase_t'(n), 3
+    ));
+
+    event_only_active_and_enabled :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bal_dpwm_cut[n] |-> $past(
+        limit_enable && switching && count_t'(n) < tb_count
+    ));
+  end
+
+endmodule
+
+bind wv_bal wv_bal_chk u_bal_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .running        (running),
+    .switching      (switching),
+    .limit_enable   (cfg.limit_enable),
+    .tb_period_start(tb_period_start),
+    .tb_count       (tb_count),
+    .iadc_strobe    (iadc_strobe),
+    .iadc_valid     (iadc_valid),
+    .iadc_phase     (iadc_phase),
+    .update_idle    (state_q == UpdIdle),
+    .update_count   (count_q),
+    .correction     (correction),
+    .bal_dist_trim  (bal_dist_trim),
+    .bal_dpwm_cut   (bal_dpwm_cut),
+    .bal_prot_limit (bal_prot_limit),
+    .bal_comp_hold  (bal_comp_hold)
+);

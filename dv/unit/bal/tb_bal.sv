@@ -1,0 +1,606 @@
+// Active balance testbench against a model of the balance equations.
+module tb_bal;
+  import wv_pkg::*;
+
+  localparam int TrimWindow = 40;
+  localparam int Phases = NumPhases;
+  localparam logic [RegAddrW-1:0] WindowBase = ExtBase + RegAddrW'(SlotBal << ExtWordW);
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  logic switching;
+  logic tb_period_start;
+  count_t tb_count;
+  cur_t [NumPhases-1:0] current;
+  logic iadc_strobe;
+  logic iadc_valid;
+  phase_t iadc_phase;
+  utok_t utok;
+  logic nlt_hold;
+  regbus_t bus;
+  regrsp_t rsp;
+  logic [1:0] irq;
+  trim_t [NumPhases-1:0] trim;
+  logic [NumPhases-1:0] cut;
+  logic [NumPhases-1:0] prot_limit;
+  logic comp_hold;
+
+  wv_bal u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .switching        (switching),
+      .tb_period_start  (tb_period_start),
+      .tb_count         (tb_count),
+      .sense_bal_current(current),
+      .iadc_strobe      (iadc_strobe),
+      .iadc_valid       (iadc_valid),
+      .iadc_phase       (iadc_phase),
+      .comp_bal_utok    (utok),
+      .nlt_bal_hold     (nlt_hold),
+      .regs_bal_bus     (bus),
+      .bal_regs_rsp     (rsp),
+      .bal_regs_irq     (irq),
+      .bal_dist_trim    (trim),
+      .bal_dpwm_cut     (cut),
+      .bal_prot_limit   (prot_limit),
+      .bal_comp_hold    (comp_hold)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // RESULTS
+  int errors;
+  int checks;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= 20) $display("ERROR %0t %s", $time, what);
+  endfunction
+
+  function automatic void compare(input string what, input longint seen, input longint expected);
+    checks++;
+    if (seen != expected) fail($sformatf("%s: got %0d, expected %0d", what, seen, expected));
+  endfunction
+
+  // MODEL
+  // Written from the balance equations, one call per clock edge with the
+  // inputs the DUT samples on that edge.
+  typedef struct {
+    bit enable;
+    bit limit_enable;
+    int gain;
+    int clip;
+    int limit;
+    int slope;
+  } config_t;
+
+  config_t staged;
+  config_t in_force;
+  longint x[Phases];
+  longint t[Phases];
+  int count_before;
+  bit sampled[Phases];
+  bit limited[Phases];
+  bit held;
+  int ripple;
+  int hold_periods;
+  int events[Phases];
+  int arrive_line[2];  // phase of a valid strobe one and two edges back, -1 if none
+  bit expected_cut[Phases];
+  bit at_clip[Phases];
+  bit clip_expected;  // the latest update clamped an integrator
+  int clip_seen;  // clip interrupts since the latest boundary
+  int compare_at;  // edge count at which to compare integrators and trims
+  longint edge_count;
+
+  // coverage
+  int updates;
+  int held_updates;
+  int stale_phases;
+  int added_phases;
+  int clamps;
+  int limit_events;
+  int count_changes;
+  int stops;
+  int resets;
+  int applies;
+  int clip_irqs;
+  int window_checks;
+  int clip_irqs_expected;
+
+  function automatic config_t config_default();
+    config_t c;
+    c.enable = 0;
+    c.limit_enable = 0;
+    c.gain = 0;
+    c.clip = 1024;
+    c.limit = 32767;
+    c.slope = 0;
+    return c;
+  endfunction
+
+  function automatic void model_reset();
+    staged   = config_default();
+    in_force = config_default();
+    for (int n = 0; n < Phases; n++) begin
+      x[n] = 0;
+      t[n] = 0;
+      sampled[n] = 0;
+      limited[n] = 0;
+      events[n] = 0;
+      at_clip[n] = 0;
+      expected_cut[n] = 0;
+    end
+    count_before = 0;
+    held = 0;
+    ripple = 0;
+    hold_periods = 0;
+    arrive_line[0] = -1;
+    arrive_line[1] = -1;
+    clip_expected = 0;
+    clip_seen = 0;
+    compare_at = -1;
+  endfunction
+
+  function automatic longint recip_of(input int n);
+    return (n < 1 || n > 8) ? 0 : ((longint'(1) << 20) + longint'(n / 2)) / longint'(n);
+  endfunction
+
+  function automatic longint mean_of(input longint sum, input int n);
+    return (sum * recip_of(n) + (longint'(1) << 19)) >>> 20;
+  endfunction
+
+  function automatic void model_update(input int count, input bit fresh[Phases]);
+    longint bound;
+    longint sum;
+    longint mean;
+    longint xbar;
+    longint run;
+    int fresh_count;
+    bit clamped;
+    bound = longint'(in_force.clip) <<< 20;
+    updates++;
+    clamped = 0;
+    for (int n = 0; n < count; n++) begin
+      if (n >= count_before) begin
+        x[n] = 0;
+        at_clip[n] = 0;
+        added_phases++;
+      end
+    end
+    count_before = count;
+    sum = 0;
+    fresh_count = 0;
+    for (int n = 0; n < count; n++) begin
+      if (fresh[n]) begin
+        sum += longint'(current[n]);
+        fresh_count++;
+      end else begin
+        stale_phases++;
+      end
+    end
+    if (fresh_count == 0) held_updates++;
+    if (fresh_count > 0) begin
+      mean = mean_of(sum, fresh_count);
+      for (int n = 0; n < count; n++) begin
+        if (fresh[n]) begin
+          longint next;
+          next = x[n] - (longint'(current[n]) - mean) * longint'(in_force.gain);
+          at_clip[n] = next >= bound || next <= -bound;
+          if (next > bound || next < -bound) begin
+            clamped = 1;
+            clamps++;
+          end
+          x[n] = next > bound ? bound : next < -bound ? -bound : next;
+        end
+      end
+    end
+    sum = 0;
+    for (int n = 0; n < count; n++) sum += x[n] >>> 20;
+    xbar = mean_of(sum, count);
+    run  = 0;
+    for (int n = 0; n < count; n++) begin
+      run += (x[n] >>> 20) - xbar;
+      t[n] = run;
+    end
+    clip_expected = clamped;
+    clip_seen = 0;
+    if (clamped) clip_irqs_expected++;
+  endfunction
+
+  // One edge of the model, with every input as the DUT samples it
+  function automatic void model_edge();
+    bit arrived[Phases];
+    bit event_now[Phases];
+    bit fresh[Phases];
+    bit running;
+    int arrive;
+    arrive = arrive_line[1];
+    for (int n = 0; n < Phases; n++) begin
+      arrived[n]   = (arrive == n);
+      event_now[n] = 0;
+    end
+    running = switching && in_force.enable;
+
+    // limit decision on the arrival clock
+    if (arrive >= 0 && switching && in_force.limit_enable && arrive < int'(tb_count)) begin
+      if (int'(current[arrive]) + ripple > in_force.limit) begin
+        event_now[arrive] = 1;
+        limit_events++;
+      end
+    end
+    for (int n = 0; n < Phases; n++) begin
+      expected_cut[n] = event_now[n];
+      if (event_now[n] && events[n] < 65535) events[n]++;
+    end
+    if (!switching) hold_periods = 0;
+    else if (arrive >= 0 && event_now[arrive]) hold_periods = 2;
+    else if (tb_period_start && hold_periods > 0) hold_periods--;
+
+    // update at the boundary
+    for (int n = 0; n < Phases; n++) begin
+      fresh[n] = n < int'(tb_count) && (sampled[n] || arrived[n]) && !(limited[n] || event_now[n])
+               && !(held || nlt_hold);
+    end
+    if (!running) begin
+      for (int n = 0; n < Phases; n++) begin
+        x[n] = 0;
+        t[n] = 0;
+        at_clip[n] = 0;
+      end
+      count_before = 0;
+      compare_at   = -1;
+    end else if (tb_period_start) begin
+      model_update(int'(tb_count), fresh);
+      compare_at = int'(edge_count) + TrimWindow;
+    end
+
+    if (tb_period_start) begin
+      for (int n = 0; n < Phases; n++) begin
+        sampled[n] = 0;
+        limited[n] = 0;
+      end
+      held = 0;
+    end else begin
+      for (int n = 0; n < Phases; n++) begin
+        sampled[n] |= arrived[n];
+        limited[n] |= event_now[n];
+      end
+      held |= nlt_hold;
+    end
+
+    // ripple estimate from the token of this clock, used from the next
+    if (utok.valid) begin
+      longint product;
+      product = longint'(in_force.slope) * longint'(utok.ontime >> 10);
+      ripple  = product > 32767 ? 32767 : int'(product);
+    end
+
+    // configuration moves into force after this edge
+    if (bus.apply_done || !switching) in_force = staged;
+    if (bus.write && ext_hit(bus.addr, SlotBal)) begin
+      unique case (int'(bus.addr[ExtWordW-1:0]))
+        0: begin
+          staged.enable = bus.wdata[0];
+          staged.limit_enable = bus.wdata[1];
+        end
+        1: staged.gain = int'(bus.wdata[15:0]);
+        2: staged.clip = int'(bus.wdata[13:0]);
+        3: begin
+          staged.limit = int'(bus.wdata[14:0]);
+          staged.slope = int'(bus.wdata[27:16]);
+        end
+        default: ;
+      endcase
+    end
+
+    arrive_line[1] = arrive_line[0];
+    arrive_line[0] = (iadc_strobe && iadc_valid) ? int'(iadc_phase) : -1;
+  endfunction
+
+  // CHECKS AFTER EACH EDGE
+  function automatic void check_outputs();
+    for (int n = 0; n < Phases; n++) begin
+      compare($sformatf("cut phase %0d", n), longint'(cut[n]), longint'(expected_cut[n]));
+    end
+    compare("compensator hold", longint'(comp_hold), longint'(hold_periods != 0));
+    compare("limit interrupt", longint'(irq[0]), longint'(expected_cut.or() != 0));
+    if (irq[1]) clip_seen++;
+    if (compare_at >= 0 && edge_count >= longint'(compare_at)) begin
+      for (int n = 0; n < Phases; n++) begin
+        compare($sformatf("integrator %0d", n), longint'($signed(u_dut.integ_q[n])), x[n]);
+        compare($sformatf("trim %0d", n), longint'(trim[n]), t[n]);
+        compare($sformatf("at clip %0d", n), longint'(u_dut.at_clip_q[n]), longint'(at_clip[n]));
+      end
+      compare("clip interrupts in the update", longint'(clip_seen), longint'(clip_expected));
+      compare_at = -1;
+      window_checks++;
+    end
+  endfunction
+
+  // REGISTER READS
+  task automatic check_reads();
+    for (int w = 0; w < 64; w++) begin
+      logic [31:0] expected;
+      bit mapped;
+      bit read_only;
+      bus.setup_addr = WindowBase + RegAddrW'(w);
+      #1;
+      expected = '0;
+      mapped = 1;
+      read_only = 1;
+      if (w == 0) begin
+        expected  = {30'd0, staged.limit_enable, staged.enable};
+        read_only = 0;
+      end else if (w == 1) begin
+        expected  = 32'(staged.gain);
+        read_only = 0;
+      end else if (w == 2) begin
+        expected  = 32'(staged.clip);
+        read_only = 0;
+      end else if (w == 3) begin
+        expected  = (32'(staged.slope) << 16) | 32'(staged.limit);
+        read_only = 0;
+      end else if (w == 4) begin
+        for (int n = 0; n < Phases; n++) expected[n] = at_clip[n];
+      end else if (w >= 8 && w < 16) begin
+        expected = 32'(t[w-8]);
+      end else if (w >= 16 && w < 24) begin
+        expected = 32'(x[w-16] >>> 20);
+      end else if (w >= 24 && w < 32) begin
+        expected = 32'(events[w-24]);
+      end else begin
+        mapped = 0;
+        read_only = 0;
+      end
+      compare($sformatf("word %0d mapped", w), longint'(rsp.mapped), longint'(mapped));
+      compare($sformatf("word %0d read only", w), longint'(rsp.read_only), longint'(read_only));
+      compare($sformatf("word %0d staging", w), longint'(rsp.staging),
+              longint'(mapped && !read_only));
+      compare($sformatf("word %0d data", w), longint'(rsp.rdata), longint'(expected));
+    end
+    // an address of another window is not this unit's
+    bus.setup_addr = WindowBase - RegAddrW'(1);
+    #1;
+    compare("other window mapped", longint'(rsp.mapped), 0);
+  endtask
+
+  // STIMULUS
+  int seed;
+  int periods;
+  int period_length;
+  int strobe_at[Phases];
+  int strobe_valid[Phases];
+  int strobe_phase_of_clock[512];
+  int current_change_at[512];
+  int current_value_at[512];
+  int hold_from;
+  int hold_to;
+  int apply_at;
+  int stop_from;
+  int stop_to;
+  int reset_at;
+  int scenario;
+
+  task automatic tick();
+    @(posedge clk);
+    #1;
+    if (!rst_n) begin
+      model_reset();
+    end else begin
+      model_edge();
+      if (irq[1]) clip_irqs++;
+      edge_count++;
+      check_outputs();
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic write_word(input int word, input logic [31:0] data);
+    bus.write = 1'b1;
+    bus.addr  = WindowBase + RegAddrW'(word);
+    bus.wdata = data;
+  endtask
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'($urandom % unsigned'(high - low + 1));
+  endfunction
+
+  function automatic logic [31:0] random_config_word(input int word);
+    unique case (word)
+      0: return {30'd0, 1'($urandom % 4 != 0), 1'($urandom % 5 != 0)};
+      1: begin
+        unique case ($urandom % 4)
+          0: return 32'(rand_range(0, 64));
+          1: return 32'(rand_range(0, 4096));
+          2: return 32'($urandom % 65536);
+          default: return 32'(rand_range(1, 400));
+        endcase
+      end
+      2: return 32'(($urandom % 3 == 0) ? rand_range(0, 16) : rand_range(0, 16383));
+      default: return {4'd0, 12'(rand_range(0, 16)), 1'b0, 15'(rand_range(4000, 14000))};
+    endcase
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("periods=%d", periods)) periods = 2000;
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    edge_count = 0;
+    updates = 0;
+    held_updates = 0;
+    stale_phases = 0;
+    added_phases = 0;
+    clamps = 0;
+    limit_events = 0;
+    count_changes = 0;
+    stops = 0;
+    resets = 0;
+    applies = 0;
+    clip_irqs = 0;
+    window_checks = 0;
+    clip_irqs_expected = 0;
+
+    rst_n = 1'b0;
+    switching = 1'b0;
+    tb_period_start = 1'b0;
+    tb_count = 4'd4;
+    current = '0;
+    iadc_strobe = 1'b0;
+    iadc_valid = 1'b0;
+    iadc_phase = '0;
+    utok = '0;
+    nlt_hold = 1'b0;
+    bus = '0;
+    model_reset();
+    repeat (3) tick();
+    rst_n = 1'b1;
+
+    // enabled with a moderate gain at first, so the integrators move
+    write_word(0, 32'h3);
+    tick();
+    write_word(1, 32'd300);
+    tick();
+    write_word(3, {4'd0, 12'd4, 1'b0, 15'd7000});
+    tick();
+    bus.write = 1'b0;
+    tick();
+    switching = 1'b1;
+    for (int n = 0; n < Phases; n++) current[n] = cur_t'(rand_range(2000, 4000));
+
+    for (int p = 0; p < periods; p++) begin
+      scenario = int'($urandom % 100);
+      // the first periods run a high gain against a small clip
+      if (p < 20) scenario = 50;
+      period_length = rand_range(64, 120);
+      for (int c = 0; c < period_length; c++) begin
+        strobe_phase_of_clock[c] = -1;
+        current_change_at[c] = -1;
+      end
+
+      // samples, one strobe a clock, a few invalid or of shed phases
+      for (int n = 0; n < Phases; n++) begin
+        bit wanted;
+        wanted = (n < int'(tb_count)) ? ($urandom % 100 < 88) : ($urandom % 100 < 10);
+        strobe_at[n] = -1;
+        if (wanted) begin
+          for (int tries = 0; tries < 8; tries++) begin
+            int c;
+            c = rand_range(1, period_length - 4);
+            if (strobe_phase_of_clock[c] < 0) begin
+              strobe_phase_of_clock[c] = n;
+              strobe_at[n] = c;
+              strobe_valid[n] = ($urandom % 20 != 0);
+              break;
+            end
+          end
+        end
+      end
+
+      hold_from = -1;
+      hold_to   = -1;
+      if (scenario < 10) begin
+        hold_from = rand_range(0, period_length - 1);
+        hold_to   = hold_from + rand_range(0, 3);
+      end
+      apply_at = (scenario >= 10 && scenario < 25) ? rand_range(6, period_length - 2) : -1;
+      if (p == 0) apply_at = 10;
+      stop_from = (scenario >= 25 && scenario < 28) ? rand_range(0, period_length - 30) : -1;
+      stop_to   = stop_from + rand_range(1, 25);
+      reset_at  = (scenario == 28) ? rand_range(0, period_length - 6) : -1;
+      if (apply_at >= 0) applies++;
+      if (stop_from >= 0) stops++;
+
+      for (int c = 0; c < period_length; c++) begin
+        // all inputs change on the falling edge
+        tb_period_start = (c == 0);
+        if (c == 0 && $urandom % 10 == 0) begin
+          count_t next_count;
+          next_count = count_t'(rand_range(1, 8));
+          if (next_count != tb_count) count_changes++;
+          tb_count = next_count;
+        end
+        iadc_strobe = 1'b0;
+        iadc_valid  = 1'b0;
+        if (strobe_phase_of_clock[c] >= 0) begin
+          int n;
+          n = strobe_phase_of_clock[c];
+          iadc_strobe = 1'b1;
+          iadc_valid = 1'(strobe_valid[n]);
+          iadc_phase = phase_t'(n);
+          if (c + 2 < 512) begin
+            current_change_at[c+2] = n;
+            current_value_at[c+2] = ($urandom % 6 == 0) ? rand_range(-500, 12000) :
+                rand_range(1500, 6000);
+          end
+        end
+        // The sense unit's value changes on the clock of the arrival
+        if (c < 512 && current_change_at[c] >= 0 && c >= 2
+            && strobe_valid[current_change_at[c]] != 0) begin
+          current[current_change_at[c]] = cur_t'(current_value_at[c]);
+        end
+        utok.valid = (c % 16 == 5);
+        utok.ontime = ontime_t'($urandom % (1 << OnTimeW));
+        nlt_hold = (c >= hold_from && c <= hold_to);
+        bus.write = 1'b0;
+        bus.apply_done = 1'b0;
+        if (apply_at >= 0 && c >= apply_at - 4 && c < apply_at) begin
+          write_word(c - (apply_at - 4), random_config_word(c - (apply_at - 4)));
+          if (p == 0) begin
+            unique case (c - (apply_at - 4))
+              0: bus.wdata = 32'h3;
+              1: bus.wdata = 32'd65535;
+              2: bus.wdata = 32'd40;
+              default: ;
+            endcase
+          end
+        end
+        if (c == apply_at) bus.apply_done = 1'b1;
+        if (stop_from >= 0) switching = !(c >= stop_from && c < stop_to);
+        if (reset_at < 0) begin
+          // no reset in this period
+        end else if (c == reset_at) begin
+          rst_n = 1'b0;
+          resets++;
+        end else if (c == reset_at + 2) begin
+          rst_n = 1'b1;
+          switching = 1'b0;
+        end else if (c == reset_at + 3) begin
+          // after a reset the unit starts with its defaults, so enable it again
+          write_word(0, 32'h3);
+        end else if (c == reset_at + 4) begin
+          write_word(1, 32'(rand_range(1, 2000)));
+        end else if (c == reset_at + 5) begin
+          switching = 1'b1;
+        end
+
+        tick();
+      end
+    end
+
+    bus.write = 1'b0;
+    check_reads();
+
+    $display("window checks %0d", window_checks);
+    $display("checks %0d, updates %0d, with no fresh phase %0d, stale phases %0d", checks, updates,
+             held_updates, stale_phases);
+    $display("added phases %0d, clamps %0d, limit events %0d, N changes %0d", added_phases, clamps,
+             limit_events, count_changes);
+    $display("stops %0d, resets %0d, applies %0d, clip interrupts %0d of %0d", stops, resets,
+             applies, clip_irqs, clip_irqs_expected);
+    if (updates == 0 || held_updates == 0 || stale_phases == 0 || added_phases == 0
+        || clamps == 0 || limit_events == 0 || count_changes == 0 || stops == 0 || resets == 0
+        || applies == 0) begin
+      fail("a special case was never reached");
+    end
+    if (clip_irqs == 0) fail("no clip interrupt was seen");
+    if (errors == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL %0d errors", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,11 @@
+BAL_SOURCES := rtl/wv_pkg.sv rtl/wv_bal_mean.sv rtl/wv_regs_bal.sv rtl/wv_bal.sv \
+               dv/checkers/wv_bal_chk.sv dv/unit/bal/tb_bal.sv
+
+$(BUILD)/bal_tb/tb: $(BAL_SOURCES)
+	@mkdir -p $(BUILD)/bal_tb
+	$(VERILATOR) $(VFLAGS) --top-module tb_bal -Mdir $(BUILD)/bal_tb -o tb $(BAL_SOURCES)
+
+TESTS += test-bal_random
+test-bal_random: $(BUILD)/bal_tb/tb
+	dv/scripts/run_test.sh bal_random 120 $(BUILD)/bal_tb/tb \
+	  +verilator+rand+reset+2 +verilator+seed+7 +seed=7 +periods=4000

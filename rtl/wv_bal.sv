@@ -1,0 +1,510 @@
+// Active balance: per-phase trim integrators and the cycle-by-cycle current limit.
+module wv_bal
+  import wv_pkg::*;
+(
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    switching,
+    input  logic                    tb_period_start,
+    input  count_t                  tb_count,
+    input  cur_t    [NumPhases-1:0] sense_bal_current,
+    input  logic                    iadc_strobe,
+    input  logic                    iadc_valid,
+    input  phase_t                  iadc_phase,
+    input  utok_t                   comp_bal_utok,
+    input  logic                    nlt_bal_hold,
+    input  regbus_t                 regs_bal_bus,
+    output regrsp_t                 bal_regs_rsp,
+    output logic    [          1:0] bal_regs_irq,       // clip, limit
+    output trim_t   [NumPhases-1:0] bal_dist_trim,
+    output logic    [NumPhases-1:0] bal_dpwm_cut,
+    output logic    [NumPhases-1:0] bal_prot_limit,
+    output logic                    bal_comp_hold
+);
+
+  localparam int unsigned CorrW = BalClipW + 1;  // integer part of an integrator
+  localparam int unsigned BalErrW = CurW + 2;  // current minus mean
+  localparam int unsigned ProductW = BalErrW + BalGainW + 1;
+  localparam int unsigned NextW = BalIntW + 2;
+  localparam int unsigned EstimateW = BalLimitW;  // unsigned, saturated
+  localparam int unsigned HalfW = OnTimeW - FineFracW - 1;  // half on-time in ticks
+  localparam int unsigned QuadW = CurW + 2;
+  localparam int unsigned EventW = 16;
+
+  typedef logic signed [BalIntW-1:0] integ_t;
+  typedef logic signed [CorrW-1:0] corr_t;
+  typedef logic signed [BalErrW-1:0] err_t;
+  typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [NextW-1:0] next_t;
+  typedef logic signed [QuadW-1:0] quad_t;
+
+  // CONFIGURATION IN FORCE
+  bal_cfg_t cfg;
+  logic running;
+  logic [NumPhases-1:0] at_clip_q;
+  integ_t [NumPhases-1:0] integ_q;
+  trim_t [NumPhases-1:0] trim_q;
+  logic [NumPhases-1:0][CorrW-1:0] correction;
+  logic [NumPhases-1:0][EventW-1:0] events_q;
+
+  wv_regs_bal u_regs (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .switching       (switching),
+      .regs_bal_bus    (regs_bal_bus),
+      .bal_regs_rsp    (bal_regs_rsp),
+      .bal_cfg         (cfg),
+      .bal_at_clip     (at_clip_q),
+      .bal_trim        (trim_q),
+      .bal_correction  (correction),
+      .bal_limit_events(events_q)
+  );
+
+  assign running = switching && cfg.enable;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      correction[n] = CorrW'(integ_q[n] >>> BalIntFracW);
+    end
+  end
+
+  // SAMPLE ARRIVALS
+  // The sense unit's trimmed current of a phase changes two clocks after the
+  // ADC strobe that carries it, so the strobe is delayed to match.
+  logic arrive_valid_q1;
+  logic arrive_valid_q2;
+  phase_t arrive_phase_q1;
+  phase_t arrive_phase_q2;
+  logic [NumPhases-1:0] arrived;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_valid_q1 <= 1'b0;
+      arrive_valid_q2 <= 1'b0;
+    end else begin
+      arrive_valid_q1 <= iadc_strobe && iadc_valid;
+      arrive_valid_q2 <= arrive_valid_q1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arrive_phase_q1 <= '0;
+      arrive_phase_q2 <= '0;
+    end else begin
+      if (iadc_strobe && iadc_valid) begin
+        arrive_phase_q1 <= iadc_phase;
+      end
+      if (arrive_valid_q1) begin
+        arrive_phase_q2 <= arrive_phase_q1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      arrived[n] = arrive_valid_q2 && (arrive_phase_q2 == phase_t'(n));
+    end
+  end
+
+  // RIPPLE ESTIMATE
+  logic [BalSlopeW+HalfW-1:0] ripple_product;
+  logic [EstimateW-1:0] ripple_q;
+
+  assign ripple_product = cfg.slope * comp_bal_utok.ontime[OnTimeW-1:FineFracW+1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ripple_q <= '0;
+    end else if (comp_bal_utok.valid) begin
+      ripple_q <= (ripple_product > (BalSlopeW + HalfW)'(2 ** EstimateW - 1)) ? '1
+                : EstimateW'(ripple_product);
+    end
+  end
+
+  // LIMIT DECISION
+  cur_t arrive_current;
+  logic signed [CurW:0] peak;
+  logic decide;
+  logic [NumPhases-1:0] event_now;
+
+  assign arrive_current = sense_bal_current[arrive_phase_q2];
+  assign peak = (CurW + 1)'(arrive_current) + $signed({1'b0, ripple_q});
+  assign decide = arrive_valid_q2 && switching && cfg.limit_enable
+                  && (count_t'(arrive_phase_q2) < tb_count)
+                  && (peak > (CurW + 1)'($signed(
+      {1'b0, cfg.limit}
+  )));
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      event_now[n] = decide && (arrive_phase_q2 == phase_t'(n));
+    end
+  end
+
+  logic [NumPhases-1:0] cut_q;
+  logic [1:0] hold_periods_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cut_q <= '0;
+    end else begin
+      cut_q <= event_now;
+    end
+  end
+
+  // Held to the second boundary, so a whole period without events passes
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_periods_q <= '0;
+    end else if (!switching) begin
+      hold_periods_q <= '0;
+    end else if (decide) begin
+      hold_periods_q <= 2'd2;
+    end else if (tb_period_start && hold_periods_q != '0) begin
+      hold_periods_q <= hold_periods_q - 2'd1;
+    end
+  end
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_events
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        events_q[n] <= '0;
+      end else if (cut_q[n] && events_q[n] != '1) begin
+        events_q[n] <= events_q[n] + EventW'(1);
+      end
+    end
+  end
+
+  assign bal_dpwm_cut   = cut_q;
+  assign bal_prot_limit = cut_q;
+  assign bal_comp_hold  = hold_periods_q != '0;
+
+  // PERIOD RECORD
+  // What happened since the last boundary decides which phases may update.
+  logic [NumPhases-1:0] sampled_q;
+  logic [NumPhases-1:0] limited_q;
+  logic held_q;
+  logic [NumPhases-1:0] active;
+  logic [NumPhases-1:0] fresh;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sampled_q <= '0;
+      limited_q <= '0;
+      held_q    <= 1'b0;
+    end else if (tb_period_start) begin
+      sampled_q <= '0;
+      limited_q <= '0;
+      held_q    <= 1'b0;
+    end else begin
+      sampled_q <= sampled_q | arrived;
+      limited_q <= limited_q | event_now;
+      held_q    <= held_q | nlt_bal_hold;
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      active[n] = count_t'(n) < tb_count;
+      fresh[n]  = active[n] && (sampled_q[n] || arrived[n]) && !(limited_q[n] || event_now[n])
+                  && !(held_q || nlt_bal_hold);
+    end
+  end
+
+  // UPDATE SEQUENCE
+  typedef enum logic [3:0] {
+    UpdIdle,
+    UpdSum,
+    UpdTotal,
+    UpdMean,
+    UpdMeanWait,
+    UpdIntegrate,
+    UpdDrain,
+    UpdTrimSum,
+    UpdTrimTotal,
+    UpdTrimMean,
+    UpdTrimMeanWait,
+    UpdPrefix
+  } update_state_e;
+
+  update_state_e state_q;
+  phase_t index_q;
+  logic start;
+  logic last_index;
+
+  assign start = running && tb_period_start && (state_q == UpdIdle);
+  assign last_index = index_q == phase_t'(NumPhases - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= UpdIdle;
+      index_q <= '0;
+    end else if (!running) begin
+      state_q <= UpdIdle;
+      index_q <= '0;
+    end else begin
+      unique case (state_q)
+        UpdIdle: if (start) state_q <= UpdSum;
+        UpdSum: state_q <= UpdTotal;
+        UpdTotal: state_q <= UpdMean;
+        UpdMean: state_q <= UpdMeanWait;
+        UpdMeanWait: begin
+          state_q <= UpdIntegrate;
+          index_q <= '0;
+        end
+        UpdIntegrate: begin
+          index_q <= index_q + phase_t'(1);
+          if (last_index) state_q <= UpdDrain;
+        end
+        UpdDrain: begin
+          index_q <= index_q + phase_t'(1);
+          if (index_q == phase_t'(1)) state_q <= UpdTrimSum;
+        end
+        UpdTrimSum: state_q <= UpdTrimTotal;
+        UpdTrimTotal: state_q <= UpdTrimMean;
+        UpdTrimMean: state_q <= UpdTrimMeanWait;
+        UpdTrimMeanWait: begin
+          state_q <= UpdPrefix;
+          index_q <= '0;
+        end
+        UpdPrefix: begin
+          index_q <= index_q + phase_t'(1);
+          if (last_index) state_q <= UpdIdle;
+        end
+        default: state_q <= UpdIdle;
+      endcase
+    end
+  end
+
+  // SNAPSHOT AT THE BOUNDARY
+  cur_t [NumPhases-1:0] current_q;
+  logic [NumPhases-1:0] fresh_q;
+  logic [BalGainW-1:0] gain_q;  // values in force at the boundary
+  logic [BalClipW-1:0] clip_q;
+  count_t count_q;
+  count_t count_before_q;  // N of the previous update, 0 after a stop
+  logic [NumPhases-1:0] added;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      added[n] = active[n] && (count_t'(n) >= count_before_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_q      <= '0;
+      fresh_q        <= '0;
+      gain_q         <= '0;
+      clip_q         <= '0;
+      count_q        <= '0;
+      count_before_q <= '0;
+    end else if (!running) begin
+      count_before_q <= '0;
+    end else if (start) begin
+      current_q      <= sense_bal_current;
+      fresh_q        <= fresh;
+      gain_q         <= cfg.gain;
+      clip_q         <= cfg.clip;
+      count_q        <= tb_count;
+      count_before_q <= tb_count;
+    end
+  end
+
+  // SUMS AND MEANS
+  // One mean unit serves the current mean and the integrator mean in turn.
+  quad_t [1:0] quad_q;
+  cur_total_t total_q;
+  count_t total_count_q;
+  logic [CountW-1:0] fresh_count;
+  logic mean_valid;
+  logic signed [CurW:0] mean_value;
+
+  always_comb begin
+    fresh_count = '0;
+    for (int n = 0; n < NumPhases; n++) begin
+      fresh_count = fresh_count + CountW'(fresh_q[n]);
+    end
+  end
+
+  quad_t [NumPhases-1:0] quad_operand;
+  quad_t [1:0] quad_sum;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      if (state_q == UpdSum) begin
+        quad_operand[n] = fresh_q[n] ? quad_t'(current_q[n]) : '0;
+      end else begin
+        quad_operand[n] = (count_t'(n) < count_q) ? quad_t'($signed(correction[n])) : '0;
+      end
+    end
+    for (int q = 0; q < 2; q++) begin
+      quad_sum[q] = (quad_operand[4*q] + quad_operand[4*q+1])
+                  + (quad_operand[4*q+2] + quad_operand[4*q+3]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quad_q <= '0;
+    end else if (state_q == UpdSum || state_q == UpdTrimSum) begin
+      quad_q <= quad_sum;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_q       <= '0;
+      total_count_q <= '0;
+    end else if (state_q == UpdTotal || state_q == UpdTrimTotal) begin
+      total_q       <= cur_total_t'(quad_q[0]) + cur_total_t'(quad_q[1]);
+      total_count_q <= (state_q == UpdTotal) ? fresh_count : count_q;
+    end
+  end
+
+  wv_bal_mean u_mean (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mean_in_valid(state_q == UpdMean || state_q == UpdTrimMean),
+      .mean_in_sum  (total_q),
+      .mean_in_count(total_count_q),
+      .mean_valid   (mean_valid),
+      .mean_value   (mean_value)
+  );
+
+  // INTEGRATORS
+  // Three stages per phase: error, product, clamped sum. One phase enters per
+  // clock, so the single multiplier serves all eight.
+  logic err_valid_q;
+  phase_t err_phase_q;
+  err_t err_q;
+  logic product_valid_q;
+  phase_t product_phase_q;
+  product_t product_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid_q     <= 1'b0;
+      product_valid_q <= 1'b0;
+    end else begin
+      err_valid_q     <= running && state_q == UpdIntegrate && fresh_q[index_q];
+      product_valid_q <= running && err_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_phase_q <= '0;
+      err_q       <= '0;
+    end else if (state_q == UpdIntegrate) begin
+      err_phase_q <= index_q;
+      err_q       <= err_t'(current_q[index_q]) - err_t'(mean_value);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_phase_q <= '0;
+      product_q       <= '0;
+    end else if (err_valid_q) begin
+      product_phase_q <= err_phase_q;
+      product_q       <= product_t'(err_q) * product_t'($signed({1'b0, gain_q}));
+    end
+  end
+
+  next_t integ_next;
+  next_t bound;
+  logic  clamp_high;
+  logic  clamp_low;
+  logic  clip_seen_q;
+
+  assign integ_next = next_t'(integ_q[product_phase_q]) - next_t'(product_q);
+  assign bound = next_t'({1'b0, clip_q, BalIntFracW'(0)});
+  assign clamp_high = integ_next > bound;
+  assign clamp_low = integ_next < -bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      integ_q   <= '0;
+      at_clip_q <= '0;
+    end else if (!running) begin
+      integ_q   <= '0;
+      at_clip_q <= '0;
+    end else if (start) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (added[n]) begin
+          integ_q[n]   <= '0;
+          at_clip_q[n] <= 1'b0;
+        end
+      end
+    end else if (product_valid_q) begin
+      integ_q[product_phase_q] <= clamp_high ? integ_t'(bound) : clamp_low ? integ_t'(-bound)
+                                : integ_t'(integ_next);
+      at_clip_q[product_phase_q] <= integ_next >= bound || integ_next <= -bound;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_seen_q <= 1'b0;
+    end else if (!running || start) begin
+      clip_seen_q <= 1'b0;
+    end else if (product_valid_q && (clamp_high || clamp_low)) begin
+      clip_seen_q <= 1'b1;
+    end
+  end
+
+  // TRIMS
+  // Each trim is the running sum of the integer parts less their mean, so the
+  // residue that hands a trim to the next phase leaves each phase its own.
+  trim_t run_q;
+  trim_t run_next;
+  logic  prefix_write;
+
+  assign run_next = run_q + trim_t'($signed(correction[index_q])) - trim_t'(mean_value);
+  assign prefix_write = state_q == UpdPrefix && count_t'(index_q) < count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= '0;
+    end else if (state_q == UpdTrimMeanWait) begin
+      run_q <= '0;
+    end else if (prefix_write) begin
+      run_q <= run_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_q <= '0;
+    end else if (!running) begin
+      trim_q <= '0;
+    end else if (prefix_write) begin
+      trim_q[index_q] <= run_next;
+    end
+  end
+
+  assign bal_dist_trim = trim_q;
+
+  // INTERRUPTS
+  logic clip_irq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clip_irq_q <= 1'b0;
+    end else begin
+      clip_irq_q <= running && state_q == UpdPrefix && last_index && clip_seen_q;
+    end
+  end
+
+  assign bal_regs_irq = {clip_irq_q, |cut_q};
+
+  // The mean is read in the clock after it is written, so its strobe is
+  // only for the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_signals;
+  assign unused_signals = ^{mean_valid, comp_bal_utok.tag, comp_bal_utok.ontime[FineFracW:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
