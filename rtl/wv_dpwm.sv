@@ -14,6 +14,7 @@ module wv_dpwm
     input  count_t                           tb_count,
     input  logic                             tb_apply_done,
     input  plan_t                            dist_dpwm_plan,
+    input  logic   [NumPhases-1:0]           bal_dpwm_cut,
     output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
     output edge_t  [NumPhases-1:0]           dpwm_sense_active,
     output tick_t  [NumPhases-1:0]           dpwm_sense_last_ontime,
@@ -242,6 +243,11 @@ module wv_dpwm
     logic off_wait;
     logic off_fine;
     logic tri_event;
+    logic cut_armed_q;
+    logic cut_block_q;
+    logic cut_now;
+    logic cut_block;
+    logic want_off;
 
     assign plan = plan_now[n];
     assign populated = count_t'(n) < populated_now;
@@ -257,16 +263,45 @@ module wv_dpwm
       end else begin
         request = on_request_q;
       end
-      request  = request && !stop && populated;
+      request  = request && !stop && populated && !cut_block;
       on_drop  = request && mod_due;
       on_event = request && !mod_due && low_done;
       on_wait  = request && !mod_due && !low_done;
     end
 
     // off edge
-    assign off_event = (state_q == StageHigh) && want_low && (age_q >= min_on_ticks);
-    assign off_wait = (state_q == StageHigh) && want_low && (age_q < min_on_ticks);
-    assign off_fine = mod_due && !stop && populated && (plan.falling || (plan.code != '0));
+    assign off_event = (state_q == StageHigh) && want_off && (age_q >= min_on_ticks);
+    assign off_wait  = (state_q == StageHigh) && want_low && (age_q < min_on_ticks);
+    assign off_fine  = mod_due && !stop && populated && (plan.falling || (plan.code != '0));
+
+    // current-limit cut
+    // A cut ends the present or next pulse once min on has passed. After it
+    // the phase passes over subcycles that continue its chain (previous plan
+    // On), because an on edge there would be its second in the period.
+    assign cut_now   = cut_armed_q || bal_dpwm_cut[n];
+    assign cut_block = cut_block_q && tb_sub_start && (active_q[n].state == PhOn);
+    assign want_off  = want_low || cut_now;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        cut_armed_q <= 1'b0;
+        cut_block_q <= 1'b0;
+      end else if (stop) begin
+        cut_armed_q <= 1'b0;
+        cut_block_q <= 1'b0;
+      end else begin
+        if (off_event) begin
+          cut_armed_q <= 1'b0;
+        end else if (bal_dpwm_cut[n]) begin
+          cut_armed_q <= 1'b1;
+        end
+        if (off_event && cut_now) begin
+          cut_block_q <= 1'b1;
+        end else if (tb_sub_start && active_q[n].state != PhOn) begin
+          cut_block_q <= 1'b0;
+        end
+      end
+    end
 
     // tri-state after the slot would have begun, or at once when stopped
     assign tri_event = (state_q == StageLow) && !on_event && low_done

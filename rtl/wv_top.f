@@ -1,4 +1,6 @@
 rtl/wv_pkg.sv
+rtl/wv_bal.sv
+rtl/wv_bal_mean.sv
 rtl/wv_comb.sv
 rtl/wv_comp.sv
 rtl/wv_dist.sv
@@ -9,6 +11,7 @@ rtl/wv_dpwm.sv
 rtl/wv_pwm_edge_cell.sv
 rtl/wv_ref.sv
 rtl/wv_regs.sv
+rtl/wv_regs_bal.sv
 rtl/wv_reset_ctrl.sv
 rtl/wv_reset_sync.sv
 rtl/wv_sense.sv

@@ -240,6 +240,7 @@ module wv_top
   // COMPENSATOR
   utok_t comp_comb_utok;
   logic  dist_comp_saturated;
+  logic  bal_comp_hold;
 
   wv_comp u_comp (
       .clk                  (clk),
@@ -249,7 +250,7 @@ module wv_top
       .ref_comp_reference   (ref_comp_reference),
       .ref_comp_preset      (ref_comp_preset),
       .ref_comp_preset_value(ref_comp_preset_value),
-      .dist_comp_saturated  (dist_comp_saturated),
+      .dist_comp_saturated  (dist_comp_saturated | bal_comp_hold),
       .switching            (ref_switching),
       .comp_comb_utok       (comp_comb_utok)
   );
@@ -266,12 +267,39 @@ module wv_top
       .comb_dist_ctok   (comb_dist_ctok)
   );
 
-  // DISTRIBUTOR
-  // Balance trims stay zero until the active balance unit drives them.
+  // ACTIVE BALANCE
   trim_t [NumPhases-1:0] bal_dist_trim;
-  plan_t dist_dpwm_plan;
+  logic [NumPhases-1:0] bal_dpwm_cut;
+  logic [NumPhases-1:0] bal_prot_limit;
+  logic [1:0] bal_regs_irq;
+  logic nlt_bal_hold;
 
-  assign bal_dist_trim = '0;
+  // transient path not built, no hold
+  assign nlt_bal_hold = 1'b0;
+
+  wv_bal u_bal (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .switching        (ref_switching),
+      .tb_period_start  (tb_period_start),
+      .tb_count         (tb_count),
+      .sense_bal_current(sense_phase_current),
+      .iadc_strobe      (iadc_strobe),
+      .iadc_valid       (iadc_valid),
+      .iadc_phase       (iadc_phase),
+      .comp_bal_utok    (comp_comb_utok),
+      .nlt_bal_hold     (nlt_bal_hold),
+      .regs_bal_bus     (regs_ext_bus),
+      .bal_regs_rsp     (regs_ext_rsp[SlotBal]),
+      .bal_regs_irq     (bal_regs_irq),
+      .bal_dist_trim    (bal_dist_trim),
+      .bal_dpwm_cut     (bal_dpwm_cut),
+      .bal_prot_limit   (bal_prot_limit),
+      .bal_comp_hold    (bal_comp_hold)
+  );
+
+  // DISTRIBUTOR
+  plan_t dist_dpwm_plan;
 
   wv_dist u_dist (
       .clk                (clk),
@@ -306,6 +334,7 @@ module wv_top
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan),
+      .bal_dpwm_cut          (bal_dpwm_cut),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
@@ -351,12 +380,11 @@ module wv_top
   assign regs_ext_rsp[SlotCal]       = '0;
   assign regs_ext_rsp[SlotNlt]       = '0;
   assign regs_ext_rsp[SlotPhase]     = '0;
-  assign regs_ext_rsp[SlotBal]       = '0;
   assign regs_ext_rsp[SlotProt]      = '0;
   assign regs_ext_rsp[SlotFaultLog]  = '0;
   assign regs_ext_rsp[SlotTelem]     = '0;
   assign regs_ext_rsp[SlotSpare]     = '0;
-  assign ext_regs_irq_set            = '0;
+  assign ext_regs_irq_set            = ExtIrqW'({bal_regs_irq, 6'd0});  // balance at 15:14
 
   // The calibration engine drives the replica ring. Until then the scale and
   // high time come from registers and the ring stays off.
@@ -371,11 +399,10 @@ module wv_top
   /* verilator lint_off UNUSEDSIGNAL */
   // ring_out: consumed by the delay-line calibration engine
   // stage_fault_n: consumed by protection
-  // sense_phase_current: consumed by active balance and protection
   // dpwm_edge_write: latency observation point for the testbench
+  // bal_prot_limit: consumed by protection
   logic unused_inputs;
-  assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write,
-                           regs_ext_bus};
+  assign unused_inputs = ^{ring_out, stage_fault_n, dpwm_edge_write, bal_prot_limit};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
