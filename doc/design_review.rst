@@ -100,12 +100,18 @@ First review
    * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
        plus the difference of two lengths.
      - low
-     - None in the distributor. The balance loop absorbs it.
-     - dist_random at N = 5 and 7 (plan and residue). Absorption by the balance loop is not built yet.
+     - None in the distributor. The balance integrators absorb it as a fixed
+       per-phase offset, which needs a clip of at least 512 fine LSB.
+     - dist_random at N = 5 and 7 (plan and residue). Absorption by the
+       balance loop is planned for top_balance and has not been run.
    * - A trim taken back through the residue lands on the next phase.
      - low
-     - None. The balance loop closes around it.
-     - Not built yet (active balance).
+     - The balance unit hands the distributor the running sum of its
+       integrators less their mean, so the difference between neighbouring
+       trims is each phase's own correction.
+     - bal_random (trims against the integrators, bit for bit). The
+       closed-loop balance target is planned for top_balance and has not
+       been run.
 
 Second review
 -------------

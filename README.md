@@ -14,7 +14,8 @@ line.
  I ADC ──►    │  ▲                          (PID)       (1/N,    ▲  (plan,      (dither,     stage_en,
  slow  ──►    │  │                                       residue)─┘   residue)    edges)      fine_code
               │  └──── pending and active edges ◄──────────────────────────────────┘
-              └──────► wv_timebase (ticks, subcycle starts, apply boundary)
+              ├──────► wv_timebase (ticks, subcycle starts, apply boundary)
+              └──────► wv_bal (phase currents) ──► trims to wv_dist, limit cuts to wv_dpwm
  APB4 ──► wv_regs (staging copies, apply, status, irq)      wv_reset_ctrl (rst_n hold, core reset)
 ```
 
@@ -41,12 +42,16 @@ line.
 - DPWM with rising or falling coarse launch chosen against the measured
   clock high time, a 5-bit delay-line code, 4-bit sigma-delta dither and a
   last guard on the minimum on and off times.
+- Active balance: one integrator per phase against the mean of the fresh
+  phase currents, handed to the distributor as a running sum so that the
+  residue leaves each phase its own correction. A per-phase cycle-by-cycle
+  current limit on the midpoint sample or its predicted peak ends a pulse
+  early in the output stage without an extra edge. Both are off at reset.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
-Not in this release: the nonlinear transient path, active balance, phase
-manager, protection, telemetry beyond the live values, and the background
+Not in this release: the nonlinear transient path, phase manager, protection, telemetry beyond the live values, and the background
 delay-line calibration. Their ports are present and held inactive, as
 doc/interface.rst states.
 
@@ -98,8 +103,10 @@ customer's.
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | planted faults caught | every row | 30 of 30 | `make mutants` |
 
-Current balance within 2% is a target of the active balance unit, which is
-not in this release, so it is not measured.
+Current balance within 2% (plus and minus 10% L and DCR mismatch, N = 2 to 8,
+P = 64, 100 and 256) is measured by `test-top_balance`, which is planned in
+doc/balance.rst and not yet in this tree, so the figure is not given. The
+balance unit's own arithmetic is checked by `test-bal_random`.
 
 ## Known issues
 
@@ -127,6 +134,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
   again. `make synth` and `make pnr` were not run on this version.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: nonlinear transient path, active balance, phase manager,
+- The top-level scoreboard still hands the distributor model zero trims, so
+  a top-level test that enables balance needs it to read `bal_dist_trim`,
+  and a test that enables the current limit must exempt cut pulses from
+  the pin check, as doc/balance.rst describes.
+- Not built: nonlinear transient path, phase manager,
   protection, full telemetry, background delay-line calibration, and the
   diode-emulation current average. Their ports are held inactive.
