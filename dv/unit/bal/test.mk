@@ -9,3 +9,15 @@ TESTS += test-bal_random
 test-bal_random: $(BUILD)/bal_tb/tb
 	dv/scripts/run_test.sh bal_random 120 $(BUILD)/bal_tb/tb \
 	  +verilator+rand+reset+2 +verilator+seed+7 +seed=7 +periods=4000
+
+BAL_CUT_SOURCES := rtl/wv_pkg.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm.sv dv/checkers/wv_dpwm_chk.sv \
+                   dv/unit/bal/tb_bal_cut.sv dv/model/wv_model_dist.c
+
+$(BUILD)/bal_cut/tb: $(BAL_CUT_SOURCES)
+	@mkdir -p $(BUILD)/bal_cut
+	$(VERILATOR) $(VFLAGS) --top-module tb_bal_cut -Mdir $(BUILD)/bal_cut -o tb $(BAL_CUT_SOURCES)
+
+TESTS += test-bal_cut
+test-bal_cut: $(BUILD)/bal_cut/tb
+	dv/scripts/run_test.sh bal_cut 60 $(BUILD)/bal_cut/tb +verilator+rand+reset+2 \
+	  +verilator+seed+9 +seed=9
