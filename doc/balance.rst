@@ -29,8 +29,8 @@ that phase n should get, and hand the distributor its running sum::
 
    t[n] = (xi[0] - xbar) + (xi[1] - xbar) + ... + (xi[n] - xbar)
 
-with xi the integer part of x and xbar the mean of xi over the active phases.
-Then t[n] - t[n-1] = xi[n] - xbar for every n (the ring closes because the
+with xi the integer part of x (dithered, as below) and xbar the mean of xi
+over the active phases. Then t[n] - t[n-1] = xi[n] - xbar for every n (the ring closes because the
 terms sum to zero), and each phase's loop is a plain integrator around its
 own inductor. The same holds along a chain, because the Mod phase of
 consecutive subcycles also follows firing order, and after a skip, because
@@ -70,14 +70,24 @@ and recip(n) is the shared constant round(2^20/n)::
        x[n] = clamp(x[n] - e[n] * GAIN, -(CLIP << 20), CLIP << 20)
 
    for n < N:
-     xi[n] = x[n] >>> 20
-   xbar = ((xi[0] + ... + xi[N-1]) * recip(N) + 2^19) >>> 20
+     xi[n]  = x[n] >>> 20
+     s[n]   = d[n] + ((x[n] >>> 12) & 255)
+     xd[n]  = xi[n] + (s[n] >> 8)
+     d[n]   = s[n] & 255
+   xbar = ((xd[0] + ... + xd[N-1]) * recip(N) + 2^19) >>> 20
    for n < N:
-     t[n] = t[n-1] + xi[n] - xbar         (t[-1] = 0)
+     t[n] = t[n-1] + xd[n] - xbar         (t[-1] = 0)
 
 GAIN and CLIP are the values in force at the boundary. N_prev is the N of
 the previous update, or 0 after a stop, so the first
-update after a start clears every active integrator. The products with
+update after a start clears every active integrator. The clear of an added
+phase also clears its dither accumulator d[n].
+
+One fine LSB of on-time moves a phase current by 0.73 A at P = 64 in the
+plant of the tests, several percent of a phase current. The trims therefore
+carry the top eight fraction bits of x through a first-order sigma-delta
+(d[n]), so a phase's on-time shift averages to x[n] over 256 periods, and
+the inductor filters the one-LSB steps. The products with
 recip are sums of shifted copies, as in the comb, and use no multiplier.
 
 Shed phases (n >= N) keep x[n] and t[n] frozen. Their trims are not used by
@@ -272,9 +282,8 @@ Verification
 The checker ``wv_bal_chk`` is bound to the unit and asserts:
 
 * trims are zero while balance is off or the regulator is stopped,
-* every integrator stays within its clip, and every trim difference equals
-  its integrator's integer part minus their mean to within the rounding of
-  that mean,
+* every trim difference equals its dithered integrator xd minus their mean,
+  and every xd is the integer part of its integrator or one more,
 * trims change only within 40 clocks of a period boundary,
 * a limit event only for an active phase, one clock after its sample
   arrives, and never while the limit is off,
