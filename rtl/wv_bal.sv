@@ -221,6 +221,7 @@ module wv_bal
     UpdMeanWait,
     UpdIntegrate,
     UpdDrain,
+    UpdDither,
     UpdTrimSum,
     UpdTrimTotal,
     UpdTrimMean,
@@ -259,8 +260,9 @@ module wv_bal
         end
         UpdDrain: begin
           index_q <= index_q + phase_t'(1);
-          if (index_q == phase_t'(1)) state_q <= UpdTrimSum;
+          if (index_q == phase_t'(1)) state_q <= UpdDither;
         end
+        UpdDither: state_q <= UpdTrimSum;
         UpdTrimSum: state_q <= UpdTrimTotal;
         UpdTrimTotal: state_q <= UpdTrimMean;
         UpdTrimMean: state_q <= UpdTrimMeanWait;
@@ -312,6 +314,50 @@ module wv_bal
     end
   end
 
+  // FRACTION DITHER
+  // One fine LSB of on-time moves a phase current by several percent at
+  // P = 64, so the integer part alone would leave a slow limit cycle. A
+  // first-order sigma-delta on the top fraction bits adds a carry to the
+  // integer part, and the mean shift of each phase follows x exactly.
+  localparam int unsigned DitherW = 8;
+
+  typedef logic signed [CorrW:0] dithered_t;
+
+  logic [NumPhases-1:0][DitherW-1:0] dither_q;
+  dithered_t [NumPhases-1:0] dithered_q;
+  logic [NumPhases-1:0][DitherW:0] dither_sum;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      dither_sum[n] = {1'b0, dither_q[n]} + {1'b0, integ_q[n][BalIntFracW-1-:DitherW]};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dither_q   <= '0;
+      dithered_q <= '0;
+    end else if (!running) begin
+      dither_q   <= '0;
+      dithered_q <= '0;
+    end else if (start) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (added[n]) begin
+          dither_q[n] <= '0;
+        end
+      end
+    end else if (state_q == UpdDither) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (count_t'(n) < count_q) begin
+          dither_q[n] <= dither_sum[n][DitherW-1:0];
+          dithered_q[n] <= dithered_t'($signed(
+              correction[n]
+          )) + dithered_t'({1'b0, dither_sum[n][DitherW]});
+        end
+      end
+    end
+  end
+
   // SUMS AND MEANS
   // One mean unit serves the current mean and the integrator mean in turn.
   quad_t [1:0] quad_q;
@@ -336,7 +382,7 @@ module wv_bal
       if (state_q == UpdSum) begin
         quad_operand[n] = fresh_q[n] ? quad_t'(current_q[n]) : '0;
       end else begin
-        quad_operand[n] = (count_t'(n) < count_q) ? quad_t'($signed(correction[n])) : '0;
+        quad_operand[n] = (count_t'(n) < count_q) ? quad_t'(dithered_q[n]) : '0;
       end
     end
     for (int q = 0; q < 2; q++) begin
@@ -462,7 +508,7 @@ module wv_bal
   trim_t run_next;
   logic  prefix_write;
 
-  assign run_next = run_q + trim_t'($signed(correction[index_q])) - trim_t'(mean_value);
+  assign run_next = run_q + trim_t'(dithered_q[index_q]) - trim_t'(mean_value);
   assign prefix_write = state_q == UpdPrefix && count_t'(index_q) < count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -2,23 +2,24 @@
 module wv_bal_chk
   import wv_pkg::*;
 (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               running,
-    input logic                               switching,
-    input logic                               limit_enable,
-    input logic                               tb_period_start,
-    input count_t                             tb_count,
-    input logic                               iadc_strobe,
-    input logic                               iadc_valid,
-    input phase_t                             iadc_phase,
-    input logic                               update_idle,
-    input count_t                             update_count,
-    input logic   [NumPhases-1:0][BalClipW:0] correction,
-    input trim_t  [NumPhases-1:0]             bal_dist_trim,
-    input logic   [NumPhases-1:0]             bal_dpwm_cut,
-    input logic   [NumPhases-1:0]             bal_prot_limit,
-    input logic                               bal_comp_hold
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 running,
+    input logic                                 switching,
+    input logic                                 limit_enable,
+    input logic                                 tb_period_start,
+    input count_t                               tb_count,
+    input logic                                 iadc_strobe,
+    input logic                                 iadc_valid,
+    input phase_t                               iadc_phase,
+    input logic                                 update_idle,
+    input count_t                               update_count,
+    input logic   [NumPhases-1:0][  BalClipW:0] correction,
+    input logic   [NumPhases-1:0][BalClipW+1:0] dithered,
+    input trim_t  [NumPhases-1:0]               bal_dist_trim,
+    input logic   [NumPhases-1:0]               bal_dpwm_cut,
+    input logic   [NumPhases-1:0]               bal_prot_limit,
+    input logic                                 bal_comp_hold
 );
 
   localparam int unsigned TrimWindow = 40;  // clocks after a boundary
@@ -42,10 +43,11 @@ module wv_bal_chk
   end
 
   // TRIMS AGAINST THE INTEGRATORS
-  // With the update idle, t[0] = xi[0] - xbar and t[n] - t[n-1] = xi[n] - xbar
-  // for every active phase, xbar taken with a plain product here.
+  // With the update idle, t[0] = xd[0] - xbar and t[n] - t[n-1] = xd[n] - xbar
+  // for every active phase, xbar taken with a plain product here, and every
+  // dithered xd is xi or xi + 1.
   function automatic logic trims_consistent(input count_t count,
-                                            input logic [NumPhases-1:0][BalClipW:0] corr,
+                                            input logic [NumPhases-1:0][BalClipW+1:0] corr,
                                             input trim_t [NumPhases-1:0] trim);
     longint sum;
     longint mean;
@@ -76,8 +78,19 @@ module wv_bal_chk
   ) && $past(
       update_idle
   ) |-> trims_consistent(
-      update_count, correction, bal_dist_trim
+      update_count, dithered, bal_dist_trim
   ));
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_dither
+    dither_adds_zero_or_one :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                     running && update_idle && n < update_count
+                     |-> $signed(
+        dithered[n]
+    ) - $signed(
+        correction[n]
+    ) inside {0, 1});
+  end
 
   trims_change_after_boundary :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
@@ -131,6 +144,7 @@ bind wv_bal wv_bal_chk u_bal_chk (
     .update_idle    (state_q == UpdIdle),
     .update_count   (count_q),
     .correction     (correction),
+    .dithered       (dithered_q),
     .bal_dist_trim  (bal_dist_trim),
     .bal_dpwm_cut   (bal_dpwm_cut),
     .bal_prot_limit (bal_prot_limit),

@@ -80,6 +80,8 @@ module tb_bal;
   config_t in_force;
   longint x[Phases];
   longint t[Phases];
+  int acc[Phases];  // fraction dither
+  longint xd[Phases];
   int count_before;
   bit sampled[Phases];
   bit limited[Phases];
@@ -127,6 +129,8 @@ module tb_bal;
     for (int n = 0; n < Phases; n++) begin
       x[n] = 0;
       t[n] = 0;
+      acc[n] = 0;
+      xd[n] = 0;
       sampled[n] = 0;
       limited[n] = 0;
       events[n] = 0;
@@ -166,6 +170,7 @@ module tb_bal;
     for (int n = 0; n < count; n++) begin
       if (n >= count_before) begin
         x[n] = 0;
+        acc[n] = 0;
         at_clip[n] = 0;
         added_phases++;
       end
@@ -198,11 +203,17 @@ module tb_bal;
       end
     end
     sum = 0;
-    for (int n = 0; n < count; n++) sum += x[n] >>> 20;
+    for (int n = 0; n < count; n++) begin
+      int s;
+      s = acc[n] + int'((x[n] >>> 12) & 255);
+      xd[n] = (x[n] >>> 20) + longint'(s >> 8);
+      acc[n] = s & 255;
+      sum += xd[n];
+    end
     xbar = mean_of(sum, count);
     run  = 0;
     for (int n = 0; n < count; n++) begin
-      run += (x[n] >>> 20) - xbar;
+      run += xd[n] - xbar;
       t[n] = run;
     end
     clip_expected = clamped;
@@ -248,6 +259,8 @@ module tb_bal;
       for (int n = 0; n < Phases; n++) begin
         x[n] = 0;
         t[n] = 0;
+        acc[n] = 0;
+        xd[n] = 0;
         at_clip[n] = 0;
       end
       count_before = 0;
