@@ -115,7 +115,11 @@ amperes per 1/16 I-ADC LSB, a loop gain of one half per time constant L/R
 
 For the plant of the top-level tests (L = 150 nH, R = 0.5 mOhm, Vin = 12 V,
 A = 1/128 A) that is 18.6 at P = 64 and 298 at P = 256. The error then
-settles with a time constant of about 2L/R. ``CLIP`` must cover the largest
+settles with a time constant of about 2L/R (0.6 ms). Note that the phase
+currents also settle from the soft start with L/R, and an integrator enabled
+before that follows the start transient and overshoots. Enabling balance
+about 5 L/R after power good, or allowing about 10 L/R for the first
+convergence, avoids a wrong reading. ``CLIP`` must cover the largest
 on-time shift needed. A 10% resistance mismatch needs a few fine LSB, but
 the chain bias at N = 5 and 7 (below) needs up to 512.
 
@@ -289,12 +293,23 @@ The checker ``wv_bal_chk`` is bound to the unit and asserts:
   arrives, and never while the limit is off,
 * ``bal_comp_hold`` is high on the clock after every event.
 
-The unit test ``bal_directed`` drives ``wv_bal`` with period strobes, current
-samples and register writes, and compares every trim, integrator, event and
-counter with a model of the equations above written in the testbench. It
-covers every N from 1 to 8, stale samples, holds, N changes up and down,
-clip at both bounds, limit events with and without slope, and reset in the
-middle of an update.
+The unit test ``bal_random`` drives ``wv_bal`` with period strobes, current
+samples and register writes, and compares every trim, integrator, clip
+flag, event, compensator hold, interrupt and register read with a model of
+the equations above written in the testbench. It covers every N from 1 to 8,
+stale and invalid samples, samples of shed phases, holds, N changes up and
+down, clip at both bounds, applies, stops, limit events with and without
+slope, and reset in the middle of an update. It fails if any of these cases
+is never reached.
+
+The unit test ``bal_cut`` drives ``wv_dpwm`` with plans from the reference
+distributor and one-clock cuts, and measures every cut pulse at the pins: a
+newest Mod pulse cut inside and before its minimum on time, a cut while the
+phase is low that shortens its next pulse to the minimum on time, and cuts
+of a full-subcycle On pulse and of a chained Mod pulse at N = 2 and 4,
+after which the phase must take no on edge until its next slot. The DPWM
+checker asserts the two-edge rule and the minimum times at the pins
+throughout.
 
 At the top level the following cases are the plan, each in the buck plant
 with plus and minus 10% L and DCR mismatch:
