@@ -32,7 +32,6 @@ module wv_bal
   localparam int unsigned EventW = 16;
 
   typedef logic signed [BalIntW-1:0] integ_t;
-  typedef logic signed [CorrW-1:0] corr_t;
   typedef logic signed [BalErrW-1:0] err_t;
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [NextW-1:0] next_t;
@@ -546,8 +545,8 @@ module wv_bal
 
   assign bal_regs_irq = {clip_irq_q, |cut_q};
 
-  // The mean is read in the clock after it is written, so its strobe is
-  // only for the checker.
+  // The sequence reads the mean at a fixed clock and needs no strobe, and the
+  // ripple estimate uses only the whole half ticks of u.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   assign unused_signals = ^{mean_valid, comp_bal_utok.tag, comp_bal_utok.ontime[FineFracW:0]};
