@@ -134,10 +134,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   again. `make synth` and `make pnr` were not run on this version.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- The top-level scoreboard still hands the distributor model zero trims, so
-  a top-level test that enables balance needs it to read `bal_dist_trim`,
-  and a test that enables the current limit must exempt cut pulses from
-  the pin check, as doc/balance.rst describes.
+- The top-level scoreboard still hands the distributor model zero trims and
+  the compensator model no current-limit hold, so a top-level test that
+  enables balance or the limit needs it to read `bal_dist_trim` and
+  `bal_comp_hold`, and to exempt cut pulses from the pin check, as
+  doc/balance.rst describes.
 - Not built: nonlinear transient path, phase manager,
   protection, full telemetry, background delay-line calibration, and the
   diode-emulation current average. Their ports are held inactive.
