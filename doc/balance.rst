@@ -30,9 +30,9 @@ that phase n should get, and hand the distributor its running sum::
    t[n] = (xi[0] - xbar) + (xi[1] - xbar) + ... + (xi[n] - xbar)
 
 with xi the integer part of x (dithered, as below) and xbar the mean of xi
-over the active phases. Then t[n] - t[n-1] = xi[n] - xbar for every n (the ring closes because the
-terms sum to zero), and each phase's loop is a plain integrator around its
-own inductor. The same holds along a chain, because the Mod phase of
+over the active phases. Then t[n] - t[n-1] = xi[n] - xbar for every n (the
+ring closes because the terms sum to zero), and each phase's loop is a plain
+integrator around its own inductor. The same holds along a chain, because the Mod phase of
 consecutive subcycles also follows firing order, and after a skip, because
 slot rotation keeps the order.
 
@@ -79,18 +79,18 @@ and recip(n) is the shared constant round(2^20/n)::
      t[n] = t[n-1] + xd[n] - xbar         (t[-1] = 0)
 
 GAIN and CLIP are the values in force at the boundary. N_prev is the N of
-the previous update, or 0 after a stop, so the first
-update after a start clears every active integrator. The clear of an added
-phase also clears its dither accumulator d[n].
+the previous update, or 0 after a stop, so the first update after a start
+clears every active integrator. The clear of an added phase also clears its
+dither accumulator d[n]. The products with recip are sums of shifted copies,
+as in the comb, and use no multiplier.
 
 One fine LSB of on-time moves a phase current by 0.73 A at P = 64 in the
 plant of the tests, several percent of a phase current. The trims therefore
 carry the top eight fraction bits of x through a first-order sigma-delta
 (d[n]), so a phase's on-time shift averages to x[n] over 256 periods, and
-the inductor filters the one-LSB steps. The products with
-recip are sums of shifted copies, as in the comb, and use no multiplier.
+the inductor filters the one-LSB steps.
 
-Shed phases (n >= N) keep x[n] and t[n] frozen. Their trims are not used by
+Shed phases (n >= N) keep x[n], d[n] and t[n] frozen. Their trims are not used by
 the distributor, which plans a shed phase as Tri.
 
 While ``ENABLE`` is not in force, or the regulator is not switching, every
@@ -99,8 +99,9 @@ in the 40 clocks after a period boundary, and the distributor samples them
 with each token (``comb_dist_ctok.valid``).
 
 An update in which the clamp of any integrator acts (the unclamped value
-lies outside the bounds) sets ``IRQ_STATUS.BAL_CLIP``. ``BAL_STATUS.AT_CLIP`` shows the phases whose x is at
-a bound after the latest update.
+lies outside the bounds) sets ``IRQ_STATUS.BAL_CLIP``.
+``BAL_STATUS.AT_CLIP`` shows the phases whose x is at a bound after the
+latest update.
 
 Choosing the gain
 ~~~~~~~~~~~~~~~~~
@@ -123,6 +124,13 @@ convergence, avoids a wrong reading. ``CLIP`` must cover the largest
 on-time shift needed. A 10% resistance mismatch needs a few fine LSB, but
 the chain bias at N = 5 and 7 (below) needs up to 512.
 
+The loop equalizes the midpoint samples, not the mean currents. What the
+samples miss stays in the result: the I-ADC quantization (one code, 0.125 A
+in the tests, when no noise spreads it) and the distance of the sampling
+instant from the true midpoint, which an inductance mismatch turns into a
+different error for each phase. At 10 A per phase these two can take up a
+large part of a 2% budget.
+
 Cycle-by-cycle limit
 --------------------
 
@@ -135,7 +143,8 @@ switching and n < N::
 
 where i[n] is the new trimmed current and u the compensator output
 (``comp_comb_utok.ontime``) of the latest token before that clock, so
-u >> 10 is half the on-time per period in ticks and ripple the rise from the midpoint to the end of the pulse. Because
+u >> 10 is half the on-time per period in ticks and ripple the rise from the
+midpoint to the end of the pulse. Because
 ripple is never negative, a midpoint sample above ``LIMIT`` is an event by
 itself, and ``SLOPE`` = 0 compares the midpoint alone.
 
