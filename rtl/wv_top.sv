@@ -152,8 +152,8 @@ module wv_top
   assign cal_dist_scale = regs_cal_cfg.reg_override ? regs_cfg.scale : cal_status.scale;
   assign cal_dist_high_time = regs_cal_cfg.reg_override ? regs_cfg.high_time : cal_status.high_time;
 
-  // Interrupt bits 9:8, the lowest of the unit bits
-  assign ext_regs_irq_set = ExtIrqW'({cal_stop_event, cal_reject_event});
+  // Interrupt bits 9:8
+  assign ext_regs_irq_set[1:0] = {cal_stop_event, cal_reject_event};
 
   // TIME BASE
   logic run;
@@ -289,6 +289,7 @@ module wv_top
   // COMPENSATOR
   utok_t comp_comb_utok;
   logic  dist_comp_saturated;
+  logic  bal_comp_hold;
 
   wv_comp u_comp (
       .clk                  (clk),
@@ -298,7 +299,7 @@ module wv_top
       .ref_comp_reference   (ref_comp_reference),
       .ref_comp_preset      (ref_comp_preset),
       .ref_comp_preset_value(ref_comp_preset_value),
-      .dist_comp_saturated  (dist_comp_saturated),
+      .dist_comp_saturated  (dist_comp_saturated | bal_comp_hold),
       .switching            (ref_switching),
       .comp_comb_utok       (comp_comb_utok)
   );
@@ -315,12 +316,38 @@ module wv_top
       .comb_dist_ctok   (comb_dist_ctok)
   );
 
-  // DISTRIBUTOR
-  // Balance trims stay zero until the active balance unit drives them.
+  // ACTIVE BALANCE
   trim_t [NumPhases-1:0] bal_dist_trim;
-  plan_t dist_dpwm_plan;
+  logic [NumPhases-1:0] bal_dpwm_cut;
+  logic [NumPhases-1:0] bal_prot_limit;
+  logic nlt_bal_hold;
 
-  assign bal_dist_trim = '0;
+  // transient path not built, no hold
+  assign nlt_bal_hold = 1'b0;
+
+  wv_bal u_bal (
+      .clk              (clk),
+      .rst_n            (core_rst_n),
+      .switching        (ref_switching),
+      .tb_period_start  (tb_period_start),
+      .tb_count         (tb_count),
+      .sense_bal_current(sense_phase_current),
+      .iadc_strobe      (iadc_strobe),
+      .iadc_valid       (iadc_valid),
+      .iadc_phase       (iadc_phase),
+      .comp_bal_utok    (comp_comb_utok),
+      .nlt_bal_hold     (nlt_bal_hold),
+      .regs_bal_bus     (regs_ext_bus),
+      .bal_regs_rsp     (regs_ext_rsp[SlotBal]),
+      .bal_regs_irq     (ext_regs_irq_set[7:6]),
+      .bal_dist_trim    (bal_dist_trim),
+      .bal_dpwm_cut     (bal_dpwm_cut),
+      .bal_prot_limit   (bal_prot_limit),
+      .bal_comp_hold    (bal_comp_hold)
+  );
+
+  // DISTRIBUTOR
+  plan_t dist_dpwm_plan;
 
   wv_dist u_dist (
       .clk                (clk),
@@ -356,6 +383,7 @@ module wv_top
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan),
+      .bal_dpwm_cut          (bal_dpwm_cut),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
@@ -398,9 +426,10 @@ module wv_top
 
   // UNITS NOT YET PRESENT
   // Register windows and interrupt bits of units not in this build
+  assign ext_regs_irq_set[5:2]       = '0;  // transient path, phase manager
+  assign ext_regs_irq_set[23:8]      = '0;  // protection, telemetry
   assign regs_ext_rsp[SlotNlt]       = '0;
   assign regs_ext_rsp[SlotPhase]     = '0;
-  assign regs_ext_rsp[SlotBal]       = '0;
   assign regs_ext_rsp[SlotProt]      = '0;
   assign regs_ext_rsp[SlotFaultLog]  = '0;
   assign regs_ext_rsp[SlotTelem]     = '0;
@@ -413,10 +442,10 @@ module wv_top
 
   /* verilator lint_off UNUSEDSIGNAL */
   // stage_fault_n and cal_prot_fault: consumed by protection
-  // sense_phase_current: consumed by active balance and protection
   // dpwm_edge_write: latency observation point for the testbench
+  // bal_prot_limit: consumed by protection
   logic unused_inputs;
-  assign unused_inputs = ^{stage_fault_n, cal_prot_fault, sense_phase_current, dpwm_edge_write,
+  assign unused_inputs = ^{stage_fault_n, cal_prot_fault, dpwm_edge_write, bal_prot_limit,
                            regs_ext_bus};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -41,7 +41,9 @@
 #define WV_IRQ_TARGET_CLAMPED_SHIFT    4u
 #define WV_IRQ_CAL_REJECT_SHIFT        8u
 #define WV_IRQ_CAL_RING_STOP_SHIFT     9u
-#define WV_IRQ_ALL_MASK                0x31Fu
+#define WV_IRQ_BAL_LIMIT_SHIFT         14u
+#define WV_IRQ_BAL_CLIP_SHIFT          15u
+#define WV_IRQ_ALL_MASK                0xC31Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -252,5 +254,43 @@
 #define WV_CAL_ACCEPTED                0x420u
 #define WV_CAL_REJECTED                0x424u
 #define WV_CAL_READ_RESET              0x00000000u
+
+/* ACTIVE BALANCE, window 0x700; BAL_CTRL to BAL_LIMIT are staged */
+#define WV_BAL_CTRL                    0x700u
+#define WV_BAL_CTRL_RESET              0x00000000u
+#define WV_BAL_CTRL_ENABLE_SHIFT       0u
+#define WV_BAL_CTRL_ENABLE_MASK        0x1u
+#define WV_BAL_CTRL_LIMIT_ENABLE_SHIFT 1u
+#define WV_BAL_CTRL_LIMIT_ENABLE_MASK  0x1u
+
+#define WV_BAL_GAIN                    0x704u
+#define WV_BAL_GAIN_RESET              0x00000000u
+#define WV_BAL_GAIN_MASK               0xFFFFu
+
+#define WV_BAL_CLIP                    0x708u
+#define WV_BAL_CLIP_RESET              0x00000400u
+#define WV_BAL_CLIP_MASK               0x3FFFu
+
+#define WV_BAL_LIMIT                   0x70Cu
+#define WV_BAL_LIMIT_RESET             0x00007FFFu
+#define WV_BAL_LIMIT_LIMIT_SHIFT       0u
+#define WV_BAL_LIMIT_LIMIT_MASK        0x7FFFu
+#define WV_BAL_LIMIT_SLOPE_SHIFT       16u
+#define WV_BAL_LIMIT_SLOPE_MASK        0xFFFu
+
+#define WV_BAL_STATUS                  0x710u
+#define WV_BAL_STATUS_RESET            0x00000000u
+#define WV_BAL_STATUS_AT_CLIP_SHIFT    0u
+#define WV_BAL_STATUS_AT_CLIP_MASK     0xFFu
+
+/* read only, signed fine LSB, sign-extended */
+#define WV_BAL_TRIM(n)                 (0x720u + 4u * (unsigned)(n))
+#define WV_BAL_CORR(n)                 (0x740u + 4u * (unsigned)(n))
+#define WV_BAL_VALUE_RESET             0x00000000u
+
+/* read only, 16 bits, saturating */
+#define WV_BAL_LIMIT_EVENTS(n)         (0x760u + 4u * (unsigned)(n))
+#define WV_BAL_LIMIT_EVENTS_MASK       0xFFFFu
+#define WV_BAL_LIMIT_EVENTS_RESET      0x00000000u
 
 #endif

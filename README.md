@@ -14,7 +14,8 @@ line.
  I ADC ──►    │  ▲                          (PID)       (1/N,    ▲  (plan,      (dither,     stage_en,
  slow  ──►    │  │                                       residue)─┘   residue)    edges)      fine_code
               │  └──── pending and active edges ◄──────────────────────────────────┘
-              └──────► wv_timebase (ticks, subcycle starts, apply boundary)
+              ├──────► wv_timebase (ticks, subcycle starts, apply boundary)
+              └──────► wv_bal (phase currents) ──► trims to wv_dist, limit cuts to wv_dpwm
  ring_out ──► wv_cal (replica ring windows, ring_en, ring_code) ──► scale and high time to wv_dist
  APB4 ──► wv_regs (staging copies, apply, status, irq)      wv_reset_ctrl (rst_n hold, core reset)
 ```
@@ -49,13 +50,18 @@ line.
   by the distributor at a period boundary. Switching starts once the first
   measurement is valid, or at once when software overrides it with the
   SCALE and HIGH_TIME registers.
+- Active balance: one integrator per phase against the mean of the fresh
+  phase currents, handed to the distributor as a running sum so that the
+  residue leaves each phase its own correction. A per-phase cycle-by-cycle
+  current limit on the midpoint sample or its predicted peak ends a pulse
+  early in the output stage without an extra edge. Both are off at reset.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
-Not in this release: the nonlinear transient path, active balance, phase
-manager, protection and telemetry beyond the live values. Their ports are
-present and held inactive, as doc/interface.rst states.
+Not in this release: the nonlinear transient path, phase manager, protection
+and telemetry beyond the live values. Their ports are present and held
+inactive, as doc/interface.rst states.
 
 ## Layout
 
@@ -118,8 +124,10 @@ customer's.
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.61 fine LSB worst | `test-cal_random` |
 | planted faults caught | every row | 30 of 30 | `make mutants` |
 
-Current balance within 2% is a target of the active balance unit, which is
-not in this release, so it is not measured.
+Current balance within 2% (plus and minus 10% L and DCR mismatch, N = 2 to 8,
+P = 64, 100 and 256) is measured by `test-top_balance`, which is planned in
+doc/balance.rst and not yet in this tree, so the figure is not given. The
+balance unit's own arithmetic is checked by `test-bal_random`.
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
@@ -177,7 +185,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
   just above the 40,000 cells that one layout run is sized for.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: nonlinear transient path, active balance, phase manager,
+- Not built: nonlinear transient path, phase manager,
   protection, full telemetry and the diode-emulation current average. Their
   ports are held inactive. The calibration fault is formed
   (`cal_prot_fault`) but nothing acts on it until protection exists.
@@ -193,3 +201,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   linearity on the measured values (drift 0.75 and 1.25, 45% and 55% clock
   duty, a slow drift and a step in drift) has no top-level test in this
   tree yet, so that target is not measured after calibration.
+- The top-level scoreboard still hands the distributor model zero trims and
+  the compensator model no current-limit hold, so a top-level test that
+  enables balance or the limit needs it to read `bal_dist_trim` and
+  `bal_comp_hold`, and to exempt cut pulses from the pin check, as
+  doc/balance.rst describes.
