@@ -162,6 +162,7 @@ module wv_tb_scoreboard
   longint residue_abs_max;
   int residue_errors;
   int saturated_plans;
+  int starts_without_plan;  // subcycle starts while switching with no plan of their own
 
   // delivered on-time of the latest written plan, for the pin check
 
@@ -214,6 +215,7 @@ module wv_tb_scoreboard
   typedef struct {
     longint delivered;
     int subcycle;
+    int count;
     int mod_edges;
     int state[8];
     int off_tick[8];
@@ -285,6 +287,7 @@ module wv_tb_scoreboard
     u_max = -1;
     residue_abs_max = 0;
     saturated_plans = 0;
+    starts_without_plan = 0;
     windows_checked = 0;
     window_error_max = 0.0;
   endfunction
@@ -367,6 +370,13 @@ module wv_tb_scoreboard
           next.delivered = plan_queue[0].delivered;
           next.mod_edges = plan_queue[0].mod_edges;
           void'(plan_queue.pop_front());
+        end else begin
+          if (switching) starts_without_plan++;
+          if (plan_queue.size() > 0 &&
+              plan_queue[0].subcycle != (int'(tb_subcycle) + 1) % plan_queue[0].count) begin
+            // a head that missed its own start leaves unused
+            void'(plan_queue.pop_front());
+          end
         end
         subcycles.push_back(next);
       end
@@ -670,6 +680,7 @@ module wv_tb_scoreboard
       queued_plan_t record;
       record.delivered = longint'(entry.ctok.command) - longint'(residue);
       record.subcycle = int'(dist_dpwm_plan.tag.subcycle);
+      record.count = int'(dist_dpwm_plan.tag.count);
       record.mod_edges = 0;
       for (int n = 0; n < NumPhases; n++) begin
         if (state[n] == int'(PhMod)) record.mod_edges++;
