@@ -49,6 +49,8 @@ module wv_tb_adc
   int i_latency = 4;
   real amps_per_lsb = 0.125;
   int i_offset_codes = 64;
+  real i_gain_error[NumPhases];  // per-phase gain of the current channel, 1.0 nominal
+  real i_offset_error[NumPhases];  // per-phase offset in codes, added to i_offset_codes
   int temperature_code = 1100;
 
   int requests;
@@ -84,6 +86,10 @@ module wv_tb_adc
       v_due_used[k] = 0;
       i_due_used[k] = 0;
     end
+    for (int n = 0; n < NumPhases; n++) begin
+      i_gain_error[n]   = 1.0;
+      i_offset_error[n] = 0.0;
+    end
     vadc_strobe = 0;
     vadc_valid = 0;
     vadc_data = '0;
@@ -103,6 +109,11 @@ module wv_tb_adc
     if (code < 0) code = 0;
     if (code > 4095) code = 4095;
     return code;
+  endfunction
+
+  // Current channel transfer before rounding, in codes
+  function automatic real i_code_exact(input int phase, input real amps);
+    return amps * i_gain_error[phase] / amps_per_lsb + real'(i_offset_codes) + i_offset_error[phase];
   endfunction
 
   // A strobe that would share its clock with another moves one clock later.
@@ -170,7 +181,7 @@ module wv_tb_adc
       real amps;
       int  slot;
       amps = phase_current[i_req_phase_seen];
-      code = int'($floor(amps / amps_per_lsb + 0.5)) + i_offset_codes;
+      code = int'($floor(i_code_exact(i_req_phase_seen, amps) + 0.5));
       if (code < 0) code = 0;
       if (code > 1023) code = 1023;
       slot = -1;
