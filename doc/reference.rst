@@ -179,6 +179,33 @@ Timing is fixed, so a testbench can follow it clock by clock:
 The product is split into two small multiplies, by the low 9 bits and the
 high 10 bits of the current, so no multiplier exceeds 18 by 18 bits.
 
+Load-line accuracy
+~~~~~~~~~~~~~~~~~~
+
+The current is the total of the sense front end, the sum of the latest
+trimmed current of every active phase, and it changes once per current
+update. In steady state it is therefore the sum of one on-time midpoint
+sample per phase, and in continuous conduction the current at the midpoint
+of a pulse equals the phase's mean current. With the current trims set by a
+two-point calibration against the I-ADC's current scale, the drop differs
+from the resistance times the true output current by no more than the sum of
+three terms:
+
+* one reference LSB (31.25 uV), because the shift floors,
+* half a LOAD_LINE LSB times the current, because the resistance is
+  programmed to 2^-16 of a reference LSB per current LSB (3 uV at 100 A with
+  0.125 A per I-ADC code),
+* the resistance times half an I-ADC code per active phase, the rounding of
+  each sample, provided each sample is taken at its pulse's midpoint as seen
+  at the power stage.
+
+At N = 8 and 0.25 mOhm, for example, that is at most 0.16 mV, which leaves
+0.34 mV of the DC accuracy target to the loop. The target applies to the
+mean Vout against the reference minus the resistance times the true output
+current. A sample away from the midpoint reads the inductor ripple instead,
+so its error is the on-state slope times the offset, 1.2 A per tick at 12 V
+to 0.8 V and 150 nH.
+
 Soft start
 ----------
 

@@ -1563,6 +1563,8 @@ module tb_top;
     $finish;
   endtask
 
+  `include "wv_tb_loop_tests.svh"
+
   initial begin
     rst_n = 0;
     presetn = 0;
@@ -1582,7 +1584,9 @@ module tb_top;
     $display("INFO test %s seed %0d", test_name, seed);
 
     // power-up reset with the plant off, because the outputs start random
-    reset_block();
+    if ($value$plusargs("powerup_low_edges=%d", powerup_low_edges))
+      powerup_short_reset(powerup_low_edges);
+    else reset_block();
 
     started = 1;
   end
@@ -1790,6 +1794,46 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_LOADLINE
+  initial begin
+    wait (started);
+    if (test_name == "top_loadline") begin
+      test_loadline();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_LOADLINE
+  initial begin
+    wait (started);
+    if (test_name == "top_strobe_latency") begin
+      test_strobe_latency();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_RESET
+  initial begin
+    wait (started);
+    if (test_name == "top_short_reset") begin
+      test_short_reset();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_RESET
+  initial begin
+    wait (started);
+    if (test_name == "top_short_reset_powerup") begin
+      test_short_reset_powerup();
+      finish_test();
+    end
+  end
+`endif
+
   initial begin
     string known[$];
     bit found;
@@ -1820,6 +1864,14 @@ module tb_top;
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");
+`endif
+`ifdef TOP_GROUP_LOADLINE
+    known.push_back("top_loadline");
+    known.push_back("top_strobe_latency");
+`endif
+`ifdef TOP_GROUP_RESET
+    known.push_back("top_short_reset");
+    known.push_back("top_short_reset_powerup");
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

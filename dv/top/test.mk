@@ -1,13 +1,13 @@
 TOP_SV      := dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv dv/top/wv_tb_apb.sv \
                dv/top/wv_tb_scoreboard.sv dv/top/tb_top.sv
 TOP_C       := dv/plant/wv_plant.c $(MODEL_SOURCES)
-TOP_DEPS    := $(TOP_SV) $(TOP_C) $(wildcard dv/checkers/*.sv) $(shell cat $(RTL_F))
+TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checkers/*.sv) $(shell cat $(RTL_F))
 
-# The tests are split over three binaries so that each stays small enough to
-# compile in reasonable time.
+# The tests are split over several binaries so that each stays small enough
+# to compile in reasonable time.
 TOP_BUILD    = @mkdir -p $(BUILD)/top_$(1) && \
                $(VERILATOR) $(VFLAGS) --timescale 1ps/1ps --top-module tb_top \
-               -Mdir $(BUILD)/top_$(1) -o tb -CFLAGS -I$(CURDIR)/dv/plant +define+$(2) \
+               -Mdir $(BUILD)/top_$(1) -o tb -CFLAGS -I$(CURDIR)/dv/plant +define+$(2) +incdir+dv/top \
                -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
 TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(BUILD)/top_$(4)/tb +verilator+rand+reset+2 \
                +verilator+seed+$(3) +seed=$(3) +test=$(1)
@@ -20,6 +20,12 @@ $(BUILD)/top_plant/tb: $(TOP_DEPS)
 
 $(BUILD)/top_control/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,control,TOP_GROUP_CONTROL)
+
+$(BUILD)/top_loadline/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,loadline,TOP_GROUP_LOADLINE)
+
+$(BUILD)/top_reset/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,reset,TOP_GROUP_RESET)
 
 TESTS += test-plant_selftest
 test-plant_selftest:
@@ -78,3 +84,20 @@ $(foreach n,$(TOP_REVIEWS_PLANT),test-top_review_$(n)): test-top_review_%: $(BUI
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),plant)
 $(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),control)
+
+TESTS += test-top_loadline
+test-top_loadline: $(BUILD)/top_loadline/tb
+	$(call TOP_RUN,top_loadline,1800,51,loadline)
+
+TESTS += test-top_strobe_latency
+test-top_strobe_latency: $(BUILD)/top_loadline/tb
+	$(call TOP_RUN,top_strobe_latency,900,52,loadline)
+
+TESTS += test-top_short_reset
+test-top_short_reset: $(BUILD)/top_reset/tb
+	$(call TOP_RUN,top_short_reset,900,53,reset)
+
+# The power-up reset is one rst_n pulse across a single clock edge
+TESTS += test-top_short_reset_powerup
+test-top_short_reset_powerup: $(BUILD)/top_reset/tb
+	$(call TOP_RUN,top_short_reset_powerup,900,54,reset) +powerup_low_edges=1
