@@ -231,6 +231,52 @@ static void test_comp(void) {
 }
 
 
+// SETTLED BAND
+static void steps(int count, int volt, int bank) {
+  for (int n = 0; n < count; n++) wvm_comp_step(1600, volt, 1, bank, 0, 0);
+}
+
+static void test_comp_settled(void) {
+  // settles on the 32nd small error, which is already quiet
+  comp_setup(2, 1, 3, 0, 0, 100000);
+  wvm_comp_preset(1000);
+  steps(31, 1600, 0);
+  check("settle on token 32", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1000);
+  check("settled I at 1/64", wvm_comp_integrator(), (1000LL << 16) + 1024);
+  check("settled e2 quiet", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 1000);
+  check("settled e2 integ", wvm_comp_integrator(), (1000LL << 16) + 3072);
+  check("e3 leaves against e_prev 0", wvm_comp_step(1600, 1552, 1, 0, 0, 0), 1018);
+  check("tracking after leaving", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 994);
+
+  // a run whose errors sum past 4 does not settle
+  comp_setup(5, 0, 0, 0, 0, 100000);
+  wvm_comp_preset(1000);
+  steps(31, 1584, 0);
+  check("run sum 32 not quiet", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1005);
+  check("run sum 32 not settled", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 1010);
+
+  // bank switch and preset restart the state
+  comp_setup(5, 0, 0, 0, 0, 100000);
+  wvm_comp_bank(1, 7, 0, 0, 0, 0, 100000);
+  wvm_comp_preset(1000);
+  steps(32, 1600, 0);
+  check("settled on bank 0", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1000);
+  check("bank switch tracks", wvm_comp_step(1600, 1584, 1, 1, 0, 0), 1000);
+  check("bank switch integ", wvm_comp_integrator(), 993LL << 16);
+  check("not settled after switch", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 1007);
+  steps(32, 1600, 1);
+  check("settled on bank 1", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 993);
+  wvm_comp_preset(2000);
+  check("not settled after preset", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 2014);
+
+  // an invalid sample keeps the settled state
+  comp_setup(5, 0, 0, 0, 0, 100000);
+  wvm_comp_preset(1000);
+  steps(32, 1600, 0);
+  check("invalid while settled", wvm_comp_step(1600, 0, 0, 0, 0, 0), 1000);
+  check("still settled", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 1000);
+}
+
 // COMB
 static void test_comb(void) {
   wvm_comb_reset();
@@ -588,6 +634,7 @@ int main(void) {
   test_vtrim();
   test_itrim();
   test_comp();
+  test_comp_settled();
   test_comb();
   test_dither();
   test_dist_directed();

@@ -50,6 +50,11 @@ static int bank_prev;
 static int sat_hi;
 static int sat_lo;
 
+// SETTLED BAND
+static int settled;
+static int run;
+static int64_t rsum;
+
 // Open point: the bank before the first token. We take 0, the reset value,
 // so a first token on another bank is a bank switch.
 void wvm_comp_reset(void) {
@@ -64,6 +69,9 @@ void wvm_comp_reset(void) {
   bank_prev = 0;
   sat_hi = 0;
   sat_lo = 0;
+  settled = 0;
+  run = 0;
+  rsum = 0;
 }
 
 void wvm_comp_bank(int bank, int kp, int ki, int kd, int shift, int int_min, int int_max) {
@@ -88,6 +96,9 @@ void wvm_comp_preset(int ontime) {
   e_prev = 0;
   sat_hi = 0;
   sat_lo = 0;
+  settled = 0;
+  run = 0;
+  rsum = 0;
 }
 
 long long wvm_comp_integrator(void) { return integ; }
@@ -104,15 +115,40 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
   int64_t low = k->int_min * 65536;
   int64_t high = k->int_max * 65536;
 
-  // error and products
+  // error and settled band
   int64_t e = sat(asr(zext(reference, 16) - sext(volt, 18) + 8, 4), 14);
-  int64_t de = sat(e - e_prev, 14);
-  int64_t p = k->kp * e;
+  int64_t magnitude = e < 0 ? -e : e;
+  int quiet;
+  if (b != bank_prev) {
+    settled = 0;
+    run = 0;
+    rsum = 0;
+    quiet = 0;
+  } else if (settled) {
+    quiet = magnitude <= 2;
+    settled = quiet;
+  } else if (magnitude <= 1 && run + 1 < 32) {
+    run++;
+    rsum += e;
+    quiet = 0;
+  } else {
+    int64_t total = rsum + e;
+    quiet = magnitude <= 1 && (total < 0 ? -total : total) <= 4;
+    settled = quiet;
+    run = 0;
+    rsum = 0;
+  }
+
+  // products
+  int64_t ep = quiet ? 0 : e;
+  int64_t de = sat(ep - e_prev, 14);
+  int64_t p = k->kp * ep;
   int64_t i = k->ki * e;
   int64_t d = k->kd * de;
   int64_t p16 = p * ((int64_t)1 << sh);
   int64_t i16 = i * ((int64_t)1 << sh);
   int64_t d16 = d * ((int64_t)1 << sh);
+  if (quiet) i16 = asr(i16, 6);
 
   // integrator
   if (b != bank_prev) {
@@ -130,7 +166,7 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
   sat_hi = u_raw > umax;
   sat_lo = u_raw < 0;
 
-  e_prev = e;
+  e_prev = ep;
   u_prev = u;
   bank_prev = b;
   return (int)u;
