@@ -1564,6 +1564,9 @@ module tb_top;
   endtask
 
   `include "wv_tb_loop_tests.svh"
+`ifdef TOP_GROUP_CAL
+  `include "wv_tb_cal_tests.svh"
+`endif
 
   initial begin
     rst_n = 0;
@@ -1834,6 +1837,56 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_CAL
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_linearity_p64") begin
+      test_cal_linearity(64);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_CAL
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_linearity_p256") begin
+      test_cal_linearity(256);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_CAL
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_drift") begin
+      test_cal_drift();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_CAL
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_start") begin
+      test_cal_start();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_CAL
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_faults") begin
+      test_cal_faults();
+      finish_test();
+    end
+  end
+`endif
+
   initial begin
     string known[$];
     bit found;
@@ -1872,6 +1925,13 @@ module tb_top;
 `ifdef TOP_GROUP_RESET
     known.push_back("top_short_reset");
     known.push_back("top_short_reset_powerup");
+`endif
+`ifdef TOP_GROUP_CAL
+    known.push_back("top_cal_linearity_p64");
+    known.push_back("top_cal_linearity_p256");
+    known.push_back("top_cal_drift");
+    known.push_back("top_cal_start");
+    known.push_back("top_cal_faults");
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

@@ -27,6 +27,9 @@ $(BUILD)/top_loadline/tb: $(TOP_DEPS)
 $(BUILD)/top_reset/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,reset,TOP_GROUP_RESET)
 
+$(BUILD)/top_cal/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,cal,TOP_GROUP_CAL)
+
 TESTS += test-plant_selftest
 test-plant_selftest:
 	@mkdir -p $(BUILD)/plant_selftest
@@ -101,3 +104,9 @@ test-top_short_reset: $(BUILD)/top_reset/tb
 TESTS += test-top_short_reset_powerup
 test-top_short_reset_powerup: $(BUILD)/top_reset/tb
 	$(call TOP_RUN,top_short_reset_powerup,900,54,reset) +powerup_low_edges=1
+
+# Calibrated-loop tests, each on its own seed
+TOP_CAL_SEEDS := top_cal_linearity_p64:61 top_cal_linearity_p256:62 top_cal_drift:63 \
+                 top_cal_start:64 top_cal_faults:65
+$(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_cal/tb
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))),cal)

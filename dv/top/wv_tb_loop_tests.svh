@@ -150,7 +150,12 @@
   // Counts edges from the first edge that sees rst_n low and checks the
   // outputs, the release and the first APB transfer and fast command after
   // it. The caller has already driven rst_n low just after a falling edge.
-  task automatic follow_short_reset(input int low_edges, input string where);
+  // The core reset can be asserted from the third edge on, when the request
+  // has reached the output stage. At power-up it may start low at random
+  // before that, which is no assertion, so it is only looked for from
+  // first_edge on.
+  task automatic follow_short_reset(input int low_edges, input int first_edge,
+                                    input string where);
     int edge_number;
     int assert_edge;
     int release_edge;
@@ -173,7 +178,7 @@
           @(posedge clk);
           edge_number++;
           #1;
-          if (dut.core_rst_n === 1'b0) assert_edge = edge_number;
+          if (dut.core_rst_n === 1'b0 && edge_number >= first_edge) assert_edge = edge_number;
         end
       end
     join
@@ -251,7 +256,7 @@
     end
     @(negedge clk);
     rst_n = 0;
-    follow_short_reset(low_edges, where);
+    follow_short_reset(low_edges, 1, where);
     ctrl_enable = 0;
 
     // clean restart, followed by the scoreboard
@@ -264,7 +269,7 @@
   // the long power-up reset
   task automatic powerup_short_reset(input int low_edges);
     #1;
-    follow_short_reset(low_edges, $sformatf("power-up %0d-clock rst_n pulse", low_edges));
+    follow_short_reset(low_edges, 3, $sformatf("power-up %0d-clock rst_n pulse", low_edges));
     ctrl_enable = 0;
     power.monitor_on = 1;
   endtask

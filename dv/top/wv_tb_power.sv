@@ -309,13 +309,17 @@ module wv_tb_power
   end
 
   // RING OSCILLATOR
-  // Replica line of 2 * (code + 8) taps per half cycle, divided by 16. Not
-  // read by this release, kept so the calibration port has a load.
+  // Replica line of 2 * (code + 8) taps per half cycle, divided by 16. It
+  // follows tap_ps as it drifts. A stuck ring holds its level, and a
+  // stretched one runs slow by that factor, as a broken replica would.
+  bit  ring_stuck = 1'b0;
+  real ring_stretch = 1.0;
+
   initial ring_out = 1'b0;
   always begin
     if (ring_en === 1'b1) begin
-      #((longint'((real'(ring_code) + 8.0) * tap_ps * 16.0 + 0.5)) * 1ps);
-      ring_out = ~ring_out;
+      #((longint'((real'(ring_code) + 8.0) * tap_ps * 16.0 * ring_stretch + 0.5)) * 1ps);
+      if (ring_en === 1'b1 && !ring_stuck) ring_out = ~ring_out;
     end else begin
       @(ring_en);
     end

@@ -134,6 +134,8 @@ module wv_tb_scoreboard
     bit switching;
     bit restart;
     bit configure;
+    int scale;
+    int high_time;
   } dist_entry_t;
 
   typedef struct {
@@ -143,6 +145,9 @@ module wv_tb_scoreboard
 
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
+  bit follow_cal;  // the distributor takes the calibration engine's values
+  int cal_scale;  // engine outputs, kept current by the testbench
+  int cal_high_time;
   int v_timeout;  // sense copy of V_TIMEOUT
 
   // COUNTS AND RESULTS
@@ -315,6 +320,7 @@ module wv_tb_scoreboard
     edge_count = 0;
     enable_checks = 1;
     v_timeout = 6;
+    follow_cal = 0;
     residue_errors = 0;
     pins_enable = 0;
     window_length = 16;
@@ -366,17 +372,17 @@ module wv_tb_scoreboard
         next.boundary_edge = edge_count + 1;
         next.delivered = 0;
         next.mod_edges = 0;
+        // A head that missed its own start leaves unused, and a plan for this
+        // subcycle queued behind it is taken in its place.
+        if (plan_queue.size() > 0 && plan_queue[0].subcycle != int'(tb_subcycle) &&
+            plan_queue[0].subcycle != (int'(tb_subcycle) + 1) % plan_queue[0].count)
+          void'(plan_queue.pop_front());
         if (plan_queue.size() > 0 && plan_queue[0].subcycle == int'(tb_subcycle)) begin
           next.delivered = plan_queue[0].delivered;
           next.mod_edges = plan_queue[0].mod_edges;
           void'(plan_queue.pop_front());
-        end else begin
-          if (switching) starts_without_plan++;
-          if (plan_queue.size() > 0 &&
-              plan_queue[0].subcycle != (int'(tb_subcycle) + 1) % plan_queue[0].count) begin
-            // a head that missed its own start leaves unused
-            void'(plan_queue.pop_front());
-          end
+        end else if (switching) begin
+          starts_without_plan++;
         end
         subcycles.push_back(next);
       end
@@ -599,7 +605,10 @@ module wv_tb_scoreboard
     next.close_edge = entry.close_edge;
     next.switching = switching;
     next.restart = low_since_arrival && switching;
-    next.configure = low_since_arrival || comb_dist_ctok.tag.apply;
+    next.configure = low_since_arrival || comb_dist_ctok.tag.apply ||
+        (follow_cal && comb_dist_ctok.tag.subcycle == 0);
+    next.scale = follow_cal ? cal_scale : int'(staged.scale);
+    next.high_time = follow_cal ? cal_high_time : int'(staged.high_time);
     low_since_arrival = !switching;
     dist_queue.push_back(next);
   endfunction
@@ -634,7 +643,7 @@ module wv_tb_scoreboard
 
     if (entry.configure) begin
       wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),
-                      int'(staged.scale), int'(staged.high_time));
+                      entry.scale, entry.high_time);
     end
     for (int n = 0; n < 8; n++) trim[n] = 0;
     residue = wvm_dist_step(

@@ -1,0 +1,270 @@
+  // DELAY-LINE CALIBRATION
+  localparam logic [11:0] AddrCalCtrl = 12'h400;
+  localparam logic [11:0] AddrCalCode = 12'h404;
+  localparam logic [11:0] AddrCalWindow = 12'h408;
+  localparam logic [11:0] AddrCalStatus = 12'h414;
+  localparam logic [11:0] AddrCalScale = 12'h418;
+  localparam logic [11:0] AddrCalHighTime = 12'h41c;
+  localparam logic [11:0] AddrCalAccepted = 12'h420;
+  localparam logic [11:0] AddrCalRejected = 12'h424;
+  localparam real ScaleBudget = 1.5e-3;  // relative scale error while in use
+  localparam int CalValidTicks = 400_000;  // first block at the slow extreme, with margin
+
+  // The scoreboard places off edges with the values the distributor copies
+  // with the token of subcycle 0, so it follows the engine's outputs here.
+  always @(negedge clk) begin
+    sb.cal_scale = int'(dut.cal_dist_scale);
+    sb.cal_high_time = int'(dut.cal_dist_high_time);
+  end
+
+  // Macro at drift times its nominal tap, clock high for high_ps
+  function automatic void set_macro(input real drift, input int high_ps);
+    power.tap_ps = 372.0 * drift;
+    clock_high_ps = high_ps;
+    sb.tap_fine = 512.0 * power.tap_ps / TickPs;
+  endfunction
+
+  task automatic wait_cal_valid(input string where);
+    logic [31:0] status;
+    int waited;
+    waited = 0;
+    while (dut.cal_valid !== 1'b1 && waited < CalValidTicks) begin
+      ticks(256);
+      waited += 256;
+    end
+    reg_read(AddrCalStatus, status);
+    expect_true(status[0] === 1'b1, $sformatf("%s: CAL_STATUS.VALID low after %0d ticks", where,
+                                              waited));
+    $display("INFO %s: calibration valid after %0d ticks", where, waited);
+  endtask
+
+  // Accepted values against the macro and the clock as they are now
+  task automatic check_cal_values(input string where);
+    logic [31:0] scale;
+    logic [31:0] high_time;
+    real ideal_scale;
+    real ideal_high;
+    real scale_error;
+    reg_read(AddrCalScale, scale);
+    reg_read(AddrCalHighTime, high_time);
+    ideal_scale = TickPs / power.tap_ps * 1024.0;
+    ideal_high  = real'(clock_high_ps) / TickPs * 512.0;
+    scale_error = (real'(scale) - ideal_scale) / ideal_scale;
+    measure("cal_scale_rel_error", where, scale_error, ScaleBudget,
+            scale_error <= ScaleBudget && scale_error >= -ScaleBudget);
+    measure("cal_high_time_error_lsb", where, real'(high_time) - ideal_high, 1.0,
+            real'(high_time) - ideal_high <= 1.0 && real'(high_time) - ideal_high >= -1.0);
+  endtask
+
+  // Calibrated start at one phase: reset, calibrate, then bring up
+  task automatic cal_start(input int period, input real drift, input int high_ps,
+                           input string where);
+    setup_plant(12.0, 0.8);
+    set_macro(drift, high_ps);
+    reset_block();
+    stage_case(1, period, 25600, 0);
+    set_macro(drift, high_ps);
+    cal_override = 0;
+    sb.follow_cal = 1;
+    wait_cal_valid(where);
+    check_cal_values(where);
+    bring_up(20000);
+  endtask
+
+  // Mean on-time over 16 periods against the command at count commands
+  // spread over the full range; returns the worst error in fine LSB
+  task automatic linearity_sweep(input int count, input string where, output real worst);
+    real mean_fine;
+    int command;
+    int low;
+    int high;
+    int period;
+    period = int'(staged.period);
+    low    = int'(staged.min_on) * 512;
+    high   = (period - int'(staged.min_off)) * 512;
+    worst  = 0.0;
+    for (int k = 0; k < count; k++) begin
+      command = low + (high - low) * k / (count - 1) + int'($urandom % 512);
+      if (command > high) command = high;
+      force_command(command);
+      write_banks_and_apply();
+      ticks(3 * period);
+      mean_pulse(0, mean_fine);
+      if (mean_fine - command > worst) worst = mean_fine - command;
+      if (command - mean_fine > worst) worst = command - mean_fine;
+      checks++;
+      if (mean_fine - command > 1.0 || command - mean_fine > 1.0)
+        fail($sformatf("%s command %0d: mean on-time %0.2f fine LSB", where, command, mean_fine));
+    end
+  endtask
+
+  // LINEARITY AFTER CALIBRATION
+  task automatic test_cal_linearity(input int period);
+    real drift[2];
+    int high_ps[2];
+    real worst;
+    string where;
+    drift   = '{0.75, 1.25};
+    high_ps = '{7031, 8594};  // 45% and 55%
+    for (int d = 0; d < 2; d++) begin
+      for (int h = 0; h < 2; h++) begin
+        where = $sformatf("p=%0d drift=%0.2f duty=%0.0f%%", period, drift[d],
+                          100.0 * high_ps[h] / TickPs);
+        cal_start(period, drift[d], high_ps[h], where);
+        linearity_sweep(24, where, worst);
+        measure("dpwm_linearity_lsb", where, worst, 1.0, worst <= 1.0);
+      end
+    end
+  endtask
+
+  // DRIFT WHILE SWITCHING
+  // A slow drift at the largest rate of the budget, then a step. After the
+  // step the budget holds again within two cycles, one period and the lead.
+  task automatic drift_ramp(input real rate_per_ms, input int duration_ticks);
+    real start_ps;
+    start_ps = power.tap_ps;
+    for (int t = 0; t < duration_ticks; t += 64) begin
+      power.tap_ps = start_ps * (1.0 + rate_per_ms * real'(t) * TickPs * 1.0e-9);
+      ticks(64);
+    end
+  endtask
+
+  task automatic test_cal_drift();
+    logic [31:0] accepted_before;
+    logic [31:0] accepted_after;
+    real worst;
+    real worst_all;
+    cal_start(64, 1.0, 7324, "drift start");
+    reg_read(AddrCalAccepted, accepted_before);
+    worst_all = 0.0;
+    fork
+      drift_ramp(1.5e-3, 256_000);  // 4 ms
+      begin
+        for (int k = 0; k < 6; k++) begin
+          linearity_sweep(4, "slow drift", worst);
+          if (worst > worst_all) worst_all = worst;
+          ticks(8000);
+        end
+      end
+    join
+    reg_read(AddrCalAccepted, accepted_after);
+    expect_true(accepted_after > accepted_before, "no scale accepted during the drift");
+    measure("dpwm_linearity_lsb", "p=64 drift 1.5e-3 per ms", worst_all, 1.0, worst_all <= 1.0);
+
+    // step of 10% and back, each measured once the budget holds again
+    for (int k = 0; k < 2; k++) begin
+      set_macro(k == 0 ? power.tap_ps * 1.1 : power.tap_ps / 1.1, clock_high_ps);
+      ticks(47_000);  // 0.73 ms
+      linearity_sweep(12, "after drift step", worst);
+      measure("dpwm_linearity_lsb", $sformatf("p=64 after a drift step %s", k == 0 ? "up" : "down"
+              ), worst, 1.0, worst <= 1.0);
+    end
+  endtask
+
+  // START ONLY WITH A VALID MEASUREMENT
+  // ENABLE is set right after reset. Until the first valid measurement no
+  // pulse may appear and SWITCHING must stay low.
+  longint first_rise_edge;
+  longint valid_edge;
+
+  always @(posedge clk) begin
+    if (dut.core_rst_n !== 1'b1) begin
+      first_rise_edge = 0;
+      valid_edge = 0;
+    end else begin
+      if (first_rise_edge == 0 && pwm != '0 && pwm_oe != '0) first_rise_edge = cycles;
+      if (valid_edge == 0 && dut.cal_valid === 1'b1) valid_edge = cycles;
+    end
+  end
+
+  task automatic test_cal_start();
+    logic [31:0] status;
+    setup_plant(12.0, 0.8);
+    set_macro(1.25, 7324);
+    reset_block();
+    stage_case(2, 64, 25600, 0);
+    set_macro(1.25, 7324);
+    cal_override = 0;
+    sb.follow_cal = 1;
+    ticks(20_000);
+    fork
+      bring_up(CalValidTicks + 20_000);
+      begin
+        ticks(40_000);
+        reg_read(AddrStatus, status);
+        expect_true(!status[2] && dut.cal_valid !== 1'b1,
+                    "STATUS.SWITCHING high before the calibration is valid");
+      end
+    join
+    expect_true(valid_edge > 0, "calibration never became valid");
+    measure("first_pulse_after_valid_ticks", "drift=1.25", real'(first_rise_edge - valid_edge),
+            0.0, first_rise_edge > valid_edge && valid_edge > 0);
+    check_cal_values("first valid measurement, drift=1.25");
+  endtask
+
+  // RING FAULTS
+  // A stopped ring and an implausible one: counted, flagged, interrupt set,
+  // and the last good values stay in use.
+  task automatic ring_fault(input bit stuck, input string where);
+    logic [31:0] scale_before;
+    logic [31:0] high_before;
+    logic [31:0] rejected_before;
+    logic [31:0] value;
+    logic [31:0] irq;
+    real mean_fine;
+    int  command;
+    reg_write(AddrIrqStatus, 32'h300);
+
+    // A stopped ring loses the cycle in progress. A slow one may still
+    // finish it with a plausible mix, so the last good value is read after it.
+    if (stuck) begin
+      power.ring_stuck = 1;
+    end else begin
+      power.ring_stretch = 2.5;  // reads below 30 taps per tick at any drift
+      ticks(40_000);
+    end
+    reg_read(AddrCalScale, scale_before);
+    reg_read(AddrCalHighTime, high_before);
+    reg_read(AddrCalRejected, rejected_before);
+    ticks(stuck ? 4_000 : 80_000);
+
+    reg_read(AddrCalRejected, value);
+    expect_true(value > rejected_before, $sformatf("%s: CAL_REJECTED stayed at %0d", where, value));
+    reg_read(AddrCalStatus, value);
+    expect_true(value[1] === 1'b1, $sformatf("%s: CAL_STATUS.FAULT not set", where));
+    expect_true(value[2] === stuck, $sformatf("%s: CAL_STATUS.RING_STOPPED is %0d", where,
+                                              value[2]));
+    expect_true(dut.cal_prot_fault === 1'b1, $sformatf("%s: cal_prot_fault low", where));
+    reg_read(AddrIrqStatus, irq);
+    expect_true(irq[stuck ? 9 : 8] === 1'b1, $sformatf("%s: IRQ_STATUS 0x%08h", where, irq));
+    reg_read(AddrCalScale, value);
+    expect_true(value == scale_before, $sformatf("%s: CAL_SCALE moved from %0d to %0d", where,
+                                                 scale_before, value));
+    expect_true(int'(dut.cal_dist_scale) == int'(scale_before), $sformatf(
+                "%s: distributor scale %0d, last good %0d", where, dut.cal_dist_scale, scale_before));
+
+    // A stretched ring still gives a plausible high time, which is accepted
+    reg_read(AddrCalHighTime, value);
+    checks++;
+    if (stuck ? value != high_before : (int'(value) - int'(high_before) > 1 ||
+                                        int'(high_before) - int'(value) > 1))
+      fail($sformatf("%s: CAL_HIGH_TIME moved from %0d to %0d", where, high_before, value));
+
+    // switching goes on with the last good values
+    command = 20 * 512 + 300;
+    force_command(command);
+    write_banks_and_apply();
+    ticks(3 * 64);
+    mean_pulse(0, mean_fine);
+    measure("dpwm_ontime_error_lsb", $sformatf("%s, last good scale", where), mean_fine - command,
+            1.0, mean_fine - command <= 1.0 && mean_fine - command >= -1.0);
+    power.ring_stuck   = 0;
+    power.ring_stretch = 1.0;
+  endtask
+
+  task automatic test_cal_faults();
+    cal_start(64, 0.75, 7324, "ring faults");
+    ring_fault(1, "stopped ring");
+    ticks(2_000);
+    ring_fault(0, "implausible ring");
+  endtask
