@@ -85,11 +85,14 @@ customer's.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
+| latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1 | 12 clocks or less | 12 clocks | `test-top_strobe_latency` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 1.0 to 2.6 mV (unmet) | `test-top_loadline` |
 | steady-state duty command spread | within 2 LSB | 0 LSB at some points, up to 180 LSB at others (unmet) | `test-top_regulation_p64` and others |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
+| core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
@@ -115,8 +118,16 @@ Failing tests stay in the suite and are listed, with their reasons, in
   (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
 - After a missed V strobe the next token can wait up to 4 clocks to keep the
   5-clock token spacing, so its latency is 13 clocks (`test-top_review_5`).
-- `rst_n` must stay low for at least 72 clocks. A shorter pulse may end
-  before the core reset is asserted, and the block is then not reset.
+- A phase current is sampled about one tick after its pulse starts at the
+  power stage rather than at its midpoint, so the total current reads about
+  1.2 A per phase low and the load line leaves Vout 1.0 to 2.6 mV high
+  (`test-top_loadline`).
+- A token closed by its strobe time-out has its plan written after its own
+  subcycle has started at N = 3, P = 100 and N = 1, P = 256 with the default
+  lead, so that subcycle gets no pulse (`test-top_strobe_latency`).
+- A one-clock `rst_n` pulse at power-up from random state trips the
+  reset-control checker (`test-top_short_reset_powerup`). Short pulses in
+  mid-switching give a full reset (`test-top_short_reset`).
 - The pending plan queue in the DPWM keeps a head that belongs to the next
   subcycle. A late plan followed by an on-time plan in the same queue is not
   handled, which the latency of the loop rules out in normal operation.
