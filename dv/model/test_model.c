@@ -269,6 +269,15 @@ static void test_comp_settled(void) {
   wvm_comp_preset(2000);
   check("not settled after preset", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 2014);
 
+  // a quiet token keeps u until the integrator has moved a whole LSB
+  comp_setup(0, 68, 0, 0, 0, 100000);
+  wvm_comp_preset(1000);
+  steps(32, 1600, 0);
+  check("keep inside the cell", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1000);
+  check("keep integ", wvm_comp_integrator(), (1000LL << 16) + 69632);
+  check("leave the cell upward", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1002);
+  check("leave the cell downward", wvm_comp_step(1600, 1616, 1, 0, 0, 0), 1001);
+
   // an invalid sample keeps the settled state
   comp_setup(5, 0, 0, 0, 0, 100000);
   wvm_comp_preset(1000);

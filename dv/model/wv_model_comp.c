@@ -159,7 +159,10 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
   }
 
   // output clamp
-  int64_t u_raw = asr(integ + p16 + d16, 16);
+  // A quiet token keeps u until the integrator leaves the cell around u_prev
+  int64_t drift = integ - u_prev * 65536;
+  int keep = quiet && drift >= -((int64_t)1 << 15) && drift < 3 * ((int64_t)1 << 15);
+  int64_t u_raw = keep ? u_prev : asr(integ + p16 + d16, 16);
   int64_t umax = (period - min_off) * 512;
   if (ontime_max < umax) umax = ontime_max;
   int64_t u = clamp(u_raw, 0, umax);
