@@ -203,9 +203,11 @@
       edge_number++;
     end
 
-    // The APB setup phase and the command both start in the first clock
-    // after the release edge.
+    // The APB setup phase starts in the first clock after the release edge,
+    // and the command is offered from the clock before it.
     #1;
+    expect_true(dut.core_rst_n === 1'b0, $sformatf(
+                "%s: core reset released before edge %0d", where, expected_release));
     cmd_valid  = 1;
     cmd_target = 10'(600 + low_edges);
     cmd_slew   = '0;
