@@ -229,11 +229,30 @@ The bank b is the tag's bank. ``sh = 16 - min(shift, 16)``. For a token with
 a valid sample, with the reference R held at clock 2::
 
    e   = sat14((R - v + 8) >>> 4)
-   de  = sat14(e - e_prev)
-   P   = kp * e        I = ki * e        D = kd * de
-   P16 = P << sh       I16 = I << sh     D16 = D << sh
 
-   bank switch (b differs from the previous token's bank):
+The compensator is tracking or settled (state ``settled``, with the run
+counters ``run`` and ``rsum``). P and D see the error ``ep``, which is zero
+while the loop is settled and the error stays in the settled band; the
+integrator always sees ``e``::
+
+   if b differs from the previous token's bank:       (bank switch)
+     settled = 0   run = 0   rsum = 0   quiet = 0
+   else if settled:
+     if |e| <= 2:  quiet = 1
+     else:         settled = 0   quiet = 0
+   else if |e| <= 1 and run + 1 < 32:
+     run = run + 1   rsum = rsum + e   quiet = 0
+   else:                                              (run ends)
+     quiet   = |e| <= 1 and |rsum + e| <= 4
+     settled = quiet   run = 0   rsum = 0
+
+   ep  = quiet ? 0 : e
+   de  = sat14(ep - e_prev)
+   P   = kp * ep       I = ki * e        D = kd * de
+   P16 = P << sh       D16 = D << sh
+   I16 = quiet ? (I << sh) >>> 6 : I << sh
+
+   bank switch:
      integ = clamp((u_prev << 16) - P16 - D16, int_min << 16, int_max << 16)
    otherwise, unless held:
      integ = clamp(integ + I16, int_min << 16, int_max << 16)
@@ -243,17 +262,76 @@ a valid sample, with the reference R held at clock 2::
    umax  = min(ontime_max, (P_period - min_off) << 9)
    u     = clamp(u_raw, 0, umax)
    sat_hi = u_raw > umax         sat_lo = u_raw < 0
-   e_prev = e    u_prev = u
+   e_prev = ep    u_prev = u
+
+So the loop settles after 32 consecutive tokens with ``|e| <= 1`` whose
+errors sum to at most 4 in magnitude (a run that ends with a larger sum
+starts a new run), and the token that completes the run is already quiet. It
+leaves the settled state at the first token with ``|e| >= 3``, and that
+token sees ``ep = e`` against ``e_prev = 0``. ``run`` counts 0 to 31 and
+``rsum`` is at most 31 in magnitude. The previous token's bank is the one of
+the integrator's bank switch (the last token with a valid sample, 0 after
+reset). The state is updated by every token with a valid sample, whatever
+its hold bit.
 
 The integrator is held when the tag's hold bit is set, when the distributor
 reports residue saturation, when the previous token had sat_hi and I > 0, or
-when it had sat_lo and I < 0. A token with an invalid sample outputs u_prev
-and changes no state. A preset, accepted only while switching is stopped,
-sets integ to ``preset << 16``, u_prev to the preset, e_prev to zero and clears
-both saturation flags. Integrator limits and umax are taken from the active
+when it had sat_lo and I < 0 (I is the product ``ki * e``). A token with an
+invalid sample outputs u_prev and changes no state. A preset, accepted only
+while switching is stopped, sets integ to ``preset << 16``, u_prev to the
+preset, e_prev to zero, clears both saturation flags and sets settled, run
+and rsum to zero. Integrator limits and umax are taken from the active
 copies, which the marked token updates. While the outputs are stopped the
 active copies follow the staging registers, because an apply then takes
 effect without a marked token.
+
+Zero-error bin and settled band
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The error is rounded to whole ADC LSBs, so a sample within half an LSB of the
+reference gives ``e = 0`` and moves nothing. That bin alone does not stop a
+limit cycle. The sample at a fixed instant carries content that u does not
+control: with N > 1 the phases' L and DCR mismatch makes a pattern of period
+N in the sampled ripple, and the DPWM dither adds content with a period of
+up to 16 plans. Where that puts the sample within a fraction of an LSB of a
+code boundary, the code flickers by one. In tracking, each flicker moves u
+by ``kd`` plus ``kp`` (about 88 fine LSB with the banks of the tests) for one
+token and by as much back on the next, so u takes two or three levels 88 to
+176 apart while the mean Vout stays in the bin. A pattern of period N is
+removed from the plant by the comb but not from u.
+
+The settled state takes P and D out of the loop for errors of up to 2 LSB
+once the error has stayed within 1 LSB, with a mean within 1/8 LSB, for 32
+tokens. u then moves only with the integrator, at 1/64 of its tracking gain,
+and the integrator still sees the rounded error, so the mean sample is still
+driven into the bin. The band is left at 3 LSB, where P and D act on the full
+error again, so the transient response is the tracking one.
+
+No-limit-cycle conditions
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+With G0 = Vin / (P_period * 512 * 0.5 mV), the change of the mean output in
+ADC LSB for one fine LSB of u, a bank's settled behaviour has no limit cycle
+when:
+
+* DPWM step. One fine LSB of u moves the output by less than the bin,
+  ``G0 < 1``. At Vin = 13.2 V this holds for P_period >= 52, so for every
+  period in range. The DPWM realises the fine LSB on average over at most 16
+  plans; the dither content this leaves is at or above f_sub / 16, where
+  f_sub is the subcycle rate, and must reach the sample at well below one LSB.
+* Integral gain while tracking. The integrator step for a one-LSB error is
+  below one bin, ``G0 * ki * 2^-shift < 1``.
+* Integral gain while settled. With P and D out, the integrator alone must
+  not excite the output filter: ``G0 * ki * 2^-shift / 64 < w0 / (Q * f_s)``,
+  with w0 the LC resonance (rad/s), Q its quality factor and f_s the token
+  rate. For the plant of the tests (w0 = 5.8e4 * sqrt(N) rad/s, Q near 12)
+  this is ``G0 * ki * 2^-shift < 0.31 * (P_period / 64) / sqrt(N)``, met by
+  every bank of the tests (the largest is 0.2 against 0.31 at N = 1,
+  P_period = 64).
+* Band. The error content that u does not control (ripple pattern and dither
+  content at the sample) must stay within plus or minus 2 LSB, so that it
+  does not leave the settled band, and within 1 LSB with a mean near the bin
+  centre, so that the loop settles.
 
 Comb
 ~~~~
