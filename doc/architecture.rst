@@ -261,7 +261,8 @@ integrator always sees ``e``::
      integ = clamp(integ + I16, int_min << 16, int_max << 16)
 
    acc   = integ + P16 + D16
-   u_raw = acc >>> 16
+   keep  = quiet and -2^15 <= integ - (u_prev << 16) < 3 * 2^15
+   u_raw = keep ? u_prev : acc >>> 16
    umax  = min(ontime_max, (P_period - min_off) << 9)
    u     = clamp(u_raw, 0, umax)
    sat_hi = u_raw > umax         sat_lo = u_raw < 0
@@ -309,6 +310,14 @@ tokens. u then moves only with the integrator, at 1/64 of its tracking gain,
 and the integrator still sees the rounded error, so the mean sample is still
 driven into the bin. The band is left at 3 LSB, where P and D act on the full
 error again, so the transient response is the tracking one.
+
+The rounding of u is itself a quantizer inside the loop. An integrator that
+rests on a rounding boundary moves u by one fine LSB each time the error
+changes sign, which at P = 64 is 0.73 LSB at the output, and those steps come
+a quarter of a cycle behind the output and feed the LC resonance. A quiet
+token therefore keeps u_prev while the integrator stays within half a fine
+LSB of the cell [u_prev, u_prev + 1), so u moves by one only after the
+integrator has travelled a whole fine LSB.
 
 No-limit-cycle conditions
 ^^^^^^^^^^^^^^^^^^^^^^^^^
