@@ -111,6 +111,7 @@ module wv_comp
   logic signed [RefW:0] error_full;
   err_t error;
   logic signed [ErrW:0] delta_full;
+  logic signed [ErrW:0] delta_quiet_full;
   err_t delta;
 
   phase_t entry_index;
@@ -122,6 +123,8 @@ module wv_comp
 
   tag_t s2_tag_q;
   err_t s2_error_q;
+  err_t s2_error_pd_q;
+  logic s2_quiet_q;
   err_t s2_delta_q;
   logic signed [CoefW-1:0] s2_kp_q;
   logic signed [CoefW-1:0] s2_ki_q;
@@ -134,8 +137,84 @@ module wv_comp
   assign error_fine = reference_wide - (RefW + 5)'(sense_comp_vtok.volt) + (RefW + 5)'(8);
   assign error_full = (RefW + 1)'(error_fine >>> VFracW);
   assign error = sat_err(error_full);
+
+  // SETTLED STATE
+  // P and D see zero while the error stays inside the settled band.
+  localparam int unsigned RunW = 6;
+  localparam int unsigned RunLen = 32;
+  localparam int signed RunSumMax = 4;
+  logic settled_q;
+  logic [RunW-1:0] run_count_q;
+  logic signed [RunW+1:0] run_sum_q;
+  logic e_in1;
+  logic e_in2;
+  logic s1_switch;
+  logic [RunW-1:0] run_count_inc;
+  logic signed [RunW+1:0] run_sum_inc;
+  logic run_full;
+  logic run_quiet;
+  logic quiet;
+  logic settled_next;
+  logic [RunW-1:0] run_count_next;
+  logic signed [RunW+1:0] run_sum_next;
+  err_t error_pd;
+
+  assign e_in1 = (error >= -err_t'(1)) && (error <= err_t'(1));
+  assign e_in2 = (error >= -err_t'(2)) && (error <= err_t'(2));
+  assign s1_switch = sense_comp_vtok.tag.bank != bank_prev_q;
+  assign run_count_inc = run_count_q + 1'b1;
+  assign run_sum_inc = run_sum_q + (RunW + 2)'(error);
+  assign run_full = e_in1 && (run_count_inc == RunW'(RunLen));
+  assign run_quiet = run_full && (run_sum_inc >= -(RunW + 2)'(RunSumMax))
+                     && (run_sum_inc <= (RunW + 2)'(RunSumMax));
+
+  always_comb begin
+    settled_next = settled_q;
+    run_count_next = run_count_q;
+    run_sum_next = run_sum_q;
+    quiet = 1'b0;
+    if (s1_switch) begin
+      settled_next   = 1'b0;
+      run_count_next = '0;
+      run_sum_next   = '0;
+    end else if (settled_q) begin
+      if (e_in2) begin
+        quiet = 1'b1;
+      end else begin
+        settled_next = 1'b0;
+      end
+    end else if (!e_in1 || run_full) begin
+      run_count_next = '0;
+      run_sum_next = '0;
+      settled_next = run_quiet;
+      quiet = run_quiet;
+    end else begin
+      run_count_next = run_count_inc;
+      run_sum_next   = run_sum_inc;
+    end
+  end
+
+  // Both differences are formed, so quiet only drives the select
+  assign error_pd = quiet ? '0 : error;
   assign delta_full = (ErrW + 1)'(error) - (ErrW + 1)'(e_prev_q);
-  assign delta = sat_err((RefW + 1)'(delta_full));
+  assign delta_quiet_full = -(ErrW + 1)'(e_prev_q);
+  assign delta = quiet ? sat_err((RefW + 1)'(delta_quiet_full)) : sat_err((RefW + 1)'(delta_full));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settled_q   <= 1'b0;
+      run_count_q <= '0;
+      run_sum_q   <= '0;
+    end else if (preset_go) begin
+      settled_q   <= 1'b0;
+      run_count_q <= '0;
+      run_sum_q   <= '0;
+    end else if (s1_ok) begin
+      settled_q   <= settled_next;
+      run_count_q <= run_count_next;
+      run_sum_q   <= run_sum_next;
+    end
+  end
 
   // Coefficients are picked here, off the multiplier path. A marked token
   // takes them straight from cfg because the copy lands on this same edge.
@@ -158,6 +237,8 @@ module wv_comp
     if (!rst_n) begin
       s2_tag_q   <= '0;
       s2_error_q <= '0;
+      s2_error_pd_q <= '0;
+      s2_quiet_q <= 1'b0;
       s2_delta_q <= '0;
       s2_kp_q    <= '0;
       s2_ki_q    <= '0;
@@ -166,6 +247,8 @@ module wv_comp
     end else if (sense_comp_vtok.valid) begin
       s2_tag_q   <= sense_comp_vtok.tag;
       s2_error_q <= error;
+      s2_error_pd_q <= error_pd;
+      s2_quiet_q <= quiet;
       s2_delta_q <= delta;
       s2_kp_q    <= entry_kp;
       s2_ki_q    <= entry_ki;
@@ -180,21 +263,23 @@ module wv_comp
     end else if (preset_go) begin
       e_prev_q <= '0;
     end else if (s1_ok) begin
-      e_prev_q <= error;
+      e_prev_q <= error_pd;
     end
   end
 
   // CLOCK 3: PRODUCTS
+  localparam int unsigned QuietIShift = 6;
   logic signed [ProdW-1:0] prod_p;
   logic signed [ProdW-1:0] prod_i;
   logic signed [ProdW-1:0] prod_d;
 
   tag_t s3_tag_q;
+  logic s3_quiet_q;
   shifted_t s3_p_q;
   shifted_t s3_i_q;
   shifted_t s3_d_q;
 
-  assign prod_p = ProdW'(s2_kp_q) * ProdW'(s2_error_q);
+  assign prod_p = ProdW'(s2_kp_q) * ProdW'(s2_error_pd_q);
   assign prod_i = ProdW'(s2_ki_q) * ProdW'(s2_error_q);
   assign prod_d = ProdW'(s2_kd_q) * ProdW'(s2_delta_q);
 
@@ -209,14 +294,17 @@ module wv_comp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s3_tag_q <= '0;
-      s3_p_q   <= '0;
-      s3_i_q   <= '0;
-      s3_d_q   <= '0;
+      s3_quiet_q <= 1'b0;
+      s3_p_q <= '0;
+      s3_i_q <= '0;
+      s3_d_q <= '0;
     end else if (s2_valid_q) begin
       s3_tag_q <= s2_tag_q;
-      s3_p_q   <= ShiftedW'(prod_p) <<< s2_shift_q;
-      s3_i_q   <= ShiftedW'(prod_i) <<< s2_shift_q;
-      s3_d_q   <= ShiftedW'(prod_d) <<< s2_shift_q;
+      s3_quiet_q <= s2_quiet_q;
+      s3_p_q <= ShiftedW'(prod_p) <<< s2_shift_q;
+      s3_i_q   <= s2_quiet_q ? (ShiftedW'(prod_i) <<< s2_shift_q) >>> QuietIShift
+                            : ShiftedW'(prod_i) <<< s2_shift_q;
+      s3_d_q <= ShiftedW'(prod_d) <<< s2_shift_q;
     end
   end
 
@@ -232,6 +320,7 @@ module wv_comp
   integ_t integ_next;
 
   tag_t s4_tag_q;
+  logic s4_quiet_q;
   logic signed [ShiftedW:0] s4_pd_q;
 
   assign int_lo = AccW'(bank_q[s3_tag_q.bank].int_min) <<< IntFracW;
@@ -259,10 +348,12 @@ module wv_comp
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s4_tag_q <= '0;
-      s4_pd_q  <= '0;
+      s4_quiet_q <= 1'b0;
+      s4_pd_q <= '0;
     end else if (s3_valid_q) begin
       s4_tag_q <= s3_tag_q;
-      s4_pd_q  <= (ShiftedW + 1)'(s3_p_q) + (ShiftedW + 1)'(s3_d_q);
+      s4_quiet_q <= s3_quiet_q;
+      s4_pd_q <= (ShiftedW + 1)'(s3_p_q) + (ShiftedW + 1)'(s3_d_q);
     end
   end
 
@@ -281,6 +372,7 @@ module wv_comp
   end
 
   // CLOCK 5: SUM AND CLAMP
+  localparam int KeepHalf = 1 << (IntFracW - 1);
   acc_t acc;
   logic signed [RawW-1:0] u_raw;
   logic over;
@@ -290,10 +382,19 @@ module wv_comp
 
   utok_t utok_q;
 
-  assign acc   = AccW'(integ_q) + AccW'(s4_pd_q);
-  assign u_raw = RawW'(acc >>> IntFracW);
+  // A quiet token keeps u until the integrator has moved a whole fine LSB
+  // away from it. Otherwise an integrator resting on a rounding boundary
+  // steps u by one LSB in time with the error and pumps the LC resonance.
+  acc_t keep_diff;
+  logic keep;
+
+  assign keep_diff = AccW'(integ_q) - AccW'({u_prev_q, {IntFracW{1'b0}}});
+  assign keep = s4_quiet_q && (keep_diff >= -AccW'(KeepHalf)) && (keep_diff < AccW'(3 * KeepHalf));
+
+  assign acc = AccW'(integ_q) + AccW'(s4_pd_q);
+  assign u_raw = keep ? RawW'(u_prev_q) : RawW'(acc >>> IntFracW);
   assign under = u_raw[RawW-1];
-  assign over  = !under && (u_raw > $signed({{(RawW - OnTimeW) {1'b0}}, umax_q}));
+  assign over = !under && (u_raw > $signed({{(RawW - OnTimeW) {1'b0}}, umax_q}));
   assign u_new = under ? '0 : over ? umax_q : ontime_t'(u_raw);
   assign u_out = s4_tag_q.sample_ok ? u_new : u_prev_q;
 

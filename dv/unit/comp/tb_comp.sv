@@ -92,6 +92,10 @@ module tb_comp;
   int seen_err_sat;
   int seen_reset;
   int seen_token_at_release;
+  int seen_settle;
+  int seen_settle_refused;
+  int seen_quiet_error;
+  int seen_leave;
 
   // MODEL SIDE
   // The model is stepped on the clock where the integrator is written,
@@ -144,6 +148,7 @@ module tb_comp;
     check_integ = 1'b0;
     last_bank = 0;
     last_u = 0;
+    shadow_reset();
   endfunction
 
   function automatic bit busy_at(input int edge_cycle);
@@ -151,6 +156,52 @@ module tb_comp;
       if (edge_cycle - entry_cycles[i] >= 0 && edge_cycle - entry_cycles[i] <= 3) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // SETTLED STATE SHADOW
+  // Tracks the specified settled state so the stimulus can be seen to reach
+  // settling, a refused run, a quiet nonzero error and leaving. The model
+  // decides the expected outputs.
+  bit shadow_settled;
+  int shadow_run;
+  int shadow_sum;
+  int shadow_bank;
+
+  function automatic void shadow_reset();
+    shadow_settled = 1'b0;
+    shadow_run = 0;
+    shadow_sum = 0;
+    shadow_bank = 0;
+  endfunction
+
+  function automatic void shadow_step(input int e, input int bank);
+    int magnitude;
+    magnitude = e < 0 ? -e : e;
+    if (bank != shadow_bank) begin
+      shadow_settled = 1'b0;
+      shadow_run = 0;
+      shadow_sum = 0;
+    end else if (shadow_settled) begin
+      if (magnitude <= 2) begin
+        if (e != 0) seen_quiet_error++;
+      end else begin
+        shadow_settled = 1'b0;
+        seen_leave++;
+      end
+    end else if (magnitude <= 1 && shadow_run + 1 < 32) begin
+      shadow_run++;
+      shadow_sum += e;
+    end else begin
+      if (magnitude <= 1 && (shadow_sum + e) >= -4 && (shadow_sum + e) <= 4) begin
+        shadow_settled = 1'b1;
+        seen_settle++;
+      end else if (magnitude <= 1) begin
+        seen_settle_refused++;
+      end
+      shadow_run = 0;
+      shadow_sum = 0;
+    end
+    shadow_bank = bank;
   endfunction
 
   function automatic int err_of(input int r, input int v);
@@ -178,6 +229,9 @@ module tb_comp;
       if (preset || preset_pending) begin
         if (!busy_at(cycle)) begin
           wvm_comp_preset(preset ? int'(preset_value) : preset_pending_value);
+          shadow_settled = 1'b0;
+          shadow_run = 0;
+          shadow_sum = 0;
           last_u = preset ? int'(preset_value) : preset_pending_value;
           preset_pending = 1'b0;
           seen_preset++;
@@ -228,6 +282,7 @@ module tb_comp;
         if (entry.tag.sample_ok) begin
           last_bank = int'(entry.tag.bank);
           last_u = want.ontime;
+          shadow_step(err_of(entry.reference, entry.volt), int'(entry.tag.bank));
           if (entry.tag.hold) seen_hold++;
           if (dist_saturated) seen_saturated++;
           if (want.ontime == tb_umax) seen_at_umax++;
@@ -361,6 +416,10 @@ module tb_comp;
       2: return chance(50) ? -(1 << 17) + urange(0, 100) : (1 << 17) - 1 - urange(0, 100);
       3: return r - urange(16, 800);
       4: return r + urange(16, 800);
+      6: return r + urange(-12, 12);
+      7: return r + urange(-40, 39);
+      8: return r + (chance(50) ? urange(41, 60) : -urange(41, 60));
+      9: return r + urange(-24, 23);
       default: return urange(-(1 << 17), (1 << 17) - 1);
     endcase
   endfunction
@@ -483,6 +542,29 @@ module tb_comp;
     ref_now = 25607;
     tokens(100);
 
+    // SETTLED BAND
+    // Settle on small errors, stay quiet within 2 LSB while the integrator
+    // creeps, leave at 3 LSB, and fail to settle on a run with a biased sum
+    ref_now = 25600;
+    for (int i = 0; i < 6; i++) begin
+      err_mode = 6;
+      tokens(urange(33, 70));
+      err_mode = 7;
+      tokens(urange(20, 200));
+      err_mode = 8;
+      tokens(urange(1, 4));
+    end
+    err_mode = 9;
+    tokens(200);
+    err_mode = 6;
+    tokens(40);
+    p_bank_change = 20;
+    tokens(100);
+    p_bank_change = 0;
+    p_preset = 5;
+    tokens(100);
+    p_preset = 0;
+
     // SATURATE HIGH, THEN LOW, ANTI-WINDUP
     apply_cfg(1);
     err_mode = 3;
@@ -546,7 +628,7 @@ module tb_comp;
     // RANDOM MIX
     for (int i = 0; i < 200; i++) begin
       scenario = urange(0, 5);
-      err_mode = urange(0, 5);
+      err_mode = urange(0, 9);
       p_invalid = urange(0, 20);
       p_hold = urange(0, 20);
       p_saturated = urange(0, 30);
@@ -600,10 +682,16 @@ module tb_comp;
     need("error saturation", seen_err_sat);
     need("reset", seen_reset);
     need("token on the first clock after reset", seen_token_at_release);
+    need("settling", seen_settle);
+    need("settling refused on a biased run", seen_settle_refused);
+    need("quiet token with a nonzero error", seen_quiet_error);
+    need("leaving the settled band", seen_leave);
     $display("tokens %0d, invalid %0d, hold %0d, saturated %0d, bank switches %0d, applies %0d",
              seen_tokens, seen_invalid, seen_hold, seen_saturated, seen_bank_switch, seen_apply);
     $display("presets %0d, deferred %0d, at umax %0d, at zero %0d, resets %0d", seen_preset,
              seen_preset_deferred, seen_at_umax, seen_at_zero, seen_reset);
+    $display("settled %0d, refused %0d, quiet errors %0d, left %0d", seen_settle,
+             seen_settle_refused, seen_quiet_error, seen_leave);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (errors == 0) $display("RESULT FAIL no checks ran");
