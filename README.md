@@ -89,7 +89,7 @@ customer's.
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 1.0 to 2.6 mV (unmet) | `test-top_loadline` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 1.3 to 2.6 mV (unmet) | `test-top_loadline` |
 | steady-state duty command spread | within 2 LSB | 0 LSB at some points, up to 180 LSB at others (unmet) | `test-top_regulation_p64` and others |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
@@ -118,10 +118,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
 - After a missed V strobe the next token can wait up to 4 clocks to keep the
   5-clock token spacing, so its latency is 13 clocks (`test-top_review_5`).
-- A phase current is sampled about one tick after its pulse starts at the
-  power stage rather than at its midpoint, so the total current reads about
-  1.2 A per phase low and the load line leaves Vout 1.0 to 2.6 mV high
-  (`test-top_loadline`).
+- A phase current is sampled about one tick before the midpoint of its
+  pulse at the power stage, because the request counts from the timebase
+  subcycle start and the pins follow two clocks later. The total current
+  then reads about 1.2 A per phase low, and the load line leaves Vout 1.3 to
+  2.6 mV high (`test-top_loadline`).
 - A token closed by its strobe time-out has its plan written after its own
   subcycle has started at N = 3, P = 100 and N = 1, P = 256 with the default
   lead, so that subcycle gets no pulse (`test-top_strobe_latency`).
