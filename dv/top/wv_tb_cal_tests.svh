@@ -1,5 +1,4 @@
   // DELAY-LINE CALIBRATION
-  localparam logic [11:0] AddrCalCtrl = 12'h400;
   localparam logic [11:0] AddrCalCode = 12'h404;
   localparam logic [11:0] AddrCalWindow = 12'h408;
   localparam logic [11:0] AddrCalStatus = 12'h414;
