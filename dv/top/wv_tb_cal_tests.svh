@@ -195,9 +195,10 @@
                     "STATUS.SWITCHING high before the calibration is valid");
       end
     join
+    ticks(64 * 64);
     expect_true(valid_edge > 0, "calibration never became valid");
     measure("first_pulse_after_valid_ticks", "drift=1.25", real'(first_rise_edge - valid_edge),
-            0.0, first_rise_edge > valid_edge && valid_edge > 0);
+            0.0, first_rise_edge > valid_edge && valid_edge > 0 && first_rise_edge > 0);
     check_cal_values("first valid measurement, drift=1.25");
   endtask
 
