@@ -152,7 +152,7 @@
 
     // step of 10% and back, each measured once the budget holds again
     for (int k = 0; k < 2; k++) begin
-      set_macro(k == 0 ? power.tap_ps * 1.1 : power.tap_ps / 1.1, clock_high_ps);
+      set_macro(power.tap_ps / 372.0 * (k == 0 ? 1.1 : 1.0 / 1.1), clock_high_ps);
       ticks(47_000);  // 0.73 ms
       linearity_sweep(12, "after drift step", worst);
       measure("dpwm_linearity_lsb", $sformatf("p=64 after a drift step %s", k == 0 ? "up" : "down"

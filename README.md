@@ -99,6 +99,11 @@ customer's.
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 1.3 to 2.6 mV (unmet) | `test-top_loadline` |
 | steady-state duty command spread | within 2 LSB | 0 LSB at some points, up to 180 LSB at others (unmet) | `test-top_regulation_p64` and others |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
+| DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.89 LSB worst | `test-top_cal_linearity_p64` |
+| the same at P = 256 | within 1 LSB | 1.03 LSB worst (unmet at drift 1.25, 55%) | `test-top_cal_linearity_p256` |
+| calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.61 LSB | `test-top_cal_linearity_p64`, `_p256` |
+| DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.38 LSB worst | `test-top_cal_drift` |
+| stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
