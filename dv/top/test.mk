@@ -108,5 +108,6 @@ test-top_short_reset_powerup: $(BUILD)/top_reset/tb
 # Calibrated-loop tests, each on its own seed
 TOP_CAL_SEEDS := top_cal_linearity_p64:61 top_cal_linearity_p256:62 top_cal_drift:63 \
                  top_cal_start:64 top_cal_faults:65
+TESTS += $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_cal/tb
 	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))),cal)

@@ -104,6 +104,7 @@ customer's.
 | calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.61 LSB | `test-top_cal_linearity_p64`, `_p256` |
 | DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.38 LSB worst | `test-top_cal_drift` |
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
+| first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
@@ -141,6 +142,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - A token closed by its strobe time-out has its plan written after its own
   subcycle has started at N = 3, P = 100 and N = 1, P = 256 with the default
   lead, so that subcycle gets no pulse (`test-top_strobe_latency`).
+- After calibration at P = 256, the macro at 1.25 and a 55% clock, one
+  falling-edge command is 1.03 LSB off over 16 periods, where the high-time
+  rounding, the tap rounding and the scale error line up
+  (`test-top_cal_linearity_p256`).
 - A one-clock `rst_n` pulse at power-up from random state trips the
   reset-control checker (`test-top_short_reset_powerup`). Short pulses in
   mid-switching give a full reset (`test-top_short_reset`).
