@@ -154,7 +154,10 @@
     for (int k = 0; k < 2; k++) begin
       set_macro(power.tap_ps / 372.0 * (k == 0 ? 1.1 : 1.0 / 1.1), clock_high_ps);
       ticks(47_000);  // 0.73 ms
+      check_cal_values($sformatf("0.73 ms after a drift step %s", k == 0 ? "up" : "down"));
       linearity_sweep(12, "after drift step", worst);
+      check_cal_values($sformatf("after the sweep that follows a drift step %s",
+                                 k == 0 ? "up" : "down"));
       measure("dpwm_linearity_lsb", $sformatf("p=64 after a drift step %s", k == 0 ? "up" : "down"
               ), worst, 1.0, worst <= 1.0);
     end

@@ -103,6 +103,7 @@ customer's.
 | the same at P = 256 | within 1 LSB | 1.03 LSB worst (unmet at drift 1.25, 55%) | `test-top_cal_linearity_p256` |
 | calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.61 LSB | `test-top_cal_linearity_p64`, `_p256` |
 | DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.38 LSB worst | `test-top_cal_drift` |
+| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 1.31 LSB worst (unmet) | `test-top_cal_drift` |
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
@@ -146,6 +147,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
   falling-edge command is 1.03 LSB off over 16 periods, where the high-time
   rounding, the tap rounding and the scale error line up
   (`test-top_cal_linearity_p256`).
+- After a 10% step of the macro delay the scale recovers within 0.73 ms,
+  but the high time of the block that spans the step comes out 0.99 LSB low
+  and stays in use, so falling-edge commands are up to 1.31 LSB off
+  (`test-top_cal_drift`).
 - A one-clock `rst_n` pulse at power-up from random state trips the
   reset-control checker (`test-top_short_reset_powerup`). Short pulses in
   mid-switching give a full reset (`test-top_short_reset`).
