@@ -134,6 +134,8 @@ module wv_tb_scoreboard
     bit switching;
     bit restart;
     bit configure;
+    int scale;
+    int high_time;
   } dist_entry_t;
 
   typedef struct {
@@ -143,6 +145,9 @@ module wv_tb_scoreboard
 
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
+  bit follow_cal;  // the distributor takes the calibration engine's values
+  int cal_scale;  // engine outputs, kept current by the testbench
+  int cal_high_time;
   int v_timeout;  // sense copy of V_TIMEOUT
 
   // COUNTS AND RESULTS
@@ -162,6 +167,7 @@ module wv_tb_scoreboard
   longint residue_abs_max;
   int residue_errors;
   int saturated_plans;
+  int starts_without_plan;  // subcycle starts while switching with no plan of their own
 
   // delivered on-time of the latest written plan, for the pin check
 
@@ -214,6 +220,7 @@ module wv_tb_scoreboard
   typedef struct {
     longint delivered;
     int subcycle;
+    int count;
     int mod_edges;
     int state[8];
     int off_tick[8];
@@ -285,6 +292,7 @@ module wv_tb_scoreboard
     u_max = -1;
     residue_abs_max = 0;
     saturated_plans = 0;
+    starts_without_plan = 0;
     windows_checked = 0;
     window_error_max = 0.0;
   endfunction
@@ -312,6 +320,7 @@ module wv_tb_scoreboard
     edge_count = 0;
     enable_checks = 1;
     v_timeout = 6;
+    follow_cal = 0;
     residue_errors = 0;
     pins_enable = 0;
     window_length = 16;
@@ -363,10 +372,17 @@ module wv_tb_scoreboard
         next.boundary_edge = edge_count + 1;
         next.delivered = 0;
         next.mod_edges = 0;
+        // A head that missed its own start leaves unused, and a plan for this
+        // subcycle queued behind it is taken in its place.
+        if (plan_queue.size() > 0 && plan_queue[0].subcycle != int'(tb_subcycle) &&
+            plan_queue[0].subcycle != (int'(tb_subcycle) + 1) % plan_queue[0].count)
+          void'(plan_queue.pop_front());
         if (plan_queue.size() > 0 && plan_queue[0].subcycle == int'(tb_subcycle)) begin
           next.delivered = plan_queue[0].delivered;
           next.mod_edges = plan_queue[0].mod_edges;
           void'(plan_queue.pop_front());
+        end else if (switching) begin
+          starts_without_plan++;
         end
         subcycles.push_back(next);
       end
@@ -589,7 +605,10 @@ module wv_tb_scoreboard
     next.close_edge = entry.close_edge;
     next.switching = switching;
     next.restart = low_since_arrival && switching;
-    next.configure = low_since_arrival || comb_dist_ctok.tag.apply;
+    next.configure = low_since_arrival || comb_dist_ctok.tag.apply ||
+        (follow_cal && comb_dist_ctok.tag.subcycle == 0);
+    next.scale = follow_cal ? cal_scale : int'(staged.scale);
+    next.high_time = follow_cal ? cal_high_time : int'(staged.high_time);
     low_since_arrival = !switching;
     dist_queue.push_back(next);
   endfunction
@@ -624,7 +643,7 @@ module wv_tb_scoreboard
 
     if (entry.configure) begin
       wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),
-                      int'(staged.scale), int'(staged.high_time));
+                      entry.scale, entry.high_time);
     end
     for (int n = 0; n < 8; n++) trim[n] = 0;
     residue = wvm_dist_step(
@@ -670,6 +689,7 @@ module wv_tb_scoreboard
       queued_plan_t record;
       record.delivered = longint'(entry.ctok.command) - longint'(residue);
       record.subcycle = int'(dist_dpwm_plan.tag.subcycle);
+      record.count = int'(dist_dpwm_plan.tag.count);
       record.mod_edges = 0;
       for (int n = 0; n < NumPhases; n++) begin
         if (state[n] == int'(PhMod)) record.mod_edges++;

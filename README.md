@@ -108,11 +108,21 @@ customer's.
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
 | latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3 | 12 clocks or less | 11 clocks (the scoreboard fails any token above 12) | `test-top_review_5` |
 | latency of the token after a missed, late or invalid strobe, from its wait in the sense unit, ADC latency 1 to 6 with `V_LATENCY` equal to it and `V_TIMEOUT` at its bound, N = 8, P = 64 and random N and P | 12 clocks or less | no wait, so 11 clocks (731 tokens after a miss, 335 of them at latency 1 and 2) | `test-sense_latency` |
+| latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1 | 12 clocks or less | 12 clocks | `test-top_strobe_latency` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 1.3 to 2.6 mV (unmet) | `test-top_loadline` |
 | steady-state duty command spread | within 2 LSB | 0 LSB at some points, up to 180 LSB at others (unmet) | `test-top_regulation_p64` and others |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
+| DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.89 LSB worst | `test-top_cal_linearity_p64` |
+| the same at P = 256 | within 1 LSB | 1.03 LSB worst (unmet at drift 1.25, 55%) | `test-top_cal_linearity_p256` |
+| calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.61 LSB | `test-top_cal_linearity_p64`, `_p256` |
+| DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.38 LSB worst | `test-top_cal_drift` |
+| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 1.31 LSB worst (unmet) | `test-top_cal_drift` |
+| stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
+| first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
+| core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
@@ -183,6 +193,25 @@ Failing tests stay in the suite and are listed, with their reasons, in
   version, so routed timing at the slow and fast corners, hold slack and the
   gate-level test are not measured. The distributor alone is 40,239 cells,
   just above the 40,000 cells that one layout run is sized for.
+- A phase current is sampled about one tick before the midpoint of its
+  pulse at the power stage, because the request counts from the timebase
+  subcycle start and the pins follow two clocks later. The total current
+  then reads about 1.2 A per phase low, and the load line leaves Vout 1.3 to
+  2.6 mV high (`test-top_loadline`).
+- A token closed by its strobe time-out has its plan written after its own
+  subcycle has started at N = 3, P = 100 and N = 1, P = 256 with the default
+  lead, so that subcycle gets no pulse (`test-top_strobe_latency`).
+- After calibration at P = 256, the macro at 1.25 and a 55% clock, one
+  falling-edge command is 1.03 LSB off over 16 periods, where the high-time
+  rounding, the tap rounding and the scale error line up
+  (`test-top_cal_linearity_p256`).
+- After a 10% step of the macro delay the scale recovers within 0.73 ms,
+  but the high time of the block that spans the step comes out 0.99 LSB low
+  and stays in use, so falling-edge commands are up to 1.31 LSB off
+  (`test-top_cal_drift`).
+- A one-clock `rst_n` pulse at power-up from random state trips the
+  reset-control checker (`test-top_short_reset_powerup`). Short pulses in
+  mid-switching give a full reset (`test-top_short_reset`).
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
 - Not built: nonlinear transient path, phase manager,
