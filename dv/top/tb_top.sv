@@ -412,12 +412,14 @@ module tb_top;
   // phase, 2 mF with 0.2 mOhm ESR, DCR 0.5 mOhm) with the ADC and error
   // rounding, the comb and a 24-tick sample lead, for settling within 1 LSB
   // under a Vin and L spread of 10%. The LC resonance has a Q near 12, so the
-  // derivative term carries most of the phase margin, and Ki stays small to
-  // avoid a limit cycle between ADC codes.
+  // derivative term carries most of the phase margin. Every Ki meets the
+  // settled-band limit of the architecture notes. N = 1 and 2 at P = 64 take
+  // a larger Kp, because with a Kp of 0.3 or less a load step there rang for
+  // longer than 20000 ticks.
   //
   //   N   P = 64 (kp kd ki)   P = 100           P = 256
-  //   1   0.3  64  0.2        1.0  16  0.1      1.0   8  0.2
-  //   2   0.1  64  0.1        1.0  32  0.05     1.0  16  0.2
+  //   1   3.0  64  0.1        1.0  16  0.1      1.0   8  0.2
+  //   2   3.0  64  0.02       1.0  32  0.05     1.0  16  0.2
   //   3   1.0  64  0.05       1.0  32  0.05     1.0  16  0.1
   //   4   1.0  64  0.02       0.3  32  0.02     1.0  16  0.1
   //   5   1.0  64  0.02       0.1  64  0.1      1.0  16  0.1
@@ -430,8 +432,8 @@ module tb_top;
     real table_p100[8][3];
     real table_p256[8][3];
     table_p64 = '{
-        '{0.3, 64, 0.2},
-        '{0.1, 64, 0.1},
+        '{3.0, 64, 0.1},
+        '{3.0, 64, 0.02},
         '{1.0, 64, 0.05},
         '{1.0, 64, 0.02},
         '{1.0, 64, 0.02},
