@@ -320,6 +320,15 @@ trimmed with a changed ``ripple_steps``. That token is trimmed with the
 restarted (zero) table. The restart is as if ``wvm_vtrim_restart`` were
 called before the token's step.
 
+With ``ripple_steps`` at 0 every sample is taken at the same instant and the
+table stays at zero, so the loop regulates the output at that instant and not
+its mean. At N = 1 and P = 256 the instant lies near the valley of a ripple of
+about 7 mV, and the mean settles about 3 mV above the reference (top_reset
+restarts there with ``ripple_steps`` at 0). Software must therefore set
+``ripple_steps`` and ``ripple_enable`` wherever the ripple exceeds about one
+ADC LSB. A reset clears the table with the rest of the unit, and learning
+starts again once the soft start after the restart has ended.
+
 Current sampling
 ----------------
 
