@@ -87,10 +87,11 @@ customer's.
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
 | latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1 | 12 clocks or less | 12 clocks | `test-top_strobe_latency` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
-| mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
-| mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
+| mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.67 mV and 0.54 mV at N = 2, P = 64, Vin 10.8 and 13.2 V, without the ripple table (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
+| mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
+| mean Vout after a restart at N = 1, P = 256, without the ripple table | within 0.5 mV | 3.4 mV (unmet) | `test-top_reset`, `test-top_review_8` |
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 1.0 to 2.6 mV (unmet) | `test-top_loadline` |
-| steady-state duty command spread | within 2 LSB | 0 LSB at some points, up to 180 LSB at others (unmet) | `test-top_regulation_p64` and others |
+| steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
@@ -109,13 +110,12 @@ not in this release, so it is not measured.
 Failing tests stay in the suite and are listed, with their reasons, in
 `dv/known_issues.txt`. `make test` reports them and does not fail on them.
 
-- The steady-state duty command spread target (2 LSB) is unmet at many
-  operating points. The error is rounded to whole ADC LSBs, but a one-code
-  flicker of the sample still moves u by the proportional and derivative
-  terms (`test-top_regulation_*`, `test-top_review_2`, `test-top_review_3`).
-- Mean Vout after a load step at N = 2 (2.8 mV) and after a restart at N = 1
-  (3.4 mV) is outside 0.5 mV in the window the tests allow
-  (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
+- Without the ripple table (`ripple_steps` at 0) the loop regulates the
+  output at its single sampling instant. At N = 1, P = 256 the mean is then
+  3.4 mV high after a restart (`test-top_reset`, `test-top_review_8`), and at
+  N = 2, P = 64 the settled loop can hold the sample anywhere in the
+  zero-error bin, which leaves the mean up to 0.67 mV low
+  (`test-top_regulation_vin`).
 - After a missed V strobe the next token can wait up to 4 clocks to keep the
   5-clock token spacing, so its latency is 13 clocks (`test-top_review_5`).
 - A phase current is sampled about one tick after its pulse starts at the
