@@ -322,9 +322,11 @@ its output clamp and the preset wait.
      - content
    * - comp_random
      - 11
-     - zero-error bin, saturation both ways, anti-windup, distributor
-       saturation, tag hold, invalid samples, every bank, bank switches,
-       presets in flight, apply marks, resets in mid-stream, random mix
+     - zero-error bin, settling, a refused settling run, quiet errors and
+       leaving the settled band, saturation both ways, anti-windup,
+       distributor saturation, tag hold, invalid samples, every bank, bank
+       switches, presets in flight, apply marks, resets in mid-stream,
+       random mix
    * - comp_random_b, comp_random_c
      - 23, 37
      - the same sequence on other seeds
