@@ -338,8 +338,8 @@ when:
   with w0 the LC resonance (rad/s), Q its quality factor and f_s the token
   rate. For the plant of the tests (w0 = 5.8e4 * sqrt(N) rad/s, Q near 12)
   this is ``G0 * ki * 2^-shift < 0.31 * (P_period / 64) / sqrt(N)``, met by
-  every bank of the tests (the largest is 0.2 against 0.31 at N = 1,
-  P_period = 64).
+  every bank of the tests (the closest is 0.1 against 0.22 at N = 5,
+  P_period = 100).
 * Band. The error content that u does not control (ripple pattern and dither
   content at the sample) must stay within plus or minus 2 LSB, so that it
   does not leave the settled band, and within 1 LSB with a mean near the bin
