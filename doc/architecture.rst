@@ -111,6 +111,9 @@ Units
    * - DPWM
      - wv_dpwm
      - dither, pending and active edge registers, output stages
+   * - transient path
+     - wv_nlt
+     - undershoot and overshoot events, force levels, token hold
 
 Common pieces are the package wv_pkg (widths, the loop token, the plan and
 edge structs, the configuration and status structs, the 1/N constants) and
@@ -204,7 +207,10 @@ For a sample ``adc`` taken at ripple offset ``o``::
    v  = sat18((d * v_gain + 2^13) >>> 14)
 
 The ripple table has M = 2^ripple_steps entries of 12 bits signed, reset to
-zero. While learning is enabled and not frozen, a valid sample updates it::
+zero. Learning is frozen while the reference ramps, during soft start and
+while a transient event is active (``nlt_active`` on the clock the sample is
+trimmed). While learning is enabled and not frozen, a valid sample updates
+it::
 
    h[o]      = d0                                 (last raw value per offset)
    avg       = (h[0] + ... + h[M-1]) >>> ripple_steps
@@ -311,7 +317,21 @@ Then::
    saturated = r > Sf
 
 Reaching either residue bound sets the sticky residue error and counts it.
-Phases n >= N are Tri. While switching is stopped or at a restart, r and fp
+Phases n >= N are Tri.
+
+A token is forced when ``nlt_force_on`` or ``nlt_force_off`` is high on the
+clock where it is valid on ``comb_dist_ctok``. On that clock ``high[n]`` is
+``dpwm_dist_high[n]``. A forced token replaces the rules above for every
+phase n < N::
+
+   force_off:   state = Off
+   force_on:    state = (i == 0 or high[n]) ? On : Off
+   a = 0, no trim, skip = 0
+
+and leaves r and saturated unchanged and the bound unchecked. fp moves on as
+for a plan without skip, and st[n] and last[n] are written as for any plan.
+The compensator and comb rules are unchanged, because the transient path
+acts on them only through the tag's hold bit. While switching is stopped or at a restart, r and fp
 are zero and every phase is Off. An N change is described in the
 distributor's own section below.
 
@@ -368,7 +388,8 @@ name. They are part of the specification and keep their names.
      - meaning
    * - sense_comp_vtok
      - vtok_t
-     - trimmed V token, valid for one clock per subcycle (end of clock 1)
+     - trimmed V token, valid for one clock per subcycle (end of clock 1),
+       with the transient path's hold bit
    * - ref_comp_reference
      - ref_t
      - reference after ramp and load line, sampled by the compensator
@@ -408,6 +429,26 @@ name. They are part of the specification and keep their names.
    * - ref_comp_preset, ref_comp_preset_value
      - logic, ontime_t
      - integrator preset strobe and value at soft start
+   * - sense_nlt_vtok
+     - vtok_t
+     - trimmed V token as the sense unit gives it, before the transient
+       path sets its hold bit
+   * - nlt_active, nlt_over
+     - logic
+     - transient event level and its direction (1 for overshoot)
+   * - nlt_force_on, nlt_force_off
+     - logic
+     - force levels read by the output stage and the distributor
+   * - nlt_phase_undershoot
+     - logic
+     - one-clock pulse in the first clock of an undershoot event
+   * - nlt_lockout
+     - logic
+     - lockout after an event is running
+   * - dpwm_dist_high
+     - logic per phase
+     - output stage of the phase is high, sampled by the distributor with
+       each token
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its
@@ -416,9 +457,9 @@ time-out expires).
 Rules for units not yet built
 -----------------------------
 
-The protection unit, the phase manager and the transient path are not part
-of this release. Their rules that other units and the tests must already
-respect are fixed here.
+The protection unit and the phase manager are not part of this release.
+Their rules that other units and the tests must already respect are fixed
+here.
 
 * OVP has priority over the output state. Once OVP has acted and every phase
   drives low, the outputs stay low until OVP itself is cleared, whatever

@@ -362,9 +362,23 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - Rising edge of the target clamp.
+   * - 
+     - 
+     - NLT_UNDER [10]
+     - W1C
+     - 0
+     - direct
+     - An undershoot event of the transient path started.
+   * - 
+     - 
+     - NLT_OVER [11]
+     - W1C
+     - 0
+     - direct
+     - An overshoot event of the transient path started.
    * - 0x010
      - IRQ_ENABLE
-     - [4:0]
+     - [4:0], [11:10]
      - RW
      - 0
      - direct
@@ -720,6 +734,143 @@ unmapped.
      - telemetry
    * - 0xB00 to 0xBFF
      - reserved, unmapped
+
+Transient path window
+~~~~~~~~~~~~~~~~~~~~~
+
+The configuration of the transient path is staged like the loop's own and
+goes into force at an apply (at the boundary, or at once while stopped).
+Words of the window not listed are unmapped. The transient path note gives
+the rules behind the fields. Thresholds and release levels are distances
+from the reference in ADC LSB (0.5 mV).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x500
+     - NLT_CTRL
+     - UNDER_EN [0]
+     - RW
+     - 0
+     - staging
+     - Undershoot events allowed.
+   * - 
+     - 
+     - OVER_EN [1]
+     - RW
+     - 0
+     - staging
+     - Overshoot events allowed.
+   * - 
+     - 
+     - UNDER_COUNT [5:4]
+     - RW
+     - 0
+     - staging
+     - Consecutive samples below the threshold that start an undershoot,
+       minus one (1 to 4 samples).
+   * - 
+     - 
+     - OVER_COUNT [9:8]
+     - RW
+     - 0
+     - staging
+     - Consecutive samples above the threshold that start an overshoot,
+       minus one.
+   * - 0x504
+     - NLT_UNDER
+     - THRESHOLD [9:0]
+     - RW
+     - 40
+     - staging
+     - An undershoot sample is more than this below the reference.
+   * - 
+     - 
+     - RELEASE [25:16]
+     - RW
+     - 10
+     - staging
+     - The event ends on a sample no more than this below the reference.
+   * - 0x508
+     - NLT_OVER
+     - THRESHOLD [9:0]
+     - RW
+     - 40
+     - staging
+     - An overshoot sample is more than this above the reference.
+   * - 
+     - 
+     - RELEASE [25:16]
+     - RW
+     - 10
+     - staging
+     - The event ends on a sample no more than this above the reference.
+   * - 0x50C
+     - NLT_TIME
+     - MAX_TICKS [11:0]
+     - RW
+     - 256
+     - staging
+     - Longest event in clocks (0 acts as 1).
+   * - 
+     - 
+     - LOCKOUT [27:16]
+     - RW
+     - 256
+     - staging
+     - Clocks after an event in which no event starts.
+   * - 0x540
+     - NLT_STATUS
+     - UNDER_ACTIVE [0]
+     - RO
+     - 0
+     - 
+     - An undershoot event is active (force-on).
+   * - 
+     - 
+     - OVER_ACTIVE [1]
+     - RO
+     - 0
+     - 
+     - An overshoot event is active (force-off).
+   * - 
+     - 
+     - LOCKOUT [2]
+     - RO
+     - 0
+     - 
+     - The lockout after an event is running.
+   * - 0x544
+     - NLT_UNDER_EVENTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Undershoot events started.
+   * - 0x548
+     - NLT_OVER_EVENTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Overshoot events started.
+   * - 0x54C
+     - NLT_TIMEOUTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Events ended by MAX_TICKS.
+
+The three counters stop at 65535 and are cleared only by rst_n.
 
 Notes on the fields:
 

@@ -1,0 +1,194 @@
+Transient path
+==============
+
+The transient path (``wv_nlt``) watches the trimmed V sample of every token.
+When the output falls too far below the reference it forces every phase on,
+and when it rises too far above it forces every phase off. Either event is
+bounded in time and followed by a lockout. During an event the linear loop
+keeps running on its samples but learns nothing from them, and at the end
+the distributor takes over again from the compensator's present output.
+
+The unit sits beside the token path and adds no clock to it. It reads the
+token at the end of loop clock 1, next to the compensator, and sets the
+token's hold bit in the same clock. The forced pattern itself is applied by
+the output stage at once and by the distributor in every plan of the event.
+
+Its registers sit in window 0x500 (``wv_regs_nlt``) and are listed in
+interface.rst. The path is off after reset.
+
+Detection
+---------
+
+A token is evaluated when it is valid with ``sample_ok`` set, the regulator is
+switching and soft start has ended. With ``v`` the trimmed sample and ``R``
+the reference on the same clock (both 1/16 ADC LSB)::
+
+   d     = R - v
+   under = d >  (UNDER_THRESHOLD << 4)
+   over  = d < -(OVER_THRESHOLD << 4)
+
+Each direction counts its consecutive evaluated samples that are beyond the
+threshold, up to 4. A sample that is not beyond clears the count, and a token
+that is not evaluated leaves it. Both counts are cleared while the regulator
+is not switching or is in soft start. An event starts on a sample after
+which the count is at least ``COUNT + 1`` (1 to 4 samples), if that
+direction is enabled and neither an event nor a lockout is running on that
+clock. An undershoot and an overshoot can never qualify on the same
+sample.
+
+Event timing
+------------
+
+The event is active from the clock after its starting sample. We call that
+level ``nlt_active`` and its direction ``nlt_over``. It ends at the first of:
+
+* a sample that crosses back over the release level. For an undershoot that
+  is ``d <= (UNDER_RELEASE << 4)``, for an overshoot ``d >= -(OVER_RELEASE << 4)``.
+  The event ends on the clock after that sample, as it started;
+* ``MAX_TICKS`` clocks of activity, so an event is never active for more
+  than ``max(MAX_TICKS, 1)`` clocks;
+* switching stopping, soft start, or its direction being disabled by an
+  apply. These end it on the next clock.
+
+A lockout of ``LOCKOUT`` clocks then follows, in which no event starts. The
+consecutive counts keep running through an event and a lockout, so a
+sample beyond the threshold right after the lockout starts a new event if
+the count is already reached. A release level at or above the threshold
+ends the event on its next sample.
+
+Force patterns
+--------------
+
+The output stage acts on the levels ``nlt_force_on`` (active undershoot) and
+``nlt_force_off`` (active overshoot), which equal the event level and its
+direction, and decides its first forced edge in the first clock of the
+event.
+
+Under force-on:
+
+* A phase that is high stays high. Its planned off edge, an Off plan and a
+  Tri plan are ignored.
+* A phase that is low or tri-stated turns on at once if its plan is not Tri,
+  its latest on edge is at least P ticks ago and its minimum off time has
+  passed. Otherwise it waits, and it turns on at the first clock where all
+  three hold.
+* Every other rule of the output stage still holds: switching low, the reset
+  hold and a phase that is not populated still drive the phase off.
+
+Under force-off every phase that is high turns off as soon as its minimum on
+time has passed, and no phase turns on.
+
+Two on edges of a phase are therefore never less than P ticks apart, and
+the minimum on and off times hold through the event and its end. On the
+present grid, a phase that turned on at its slot and has already turned off
+waits for its next slot. Only a phase that has not switched for a whole
+period (a skipped newest phase at light load) turns on at once. The
+immediate add of the phase manager restarts the grid, and the rule above
+then turns on every populated phase that is allowed to.
+
+Edges that wait for a minimum time under a force level are not counted in
+``GUARD_CORRECTIONS``.
+
+Plans during an event
+~~~~~~~~~~~~~~~~~~~~~
+
+The distributor samples ``nlt_force_on``, ``nlt_force_off`` and the stage
+state ``dpwm_dist_high`` on the clock its token arrives. A token that sees a
+force level is planned without the chain rule:
+
+* force-off: every active phase is Off;
+* force-on: the newest phase, and every active phase that is high, is On.
+  The others are Off.
+
+Such a plan has no skip, so the firing pointer advances as usual. The
+residue and the saturation flag keep their values. The states of the forced
+plan are the ones the next plan starts from, so a phase the event left on
+counts as On for the chain. The exact rule is in the distributor part of
+the bit-exact arithmetic in architecture.rst.
+
+Hold and hand-back
+------------------
+
+``nlt_token_hold`` is the event level as it will be after the clock in which
+a token is presented, so the token that starts an event is held and the one
+that ends it is not. It is ORed into the token's hold bit between the sense
+unit and the compensator, and ``sense_comp_vtok`` carries the result. A held
+token:
+
+* holds the compensator's integrator, exactly as saturation does, while P
+  and D still follow the sample;
+* leaves the comb's history and running sum untouched, so no forced sample
+  enters the comb and its output stays at its value before the event;
+* freezes the learning of the ripple table (the freeze input of the sense
+  unit also takes ``nlt_active``).
+
+At release the first token without hold is planned from the compensator's
+output of that sample through the comb as usual, from the residue as it was
+when the event began and from the states of the last forced plan. u itself
+has no step at release, because only the integrator was held and P and D
+kept tracking the sample throughout.
+
+An event that ends by MAX_TICKS or by a stop can leave held tokens in
+flight. They go through the comb held and are planned by the force level
+they see at the distributor, which has then fallen, so the hand-back occurs
+at the first of them. The same holds for a token whose sample released the
+event at a token spacing below 6 ticks.
+
+Status and interrupts
+---------------------
+
+``NLT_STATUS`` shows the event and the lockout as they are. Three counters
+count undershoot events, overshoot events and events ended by MAX_TICKS.
+They stop at 65535 and are cleared only by rst_n. IRQ_STATUS bit 10
+(``NLT_UNDER``) is set when an undershoot event starts and bit 11
+(``NLT_OVER``) when an overshoot event starts.
+
+Signals to other units
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to
+     - meaning
+   * - nlt_token_hold
+     - token path
+     - hold bit for the token presented on this clock
+   * - nlt_active, nlt_over
+     - sense, testbench
+     - event level and its direction (1 for overshoot)
+   * - nlt_force_on, nlt_force_off
+     - DPWM, distributor, phase manager
+     - force levels, high while the event lasts
+   * - nlt_phase_undershoot
+     - phase manager
+     - one-clock pulse in the first clock of every undershoot event
+   * - nlt_bal_hold
+     - active balance
+     - high while an event lasts
+   * - nlt_irq_set
+     - registers
+     - IRQ_STATUS bits 11 and 10
+
+Until the phase manager is built, its restart input of the distributor stays
+low and force-on acts on the present grid only.
+
+Verification
+------------
+
+``wv_nlt_chk`` is bound to the unit. It asserts that an event never lasts
+longer than MAX_TICKS, that no event starts in a lockout, that the force
+levels are exclusive and follow the event, and that the undershoot pulse
+marks exactly the start of an undershoot event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - nlt_random
+     - event start, end, lockout, hold bit, force levels, status, counters
+       and interrupt bits every clock against a cycle model written from
+       this note, with random thresholds, counts, release levels, durations
+       and lockouts, missing samples, applies and reset in mid-event
