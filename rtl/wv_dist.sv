@@ -9,6 +9,9 @@ module wv_dist
     input  logic                     restart,
     input  ctok_t                    comb_dist_ctok,
     input  trim_t    [NumPhases-1:0] bal_dist_trim,
+    input  logic                     nlt_dist_force_on,
+    input  logic                     nlt_dist_force_off,
+    input  logic     [NumPhases-1:0] dpwm_dist_high,
     input  logic     [   ScaleW-1:0] cal_dist_scale,
     input  logic     [FineFracW-1:0] cal_dist_high_time,
     output plan_t                    dist_dpwm_plan,
@@ -216,6 +219,49 @@ module wv_dist
     end
   end
 
+  // FORCED PLANS
+  // The force levels and the stage states are taken with the token, so one
+  // token is either forced all the way through or not at all.
+  logic                 force_on_s8;
+  logic                 force_off_s8;
+  logic [NumPhases-1:0] high_s8;
+  logic                 force_on_s9;
+  logic                 force_off_s9;
+  logic [NumPhases-1:0] high_s9;
+  logic                 forced_s10;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_on_s8  <= 1'b0;
+      force_off_s8 <= 1'b0;
+      high_s8      <= '0;
+    end else if (comb_dist_ctok.valid) begin
+      force_on_s8  <= nlt_dist_force_on;
+      force_off_s8 <= nlt_dist_force_off;
+      high_s8      <= dpwm_dist_high;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      force_on_s9  <= 1'b0;
+      force_off_s9 <= 1'b0;
+      high_s9      <= '0;
+    end else if (valid_s8) begin
+      force_on_s9  <= force_on_s8;
+      force_off_s9 <= force_off_s8;
+      high_s9      <= high_s8;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forced_s10 <= 1'b0;
+    end else if (valid_s9) begin
+      forced_s10 <= force_on_s9 || force_off_s9;
+    end
+  end
+
   // PHASE MACHINES
   logic [NumPhases-1:0] phase_skip;
   logic [NumPhases-1:0] phase_full;
@@ -248,6 +294,9 @@ module wv_dist
         .phase_in_falling_one_s9 (falling_one_s9),
         .phase_in_taps_max_s9    (taps_max_s9),
         .phase_in_falling_zero_s9(falling_zero_s9),
+        .phase_in_force_on_s9    (force_on_s9),
+        .phase_in_force_off_s9   (force_off_s9),
+        .phase_in_high_s9        (high_s9[n]),
         .phase_skip              (phase_skip[n]),
         .phase_full              (phase_full[n]),
         .phase_plan_s10          (phase_plan_s10[n]),
@@ -376,7 +425,7 @@ module wv_dist
     if (!rst_n) begin
       residue_q   <= '0;
       saturated_q <= 1'b0;
-    end else if (valid_s10) begin
+    end else if (valid_s10 && !(running_s10 && forced_s10)) begin
       residue_q   <= running_s10 ? residue : '0;
       saturated_q <= running_s10 && difference > diff_t'(sublen_s10);
     end
@@ -384,7 +433,7 @@ module wv_dist
 
   logic reached;
 
-  assign reached = valid_s10 && running_s10 && (reached_high || reached_low);
+  assign reached = valid_s10 && running_s10 && !forced_s10 && (reached_high || reached_low);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -28,6 +28,9 @@ module wv_dist_phase
     input  logic                       phase_in_falling_one_s9,
     input  logic        [TapFineW-1:0] phase_in_taps_max_s9,
     input  logic                       phase_in_falling_zero_s9,
+    input  logic                       phase_in_force_on_s9,
+    input  logic                       phase_in_force_off_s9,
+    input  logic                       phase_in_high_s9,          // output stage high
     // clock 10 results, not registered
     output logic                       phase_skip,                // newest and skipped
     output logic                       phase_full,                // On in this plan
@@ -159,7 +162,9 @@ module wv_dist_phase
   logic skip;
   logic full;
   logic off;
+  logic forced;  // a transient event sets the plan
 
+  assign forced = phase_in_force_on_s9 || phase_in_force_off_s9;
   assign below = position_s9 < phase_in_quotient_s9;
   assign at = position_s9 == phase_in_quotient_s9;
   assign use_cap = ready_s9 && (below || (at && last_position_s9 && phase_in_remainder_s9 > cap_s9));
@@ -174,7 +179,7 @@ module wv_dist_phase
   assign off = skip || !(use_cap || use_remainder) || (use_remainder && remainder_zero) ||
       (use_cap && cap_zero_s9);
 
-  assign phase_skip = active_s9 && phase_in_running_s9 && skip;
+  assign phase_skip = active_s9 && phase_in_running_s9 && skip && !forced;
   assign phase_full = active_s9 && phase_in_running_s9 && full;
 
   // CLOCK 10: TRIM CLIP AND FINE FRACTION
@@ -230,13 +235,18 @@ module wv_dist_phase
   end
 
   // CLOCK 10: PLAN AND MACHINE UPDATE
+  phase_state_e forced_state;
   phase_state_e state_next;
+
+  assign forced_state = (phase_in_force_on_s9 && (newest_s9 || phase_in_high_s9)) ? PhOn : PhOff;
 
   always_comb begin
     if (!phase_in_running_s9) begin
       state_next = active_s9 ? PhOff : PhTri;
     end else if (!active_s9) begin
       state_next = PhTri;
+    end else if (forced) begin
+      state_next = forced_state;
     end else if (off) begin
       state_next = PhOff;
     end else if (full) begin

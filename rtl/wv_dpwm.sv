@@ -14,12 +14,15 @@ module wv_dpwm
     input  count_t                           tb_count,
     input  logic                             tb_apply_done,
     input  plan_t                            dist_dpwm_plan,
+    input  logic                             nlt_dpwm_force_on,
+    input  logic                             nlt_dpwm_force_off,
     output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
     output edge_t  [NumPhases-1:0]           dpwm_sense_active,
     output tick_t  [NumPhases-1:0]           dpwm_sense_last_ontime,
     output logic                             dpwm_edge_write,
     output logic                             dpwm_rst_safe,
     output logic   [         15:0]           dpwm_guard_corrections,
+    output logic   [NumPhases-1:0]           dpwm_dist_high,
     output logic   [NumPhases-1:0]           pwm,
     output logic   [NumPhases-1:0]           pwm_oe,
     output logic   [NumPhases-1:0]           stage_en,
@@ -232,7 +235,10 @@ module wv_dpwm
     edge_t plan;
     logic populated;
     logic mod_due;
+    logic mod_cut;
+    logic force_catch;
     logic want_low;
+    logic planned;
     logic request;
     logic low_done;
     logic on_event;
@@ -246,21 +252,30 @@ module wv_dpwm
     assign plan = plan_now[n];
     assign populated = count_t'(n) < populated_now;
     assign mod_due = (plan.state == PhMod) && (sub_tick >= plan.off_tick);
-    assign want_low = stop || !populated || mod_due || (plan.state == PhOff)
-                      || (plan.state == PhTri);
+    assign want_low = stop || !populated || nlt_dpwm_force_off || (!nlt_dpwm_force_on
+                      && (mod_due || (plan.state == PhOff) || (plan.state == PhTri)));
+
+    // Force-on keeps a high phase high and turns a low one on once its
+    // latest on edge is a period old, so on edges stay P ticks apart.
+    assign mod_cut = mod_due && !nlt_dpwm_force_on;
+    assign force_catch = nlt_dpwm_force_on && (state_q != StageHigh) && (plan.state != PhTri)
+                         && (since_on_q >= period_now);
     assign low_done = age_q >= (min_off_ticks + tick_t'(fine_off_q));
 
     // on edge
+    // A forced request is taken afresh every clock and never held, so it
+    // ends with the event.
     always_comb begin
       if (tb_sub_start) begin
-        request = (state_q != StageHigh) && ((plan.state == PhOn) || (plan.state == PhMod));
+        planned = (state_q != StageHigh) && ((plan.state == PhOn) || (plan.state == PhMod));
       end else begin
-        request = on_request_q;
+        planned = on_request_q;
       end
-      request  = request && !stop && populated;
-      on_drop  = request && mod_due;
-      on_event = request && !mod_due && low_done;
-      on_wait  = request && !mod_due && !low_done;
+      planned  = planned && !stop && populated && !nlt_dpwm_force_off;
+      request  = planned || (force_catch && !stop && populated);
+      on_drop  = request && mod_cut;
+      on_event = request && !mod_cut && low_done;
+      on_wait  = request && !mod_cut && !low_done;
     end
 
     // off edge
@@ -309,7 +324,7 @@ module wv_dpwm
           last_ontime_q <= age_q;
         end
 
-        on_request_q  <= on_wait;
+        on_request_q  <= planned && !mod_cut && !low_done;
         on_delayed_q  <= on_wait;
         off_delayed_q <= off_wait;
       end
@@ -318,8 +333,9 @@ module wv_dpwm
     // Count a delayed edge once, on its first held clock, and a dropped one
     // only if it was not already counted as delayed. A subcycle start brings
     // a new on request, so it counts again.
-    assign stage_correction[n] = ((on_wait || on_drop) && (!on_delayed_q || tb_sub_start))
-                                 || (off_wait && !off_delayed_q && !stop);
+    assign stage_correction[n] = !(nlt_dpwm_force_on || nlt_dpwm_force_off)
+                                 && (((on_wait || on_drop) && (!on_delayed_q || tb_sub_start))
+                                     || (off_wait && !off_delayed_q && !stop));
 
     // fine code
     always_ff @(posedge clk or negedge rst_n) begin
@@ -361,6 +377,7 @@ module wv_dpwm
     );
 
     assign stage_tri[n] = state_q == StageTri;
+    assign dpwm_dist_high[n] = state_q == StageHigh;
     assign pwm_oe[n] = oe_q;
     assign stage_en[n] = enable_q;
     assign fine_code[n] = code_q;

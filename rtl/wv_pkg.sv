@@ -221,6 +221,25 @@ package wv_pkg;
     logic [SAdcW-1:0] temp;  // averaged temperature code
   } observe_t;
 
+  // TRANSIENT PATH
+  localparam int unsigned NltLevelW = 10;  // threshold and release, ADC LSB
+  localparam int unsigned NltTimeW = 12;  // event length and lockout, clocks
+  localparam int unsigned NltCountW = 16;
+
+  typedef struct packed {
+    logic enable;
+    logic [1:0] count;  // consecutive samples minus one
+    logic [NltLevelW-1:0] threshold;
+    logic [NltLevelW-1:0] release_level;
+  } nlt_side_t;
+
+  typedef struct packed {
+    nlt_side_t under;
+    nlt_side_t over;
+    logic [NltTimeW-1:0] max_ticks;
+    logic [NltTimeW-1:0] lockout;
+  } nlt_cfg_t;
+
   // REGISTER WINDOWS OF THE UNITS
   // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
   // of 64 words. Each window belongs to one unit's register block, which

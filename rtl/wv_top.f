@@ -6,9 +6,11 @@ rtl/wv_dist_div.sv
 rtl/wv_dist_fine.sv
 rtl/wv_dist_phase.sv
 rtl/wv_dpwm.sv
+rtl/wv_nlt.sv
 rtl/wv_pwm_edge_cell.sv
 rtl/wv_ref.sv
 rtl/wv_regs.sv
+rtl/wv_regs_nlt.sv
 rtl/wv_reset_ctrl.sv
 rtl/wv_reset_sync.sv
 rtl/wv_sense.sv

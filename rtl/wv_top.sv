@@ -151,7 +151,8 @@ module wv_top
   tick_t [NumPhases-1:0] dpwm_sense_last_ontime;
   logic ref_ramping;
   logic ref_soft_start;
-  vtok_t sense_comp_vtok;
+  vtok_t sense_nlt_vtok;
+  logic nlt_active;
   cur_t [NumPhases-1:0] sense_phase_current;
   cur_total_t sense_total_current;
   logic sense_current_update;
@@ -176,7 +177,7 @@ module wv_top
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
-      .learn_freeze          (ref_ramping | ref_soft_start),
+      .learn_freeze          (ref_ramping | ref_soft_start | nlt_active),
       .vadc_req              (vadc_req),
       .vadc_strobe           (vadc_strobe),
       .vadc_valid            (vadc_valid),
@@ -193,7 +194,7 @@ module wv_top
       .sadc_valid            (sadc_valid),
       .sadc_channel          (sadc_channel),
       .sadc_data             (sadc_data),
-      .sense_comp_vtok       (sense_comp_vtok),
+      .sense_comp_vtok       (sense_nlt_vtok),
       .sense_phase_current   (sense_phase_current),
       .sense_total_current   (sense_total_current),
       .sense_current_update  (sense_current_update),
@@ -223,7 +224,7 @@ module wv_top
       .cmd_ready               (cmd_ready),
       .cmd_target              (cmd_target),
       .cmd_slew                (cmd_slew),
-      .sense_ref_vtok          (sense_comp_vtok),
+      .sense_ref_vtok          (sense_nlt_vtok),
       .sense_ref_vin           (sense_vin),
       .sense_ref_current       (sense_total_current),
       .sense_ref_current_update(sense_current_update),
@@ -236,6 +237,64 @@ module wv_top
       .ref_settled             (ref_settled),
       .ref_target_clamped      (status.target_clamped)
   );
+
+  // TRANSIENT PATH
+  // The hold bit is set on the token in the clock it leaves the sense unit,
+  // so the path adds no clock to the loop.
+  nlt_cfg_t regs_nlt_cfg;
+  vtok_t sense_comp_vtok;
+  logic nlt_token_hold;
+  logic nlt_over;
+  logic nlt_lockout;
+  logic nlt_force_on;
+  logic nlt_force_off;
+  logic nlt_phase_undershoot;
+  logic nlt_bal_hold;
+  logic [NltCountW-1:0] nlt_under_events;
+  logic [NltCountW-1:0] nlt_over_events;
+  logic [NltCountW-1:0] nlt_timeouts;
+  logic [1:0] nlt_irq_set;
+
+  wv_nlt u_nlt (
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .regs_nlt_cfg        (regs_nlt_cfg),
+      .switching           (ref_switching),
+      .soft_start          (ref_soft_start),
+      .sense_nlt_vtok      (sense_nlt_vtok),
+      .ref_nlt_reference   (ref_comp_reference),
+      .nlt_token_hold      (nlt_token_hold),
+      .nlt_active          (nlt_active),
+      .nlt_over            (nlt_over),
+      .nlt_lockout         (nlt_lockout),
+      .nlt_force_on        (nlt_force_on),
+      .nlt_force_off       (nlt_force_off),
+      .nlt_phase_undershoot(nlt_phase_undershoot),
+      .nlt_bal_hold        (nlt_bal_hold),
+      .nlt_under_events    (nlt_under_events),
+      .nlt_over_events     (nlt_over_events),
+      .nlt_timeouts        (nlt_timeouts),
+      .nlt_irq_set         (nlt_irq_set)
+  );
+
+  wv_regs_nlt u_regs_nlt (
+      .clk             (clk),
+      .rst_n           (core_rst_n),
+      .regs_ext_bus    (regs_ext_bus),
+      .nlt_under_active(nlt_force_on),
+      .nlt_over_active (nlt_force_off),
+      .nlt_lockout     (nlt_lockout),
+      .nlt_under_events(nlt_under_events),
+      .nlt_over_events (nlt_over_events),
+      .nlt_timeouts    (nlt_timeouts),
+      .regs_nlt_cfg    (regs_nlt_cfg),
+      .regs_nlt_rsp    (regs_ext_rsp[SlotNlt])
+  );
+
+  always_comb begin
+    sense_comp_vtok          = sense_nlt_vtok;
+    sense_comp_vtok.tag.hold = sense_nlt_vtok.tag.hold | nlt_token_hold;
+  end
 
   // COMPENSATOR
   utok_t comp_comb_utok;
@@ -270,6 +329,7 @@ module wv_top
   // Balance trims stay zero until the active balance unit drives them.
   trim_t [NumPhases-1:0] bal_dist_trim;
   plan_t dist_dpwm_plan;
+  logic [NumPhases-1:0] dpwm_dist_high;
 
   assign bal_dist_trim = '0;
 
@@ -281,6 +341,9 @@ module wv_top
       .restart            (1'b0),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (bal_dist_trim),
+      .nlt_dist_force_on  (nlt_force_on),
+      .nlt_dist_force_off (nlt_force_off),
+      .dpwm_dist_high     (dpwm_dist_high),
       .cal_dist_scale     (regs_cfg.scale),
       .cal_dist_high_time (regs_cfg.high_time),
       .dist_dpwm_plan     (dist_dpwm_plan),
@@ -306,12 +369,15 @@ module wv_top
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan),
+      .nlt_dpwm_force_on     (nlt_force_on),
+      .nlt_dpwm_force_off    (nlt_force_off),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
       .dpwm_edge_write       (dpwm_edge_write),
       .dpwm_rst_safe         (dpwm_rst_safe),
       .dpwm_guard_corrections(status.guard_corrections),
+      .dpwm_dist_high        (dpwm_dist_high),
       .pwm                   (pwm),
       .pwm_oe                (pwm_oe),
       .stage_en              (stage_en),
@@ -349,14 +415,13 @@ module wv_top
   // UNITS NOT YET PRESENT
   // Register windows and interrupt bits of units not in this build
   assign regs_ext_rsp[SlotCal]       = '0;
-  assign regs_ext_rsp[SlotNlt]       = '0;
   assign regs_ext_rsp[SlotPhase]     = '0;
   assign regs_ext_rsp[SlotBal]       = '0;
   assign regs_ext_rsp[SlotProt]      = '0;
   assign regs_ext_rsp[SlotFaultLog]  = '0;
   assign regs_ext_rsp[SlotTelem]     = '0;
   assign regs_ext_rsp[SlotSpare]     = '0;
-  assign ext_regs_irq_set            = '0;
+  assign ext_regs_irq_set            = {20'd0, nlt_irq_set, 2'd0};
 
   // The calibration engine drives the replica ring. Until then the scale and
   // high time come from registers and the ring stays off.
@@ -373,9 +438,10 @@ module wv_top
   // stage_fault_n: consumed by protection
   // sense_phase_current: consumed by active balance and protection
   // dpwm_edge_write: latency observation point for the testbench
+  // nlt_phase_undershoot, nlt_bal_hold, nlt_over: phase manager, balance, testbench
   logic unused_inputs;
   assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write,
-                           regs_ext_bus};
+                           regs_ext_bus, nlt_phase_undershoot, nlt_bal_hold, nlt_over};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

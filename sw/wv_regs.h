@@ -39,7 +39,9 @@
 #define WV_IRQ_SENSE_FAULT_SHIFT       2u
 #define WV_IRQ_RESIDUE_ERROR_SHIFT     3u
 #define WV_IRQ_TARGET_CLAMPED_SHIFT    4u
-#define WV_IRQ_ALL_MASK                0x1Fu
+#define WV_IRQ_NLT_UNDER_SHIFT         10u
+#define WV_IRQ_NLT_OVER_SHIFT          11u
+#define WV_IRQ_ALL_MASK                0xC1Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -192,5 +194,42 @@
 #define WV_TEMP                        0x358u
 #define WV_TEMP_MASK                   0xFFFu
 #define WV_OBSERVE_RESET               0x00000000u
+
+/* TRANSIENT PATH, staged except the status and counters */
+#define WV_NLT_CTRL                    0x500u
+#define WV_NLT_CTRL_RESET              0x00000000u
+#define WV_NLT_CTRL_UNDER_EN_SHIFT     0u
+#define WV_NLT_CTRL_UNDER_EN_MASK      0x1u
+#define WV_NLT_CTRL_OVER_EN_SHIFT      1u
+#define WV_NLT_CTRL_OVER_EN_MASK       0x1u
+#define WV_NLT_CTRL_UNDER_COUNT_SHIFT  4u
+#define WV_NLT_CTRL_UNDER_COUNT_MASK   0x3u
+#define WV_NLT_CTRL_OVER_COUNT_SHIFT   8u
+#define WV_NLT_CTRL_OVER_COUNT_MASK    0x3u
+
+#define WV_NLT_UNDER                   0x504u
+#define WV_NLT_OVER                    0x508u
+#define WV_NLT_LEVEL_RESET             0x000A0028u
+#define WV_NLT_THRESHOLD_SHIFT         0u
+#define WV_NLT_THRESHOLD_MASK          0x3FFu
+#define WV_NLT_RELEASE_SHIFT           16u
+#define WV_NLT_RELEASE_MASK            0x3FFu
+
+#define WV_NLT_TIME                    0x50Cu
+#define WV_NLT_TIME_RESET              0x01000100u
+#define WV_NLT_TIME_MAX_TICKS_SHIFT    0u
+#define WV_NLT_TIME_MAX_TICKS_MASK     0xFFFu
+#define WV_NLT_TIME_LOCKOUT_SHIFT      16u
+#define WV_NLT_TIME_LOCKOUT_MASK       0xFFFu
+
+#define WV_NLT_STATUS                  0x540u
+#define WV_NLT_STATUS_RESET            0x00000000u
+#define WV_NLT_STATUS_UNDER_ACTIVE_SHIFT 0u
+#define WV_NLT_STATUS_OVER_ACTIVE_SHIFT  1u
+#define WV_NLT_STATUS_LOCKOUT_SHIFT      2u
+
+#define WV_NLT_UNDER_EVENTS            0x544u
+#define WV_NLT_OVER_EVENTS             0x548u
+#define WV_NLT_TIMEOUTS                0x54Cu
 
 #endif
