@@ -868,7 +868,7 @@ from the reference in ADC LSB (0.5 mV).
      - RO
      - 0
      - 
-     - Events ended by MAX_TICKS.
+     - Events whose length reached MAX_TICKS.
 
 The three counters stop at 65535 and are cleared only by rst_n.
 

@@ -50,7 +50,9 @@ level ``nlt_active`` and its direction ``nlt_over``. It ends at the first of:
 * switching stopping, soft start, or its direction being disabled by an
   apply. These end it on the next clock.
 
-A lockout of ``LOCKOUT`` clocks then follows, in which no event starts. The
+A lockout of ``LOCKOUT`` clocks then follows, in which no event starts.
+MAX_TICKS and LOCKOUT are compared with the values in force on each clock,
+so an apply during an event or a lockout acts on the one in progress. The
 consecutive counts keep running through an event and a lockout, so a
 sample beyond the threshold right after the lockout starts a new event if
 the count is already reached. A release level at or above the threshold
@@ -78,8 +80,11 @@ Under force-on:
 Under force-off every phase that is high turns off as soon as its minimum on
 time has passed, and no phase turns on.
 
-Two on edges of a phase are therefore never less than P ticks apart, and
-the minimum on and off times hold through the event and its end. On the
+A forced on edge opens a period of its own. Until P ticks after it, the
+phase passes over its slots, with or without a force level, so its next on
+edge is at least P ticks later. The delivered on-time then differs from the
+plan, which the residue does not see. The minimum on and off times hold
+through the event and its end. On the
 present grid, a phase that turned on at its slot and has already turned off
 waits for its next slot. Only a phase that has not switched for a whole
 period (a skipped newest phase at light load) turns on at once. The
@@ -138,7 +143,8 @@ Status and interrupts
 ---------------------
 
 ``NLT_STATUS`` shows the event and the lockout as they are. Three counters
-count undershoot events, overshoot events and events ended by MAX_TICKS.
+count undershoot events, overshoot events and events whose length reached
+MAX_TICKS on their last clock.
 They stop at 65535 and are cleared only by rst_n. IRQ_STATUS bit 10
 (``NLT_UNDER``) is set when an undershoot event starts and bit 11
 (``NLT_OVER``) when an overshoot event starts.

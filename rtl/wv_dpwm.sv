@@ -237,6 +237,8 @@ module wv_dpwm
     logic mod_due;
     logic mod_cut;
     logic force_catch;
+    logic forced_edge_q;  // latest on edge came from force-on alone
+    logic forced_young;
     logic want_low;
     logic planned;
     logic request;
@@ -260,6 +262,18 @@ module wv_dpwm
     assign mod_cut = mod_due && !nlt_dpwm_force_on;
     assign force_catch = nlt_dpwm_force_on && (state_q != StageHigh) && (plan.state != PhTri)
                          && (since_on_q >= period_now);
+
+    // A forced on edge opens a period of its own, so the slots of the next P
+    // ticks are passed over.
+    assign forced_young = forced_edge_q && (since_on_q < period_now);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        forced_edge_q <= 1'b0;
+      end else if (on_event) begin
+        forced_edge_q <= !planned;
+      end
+    end
     assign low_done = age_q >= (min_off_ticks + tick_t'(fine_off_q));
 
     // on edge
@@ -271,7 +285,7 @@ module wv_dpwm
       end else begin
         planned = on_request_q;
       end
-      planned  = planned && !stop && populated && !nlt_dpwm_force_off;
+      planned  = planned && !stop && populated && !nlt_dpwm_force_off && !forced_young;
       request  = planned || (force_catch && !stop && populated);
       on_drop  = request && mod_cut;
       on_event = request && !mod_cut && low_done;

@@ -10,6 +10,7 @@ module wv_dist_chk
     input logic                     saturated,
     input cmd_t                     command,         // stage 10, same clock as the plan
     input logic                     running,
+    input logic                     forced,          // plan set by a transient event
     input logic                     restart,
     input fine_t                    sublen,
     input tick_t                    period,
@@ -139,7 +140,7 @@ module wv_dist_chk
 
     // Two-edge rule: a phase turns on only as the newest phase.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && on_now && !is_newest |-> previous[n] == PhOn);
+      plan_valid && on_now && !is_newest && !forced |-> previous[n] == PhOn);
 
     // newest pulse at least min on, or skipped
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -148,7 +149,8 @@ module wv_dist_chk
 
     // newest phase off long enough since its last off edge
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && is_newest && on_now && previous[n] == PhMod |-> previous_last[n]);
+      plan_valid && running && !forced && is_newest && on_now && previous[n] == PhMod
+        |-> previous_last[n]);
 
     // last position leaves min off before the next slot
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -156,7 +158,11 @@ module wv_dist_chk
         amount[n] <= sublen - min_off_plan);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && is_last |-> plan.state != PhOn);
+      plan_valid && running && !forced && is_last |-> plan.state != PhOn);
+
+    // forced plans have no off edge inside the subcycle
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && running && forced |-> plan.state != PhMod);
   end
 
   // RESIDUE CONSERVATION
@@ -177,15 +183,18 @@ module wv_dist_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running |=> diff_t'(residue) == $past(
+    plan_valid && running && !forced |=> diff_t'(residue) == $past(
       expected
   ));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_valid && running && forced |=> $stable(residue) && $stable(saturated));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && !running |=> residue == '0 && !saturated);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running |=> saturated == (diff_t'(residue) > diff_t'($past(
+    plan_valid && running && !forced |=> saturated == (diff_t'(residue) > diff_t'($past(
       sublen
   ))));
 
@@ -196,10 +205,11 @@ module wv_dist_chk
   assign newest_fired = dist_dpwm_plan.phase[newest].state != PhOff;
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && !newest_fired && previous[newest] != PhOn |-> pointer == newest);
+    plan_valid && running && !forced && !newest_fired && previous[newest] != PhOn
+      |-> pointer == newest);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && newest_fired |->
+    plan_valid && running && (newest_fired || forced) |->
       count_t'(pointer) == ((count_t'(newest) + 1'b1 == count) ? '0 : count_t'(newest) + 1'b1));
 
 endmodule
@@ -213,6 +223,7 @@ bind wv_dist wv_dist_chk u_dist_chk (
     .saturated     (saturated_q),
     .command       (command_s10),
     .running       (running_s10),
+    .forced        (forced_s10),
     .restart       (restart_s10),
     .sublen        (sublen_s10),
     .period        (period_s10),
