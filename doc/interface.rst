@@ -815,14 +815,21 @@ from the reference in ADC LSB (0.5 mV).
      - The event ends on a sample no more than this above the reference.
    * - 0x50C
      - NLT_TIME
-     - MAX_TICKS [11:0]
+     - UNDER_MAX [11:0]
+     - RW
+     - 16
+     - staging
+     - Longest undershoot event in clocks (0 acts as 1).
+   * - 
+     - 
+     - OVER_MAX [27:16]
      - RW
      - 256
      - staging
-     - Longest event in clocks (0 acts as 1).
-   * - 
-     - 
-     - LOCKOUT [27:16]
+     - Longest overshoot event in clocks (0 acts as 1).
+   * - 0x510
+     - NLT_LOCKOUT
+     - [11:0]
      - RW
      - 256
      - staging
@@ -868,7 +875,7 @@ from the reference in ADC LSB (0.5 mV).
      - RO
      - 0
      - 
-     - Events whose length reached MAX_TICKS.
+     - Events whose length reached their UNDER_MAX or OVER_MAX.
 
 The three counters stop at 65535 and are cleared only by rst_n.
 

@@ -45,13 +45,15 @@ level ``nlt_active`` and its direction ``nlt_over``. It ends at the first of:
 * a sample that crosses back over the release level. For an undershoot that
   is ``d <= (UNDER_RELEASE << 4)``, for an overshoot ``d >= -(OVER_RELEASE << 4)``.
   The event ends on the clock after that sample, as it started;
-* ``MAX_TICKS`` clocks of activity, so an event is never active for more
-  than ``max(MAX_TICKS, 1)`` clocks;
+* ``MAX`` clocks of activity, so an event is never active for more than
+  ``max(MAX, 1)`` clocks. MAX is UNDER_MAX for an undershoot and OVER_MAX
+  for an overshoot, because force-on raises the phase currents far faster
+  than force-off lowers them (Vin against Vout across the inductor);
 * switching stopping, soft start, or its direction being disabled by an
   apply. These end it on the next clock.
 
 A lockout of ``LOCKOUT`` clocks then follows, in which no event starts.
-MAX_TICKS and LOCKOUT are compared with the values in force on each clock,
+MAX and LOCKOUT are compared with the values in force on each clock,
 so an apply during an event or a lockout acts on the one in progress. The
 consecutive counts keep running through an event and a lockout, so a
 sample beyond the threshold right after the lockout starts a new event if
@@ -133,7 +135,7 @@ when the event began and from the states of the last forced plan. u itself
 has no step at release, because only the integrator was held and P and D
 kept tracking the sample throughout.
 
-An event that ends by MAX_TICKS or by a stop can leave held tokens in
+An event that ends by MAX or by a stop can leave held tokens in
 flight. They go through the comb held and are planned by the force level
 they see at the distributor, which has then fallen, so the hand-back occurs
 at the first of them. The same holds for a token whose sample released the
@@ -144,7 +146,7 @@ Status and interrupts
 
 ``NLT_STATUS`` shows the event and the lockout as they are. Three counters
 count undershoot events, overshoot events and events whose length reached
-MAX_TICKS on their last clock.
+their MAX on their last clock.
 They stop at 65535 and are cleared only by rst_n. IRQ_STATUS bit 10
 (``NLT_UNDER``) is set when an undershoot event starts and bit 11
 (``NLT_OVER``) when an overshoot event starts.
@@ -184,7 +186,7 @@ Verification
 ------------
 
 ``wv_nlt_chk`` is bound to the unit. It asserts that an event never lasts
-longer than MAX_TICKS, that no event starts in a lockout, that the force
+longer than its MAX, that no event starts in a lockout, that the force
 levels are exclusive and follow the event, and that the undershoot pulse
 marks exactly the start of an undershoot event.
 

@@ -237,7 +237,7 @@ module wv_dpwm
     logic mod_due;
     logic mod_cut;
     logic force_catch;
-    logic forced_edge_q;  // latest on edge came from force-on alone
+    logic forced_q;  // a force level acted since the latest planned on edge
     logic forced_young;
     logic want_low;
     logic planned;
@@ -263,15 +263,19 @@ module wv_dpwm
     assign force_catch = nlt_dpwm_force_on && (state_q != StageHigh) && (plan.state != PhTri)
                          && (since_on_q >= period_now);
 
-    // A forced on edge opens a period of its own, so the slots of the next P
-    // ticks are passed over.
-    assign forced_young = forced_edge_q && (since_on_q < period_now);
+    // After a force level the plans no longer match the pins. A forced on
+    // edge opens a period of its own, and a chained phase that force-off cut
+    // would turn on again mid-period, so every planned on edge less than P
+    // ticks after the latest one is passed over.
+    assign forced_young = forced_q && (since_on_q < period_now);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        forced_edge_q <= 1'b0;
+        forced_q <= 1'b0;
+      end else if (nlt_dpwm_force_on || nlt_dpwm_force_off) begin
+        forced_q <= 1'b1;
       end else if (on_event) begin
-        forced_edge_q <= !planned;
+        forced_q <= 1'b0;
       end
     end
     assign low_done = age_q >= (min_off_ticks + tick_t'(fine_off_q));

@@ -95,6 +95,7 @@ module wv_nlt
   logic start_over;
   logic start;
   logic side_enabled;
+  logic [NltTimeW-1:0] side_max;
   logic stop;
   logic back;
   logic timeout;
@@ -110,9 +111,10 @@ module wv_nlt
   assign start = start_under || start_over;
 
   assign side_enabled = over_q ? regs_nlt_cfg.over.enable : regs_nlt_cfg.under.enable;
+  assign side_max = over_q ? regs_nlt_cfg.over.max_ticks : regs_nlt_cfg.under.max_ticks;
   assign stop = !armed || !side_enabled;
   assign back = evaluate && (over_q ? back_over : back_under);
-  assign timeout = length_q >= regs_nlt_cfg.max_ticks;
+  assign timeout = length_q >= side_max;
   assign finish = event_q && (stop || back || timeout);
   assign event_next = start || (event_q && !finish);
 
@@ -128,7 +130,7 @@ module wv_nlt
     end
   end
 
-  // A length of 1 in the first active clock makes MAX_TICKS of 0 act as 1
+  // A length of 1 in the first active clock makes a limit of 0 act as 1
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       length_q <= '0;

@@ -231,12 +231,12 @@ package wv_pkg;
     logic [1:0] count;  // consecutive samples minus one
     logic [NltLevelW-1:0] threshold;
     logic [NltLevelW-1:0] release_level;
+    logic [NltTimeW-1:0] max_ticks;  // longest event
   } nlt_side_t;
 
   typedef struct packed {
     nlt_side_t under;
     nlt_side_t over;
-    logic [NltTimeW-1:0] max_ticks;
     logic [NltTimeW-1:0] lockout;
   } nlt_cfg_t;
 

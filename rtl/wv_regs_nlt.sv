@@ -22,6 +22,7 @@ module wv_regs_nlt
   localparam word_t WordUnder = 6'h01;
   localparam word_t WordOver = 6'h02;
   localparam word_t WordTime = 6'h03;
+  localparam word_t WordLockout = 6'h04;
   localparam word_t WordStatus = 6'h10;
   localparam word_t WordUnderEvents = 6'h11;
   localparam word_t WordOverEvents = 6'h12;
@@ -34,7 +35,8 @@ module wv_regs_nlt
     cfg.under.release_level = NltLevelW'(10);
     cfg.over.threshold      = NltLevelW'(40);
     cfg.over.release_level  = NltLevelW'(10);
-    cfg.max_ticks           = NltTimeW'(256);
+    cfg.under.max_ticks     = NltTimeW'(16);
+    cfg.over.max_ticks      = NltTimeW'(256);
     cfg.lockout             = NltTimeW'(256);
     return cfg;
   endfunction
@@ -70,9 +72,10 @@ module wv_regs_nlt
           staged_q.over.release_level <= wdata[16+:NltLevelW];
         end
         WordTime: begin
-          staged_q.max_ticks <= wdata[NltTimeW-1:0];
-          staged_q.lockout   <= wdata[16+:NltTimeW];
+          staged_q.under.max_ticks <= wdata[NltTimeW-1:0];
+          staged_q.over.max_ticks  <= wdata[16+:NltTimeW];
         end
+        WordLockout: staged_q.lockout <= wdata[NltTimeW-1:0];
         default: ;
       endcase
     end
@@ -122,8 +125,13 @@ module wv_regs_nlt
         WordTime: begin
           regs_nlt_rsp.mapped = 1'b1;
           regs_nlt_rsp.staging = 1'b1;
-          regs_nlt_rsp.rdata[NltTimeW-1:0] = staged_q.max_ticks;
-          regs_nlt_rsp.rdata[16+:NltTimeW] = staged_q.lockout;
+          regs_nlt_rsp.rdata[NltTimeW-1:0] = staged_q.under.max_ticks;
+          regs_nlt_rsp.rdata[16+:NltTimeW] = staged_q.over.max_ticks;
+        end
+        WordLockout: begin
+          regs_nlt_rsp.mapped = 1'b1;
+          regs_nlt_rsp.staging = 1'b1;
+          regs_nlt_rsp.rdata[NltTimeW-1:0] = staged_q.lockout;
         end
         WordStatus: begin
           regs_nlt_rsp.mapped = 1'b1;

@@ -216,11 +216,15 @@
 #define WV_NLT_RELEASE_MASK            0x3FFu
 
 #define WV_NLT_TIME                    0x50Cu
-#define WV_NLT_TIME_RESET              0x01000100u
-#define WV_NLT_TIME_MAX_TICKS_SHIFT    0u
-#define WV_NLT_TIME_MAX_TICKS_MASK     0xFFFu
-#define WV_NLT_TIME_LOCKOUT_SHIFT      16u
-#define WV_NLT_TIME_LOCKOUT_MASK       0xFFFu
+#define WV_NLT_TIME_RESET              0x01000010u
+#define WV_NLT_TIME_UNDER_MAX_SHIFT    0u
+#define WV_NLT_TIME_UNDER_MAX_MASK     0xFFFu
+#define WV_NLT_TIME_OVER_MAX_SHIFT     16u
+#define WV_NLT_TIME_OVER_MAX_MASK      0xFFFu
+
+#define WV_NLT_LOCKOUT                 0x510u
+#define WV_NLT_LOCKOUT_RESET           0x00000100u
+#define WV_NLT_LOCKOUT_MASK            0xFFFu
 
 #define WV_NLT_STATUS                  0x540u
 #define WV_NLT_STATUS_RESET            0x00000000u

@@ -2,19 +2,19 @@
 module wv_nlt_chk
   import wv_pkg::*;
 (
-    input logic     clk,
-    input logic     rst_n,
-    input nlt_cfg_t regs_nlt_cfg,
-    input logic     switching,
-    input logic     soft_start,
-    input logic     nlt_token_hold,
-    input logic     nlt_active,
-    input logic     nlt_over,
-    input logic     nlt_lockout,
-    input logic     nlt_force_on,
-    input logic     nlt_force_off,
-    input logic     nlt_phase_undershoot,
-    input logic     nlt_bal_hold,
+    input logic           clk,
+    input logic           rst_n,
+    input nlt_cfg_t       regs_nlt_cfg,
+    input logic           switching,
+    input logic           soft_start,
+    input logic           nlt_token_hold,
+    input logic           nlt_active,
+    input logic           nlt_over,
+    input logic           nlt_lockout,
+    input logic           nlt_force_on,
+    input logic           nlt_force_off,
+    input logic           nlt_phase_undershoot,
+    input logic           nlt_bal_hold,
     input logic     [1:0] nlt_irq_set
 );
 
@@ -51,7 +51,8 @@ module wv_nlt_chk
 
   nlt_event_bounded :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q)
-    nlt_active && (active_clocks + 1 >= int'(regs_nlt_cfg.max_ticks)) |=> !nlt_active);
+    nlt_active && (active_clocks + 1 >= int'(nlt_over ? regs_nlt_cfg.over.max_ticks
+                                                      : regs_nlt_cfg.under.max_ticks)) |=> !nlt_active);
 
   nlt_stops_with_switching :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q)
@@ -60,7 +61,9 @@ module wv_nlt_chk
   // START AND LOCKOUT
   nlt_no_start_in_lockout :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q)
-    nlt_lockout |=> !$rose(nlt_active));
+    nlt_lockout |=> !$rose(
+      nlt_active
+  ));
 
   nlt_lockout_outside_event :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q) !(nlt_lockout && nlt_active));
@@ -73,7 +76,11 @@ module wv_nlt_chk
 
   nlt_direction_fixed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q)
-    nlt_active && $past(nlt_active) |-> $stable(nlt_over));
+    nlt_active && $past(
+      nlt_active
+  ) |-> $stable(
+      nlt_over
+  ));
 
   // LEVELS AND PULSES
   nlt_force_levels :
@@ -85,11 +92,17 @@ module wv_nlt_chk
 
   nlt_undershoot_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q)
-    nlt_phase_undershoot == (nlt_force_on && !$past(nlt_active)));
+    nlt_phase_undershoot == (nlt_force_on && !$past(
+      nlt_active
+  )));
 
   nlt_interrupts :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen || reset_pulse_q)
-    nlt_irq_set == {nlt_force_off && !$past(nlt_active), nlt_force_on && !$past(nlt_active)});
+    nlt_irq_set == {nlt_force_off && !$past(
+      nlt_active
+  ), nlt_force_on && !$past(
+      nlt_active
+  )});
 
 endmodule
 

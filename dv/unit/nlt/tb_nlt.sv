@@ -89,12 +89,12 @@ module tb_nlt;
     int count;
     int threshold;
     int release_level;
+    int max_ticks;
   } side_t;
 
   typedef struct {
     side_t under;
     side_t over;
-    int max_ticks;
     int lockout;
   } config_t;
 
@@ -119,9 +119,8 @@ module tb_nlt;
 
   function automatic config_t config_default();
     config_t c;
-    c.under = '{enable: 0, count: 0, threshold: 40, release_level: 10};
-    c.over = '{enable: 0, count: 0, threshold: 40, release_level: 10};
-    c.max_ticks = 256;
+    c.under = '{enable: 0, count: 0, threshold: 40, release_level: 10, max_ticks: 16};
+    c.over = '{enable: 0, count: 0, threshold: 40, release_level: 10, max_ticks: 256};
     c.lockout = 256;
     return c;
   endfunction
@@ -170,7 +169,8 @@ module tb_nlt;
     start_over = evaluate && c.over.enable && run_over >= c.over.count + 1 && !s.active
                  && !s.lockout_on;
 
-    limit = (c.max_ticks < 1) ? 1 : c.max_ticks;
+    limit = s.over ? c.over.max_ticks : c.under.max_ticks;
+    if (limit < 1) limit = 1;
     ends = 0;
     if (s.active) begin
       if (!armed || (s.over ? !c.over.enable : !c.under.enable)) ends = 1;
@@ -265,9 +265,10 @@ module tb_nlt;
         w[25:16] = 10'(staged.over.release_level);
       end
       3: begin
-        w[11:0] = 12'(staged.max_ticks);
-        w[27:16] = 12'(staged.lockout);
+        w[11:0] = 12'(staged.under.max_ticks);
+        w[27:16] = 12'(staged.over.max_ticks);
       end
+      4: w[11:0] = 12'(staged.lockout);
       default: ;
     endcase
     return w;
@@ -293,9 +294,10 @@ module tb_nlt;
         staged.over.release_level = int'(data[25:16]);
       end
       3: begin
-        staged.max_ticks = int'(data[11:0]);
-        staged.lockout = int'(data[27:16]);
+        staged.under.max_ticks = int'(data[11:0]);
+        staged.over.max_ticks = int'(data[27:16]);
       end
+      4: staged.lockout = int'(data[11:0]);
       default: ;
     endcase
   endtask
@@ -313,8 +315,9 @@ module tb_nlt;
       end
       3: begin
         w[11:0] = ($urandom_range(0, 9) == 0) ? 12'($urandom_range(0, 2)) : 12'($urandom_range(3, 400));
-        w[27:16] = ($urandom_range(0, 4) == 0) ? 12'd0 : 12'($urandom_range(1, 300));
+        w[27:16] = ($urandom_range(0, 9) == 0) ? 12'($urandom_range(0, 2)) : 12'($urandom_range(3, 400));
       end
+      4: w[11:0] = ($urandom_range(0, 4) == 0) ? 12'd0 : 12'($urandom_range(1, 300));
       default: ;
     endcase
     return w;
@@ -332,7 +335,7 @@ module tb_nlt;
     read_only = 0;
     staging = 0;
     case (word)
-      0, 1, 2, 3: begin
+      0, 1, 2, 3, 4: begin
         expected = staged_word(word);
         staging = 1;
       end
@@ -430,15 +433,16 @@ module tb_nlt;
       // register traffic: read, stage a word, then apply a few clocks later
       bus.write = 1'b0;
       bus.apply_done = 1'b0;
-      read_check($urandom_range(0, 7) < 6 ? $urandom_range(0, 3) : $urandom_range(16, 20));
+      read_check($urandom_range(0, 7) < 6 ? $urandom_range(0, 5) : $urandom_range(16, 20));
       if (apply_countdown == 1) begin
         bus.apply_done = 1'b1;
         if (now.active) applies_in_event++;
       end
       if (apply_countdown > 0) apply_countdown--;
-      if (apply_countdown == 0 && $urandom_range(0, 399) == 0) begin
+      // The register file refuses a staging write in the clock of the apply
+      if (apply_countdown == 0 && !bus.apply_done && $urandom_range(0, 399) == 0) begin
         int word;
-        word = $urandom_range(0, 3);
+        word = $urandom_range(0, 4);
         stage_write(word, random_word(word));
         apply_countdown = $urandom_range(2, 6);
       end
@@ -459,7 +463,8 @@ module tb_nlt;
       hold_checks++;
       if (next.under_start) events_under_seen++;
       if (next.over_start) events_over_seen++;
-      if (now.active && !next.active && now.length >= ((in_force.max_ticks < 1) ? 1 : in_force.max_ticks))
+      if (now.active && !next.active && now.length >= (now.over ? in_force.over.max_ticks
+                                                        : in_force.under.max_ticks))
         timeouts_seen++;
       else if (now.active && !next.active) releases_seen++;
       if (now.lockout_on && vtok.valid && vtok.tag.sample_ok
