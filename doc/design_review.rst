@@ -80,7 +80,9 @@ First review
        for up to 7.7 us.
      - high
      - An undershoot restarts the grid at once with every populated phase.
-     - Not built yet (transient path and phase manager).
+     - nlt_random (undershoot pulse to the phase manager), top_transient
+       (force-on on the present grid at N = 2, 4, 8). The restart is not
+       built yet (phase manager), and N = 1 after the pulse is not run.
    * - Pulse skipping at even N skips the same phases forever.
      - high
      - Slot ownership rotates by one on each skipped newest pulse.
@@ -96,7 +98,9 @@ First review
      - medium
      - The comb is held during events and refilled with its own last output
        at an N change.
-     - comb_random (refill at an N change). The hold at event release is not built yet (transient path).
+     - comb_random (refill at an N change, hold against the model),
+       top_transient (residue unchanged and no Mod phase in every forced
+       plan, u step at release reported).
    * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
        plus the difference of two lengths.
      - low

@@ -195,8 +195,16 @@ marks exactly the start of an undershoot event.
 
    * - test
      - what it checks
-   * - nlt_random
-     - event start, end, lockout, hold bit, force levels, status, counters
-       and interrupt bits every clock against a cycle model written from
-       this note, with random thresholds, counts, release levels, durations
-       and lockouts, missing samples, applies and reset in mid-event
+   * - nlt_random, nlt_random_b
+     - event start, end, lockout, hold bit, force levels, status, counters,
+       interrupt bits and register reads every clock against a cycle model
+       written from this note, with random thresholds, counts, release
+       levels, durations and lockouts, missing samples, applies and reset in
+       mid-event
+   * - top_transient
+     - load steps up and down at N = 2, 4 and 8 (P = 64) with the path off
+       and on: deepest dip and highest peak against the path off, no event
+       and the mean Vout within 0.5 mV once settled, the residue unchanged
+       and no Mod phase in every forced plan, the step of u at release. The
+       sense tokens are compared with the model, u, c and the plans are not,
+       because the model has no forced plans yet

@@ -223,7 +223,7 @@ module tb_top;
       .core_rst_n        (dut.core_rst_n),
       .run               (dut.run),
       .switching         (dut.ref_switching),
-      .learn_freeze      (dut.ref_ramping | dut.ref_soft_start),
+      .learn_freeze      (dut.ref_ramping | dut.ref_soft_start | dut.nlt_active),
       .preset            (dut.ref_comp_preset),
       .preset_value      (dut.ref_comp_preset_value),
       .vadc_req          (vadc_req),
@@ -1544,6 +1544,184 @@ module tb_top;
     endcase
   endtask
 
+  // TRANSIENT PATH
+  // The reference model has no forced plans yet, so the scoreboard compares
+  // only the sense tokens in this test. The checkers, the pin monitor and the
+  // measures below still run.
+  localparam logic [11:0] AddrNltCtrl = 12'h500;
+  localparam logic [11:0] AddrNltUnder = 12'h504;
+  localparam logic [11:0] AddrNltOver = 12'h508;
+  localparam logic [11:0] AddrNltTime = 12'h50c;
+  localparam logic [11:0] AddrNltLockout = 12'h510;
+  localparam logic [11:0] AddrNltUnderEvents = 12'h544;
+  localparam logic [11:0] AddrNltOverEvents = 12'h548;
+
+  int nlt_forced_tokens;
+  int nlt_residue_moves;
+  int nlt_bad_plans;
+  int nlt_releases;
+  int nlt_release_step_max;
+  int nlt_event_step_max;
+
+  // Residue and plan shape of every forced token, u steps at release
+  initial begin
+    bit forced_last;
+    bit on_last;
+    bit active_last;
+    int u_last;
+    bit u_seen;
+    residue_t residue_last;
+    forced_last = 0;
+    on_last = 0;
+    active_last = 0;
+    u_seen = 0;
+    u_last = 0;
+    residue_last = '0;
+    forever begin
+      @(posedge clk);
+      if (dut.core_rst_n !== 1'b1) begin
+        u_seen = 0;
+        forced_last = 0;
+        active_last = 0;
+        continue;
+      end
+      if (dut.dist_comb_residue != residue_last && forced_last) nlt_residue_moves++;
+      residue_last = dut.dist_comb_residue;
+      if (dut.comb_dist_ctok.valid) begin
+        forced_last = dut.nlt_force_on || dut.nlt_force_off;
+        on_last = dut.nlt_force_on;
+        if (forced_last) nlt_forced_tokens++;
+      end
+      if (dut.dist_dpwm_plan.valid && forced_last) begin
+        for (int n = 0; n < NumPhases; n++) begin
+          if (dut.dist_dpwm_plan.phase[n].state == PhMod) nlt_bad_plans++;
+          if (!on_last && dut.dist_dpwm_plan.phase[n].state == PhOn) nlt_bad_plans++;
+        end
+      end
+      if (dut.comp_comb_utok.valid) begin
+        int step;
+        step = int'(dut.comp_comb_utok.ontime) - u_last;
+        if (step < 0) step = -step;
+        if (u_seen && dut.comp_comb_utok.tag.hold && step > nlt_event_step_max)
+          nlt_event_step_max = step;
+        if (u_seen && !dut.comp_comb_utok.tag.hold && active_last) begin
+          nlt_releases++;
+          if (step > nlt_release_step_max) nlt_release_step_max = step;
+        end
+        active_last = dut.comp_comb_utok.tag.hold;
+        u_last = int'(dut.comp_comb_utok.ontime);
+        u_seen = 1;
+      end
+    end
+  end
+
+  // Thresholds and release levels in ADC LSB, times in ticks. Force-on adds
+  // current far faster than force-off takes it away (12 V against 0.8 V
+  // across 150 nH), so the undershoot event is the shorter one.
+  int nlt_threshold = 100;
+  int nlt_release = 70;
+  int nlt_under_max = 8;
+  int nlt_over_max = 96;
+  int nlt_lockout = 2048;
+
+  task automatic nlt_setup(input bit enable);
+    void'($value$plusargs("nlt_threshold=%d", nlt_threshold));
+    void'($value$plusargs("nlt_release=%d", nlt_release));
+    void'($value$plusargs("nlt_under_max=%d", nlt_under_max));
+    void'($value$plusargs("nlt_over_max=%d", nlt_over_max));
+    void'($value$plusargs("nlt_lockout=%d", nlt_lockout));
+    reg_write(AddrNltUnder, {6'h0, 10'(nlt_release), 6'h0, 10'(nlt_threshold)});
+    reg_write(AddrNltOver, {6'h0, 10'(nlt_release), 6'h0, 10'(nlt_threshold)});
+    reg_write(AddrNltTime, {4'h0, 12'(nlt_over_max), 4'h0, 12'(nlt_under_max)});
+    reg_write(AddrNltLockout, 32'(nlt_lockout));
+    reg_write(AddrNltCtrl, enable ? 32'h3 : 32'h0);
+    apply_and_wait();
+  endtask
+
+  // Load step up and down at one N, with the path off and then on
+  task automatic transient_case(input int count, input real low_amps, input real high_amps);
+    real dip[2];
+    real peak[2];
+    real mean_mv;
+    real expected;
+    logic [31:0] under_events;
+    logic [31:0] over_events;
+    logic [31:0] under_settled;
+    logic [31:0] over_settled;
+    for (int on = 0; on < 2; on++) begin
+      start_case(count, 64, 12.0, 25600, 0);
+      nlt_setup(on == 1);
+      power.wvp_set_load(low_amps);
+      ticks(30000);
+      power.clear_measurements();
+      power.wvp_set_load(high_amps);
+      ticks(12000);
+      dip[on] = power.wvp_stats_min();
+      ticks(30000);
+
+      // settled: no event and the mean on target
+      reg_read(AddrNltUnderEvents, under_settled);
+      reg_read(AddrNltOverEvents, over_settled);
+      power.clear_measurements();
+      ticks(20000);
+      expected = real'(staged.target) / 16.0 * VoltsPerLsb;
+      mean_mv = (power.wvp_stats_mean() - expected) * 1.0e3;
+      reg_read(AddrNltUnderEvents, under_events);
+      reg_read(AddrNltOverEvents, over_events);
+      expect_true(under_events == under_settled && over_events == over_settled, $sformatf(
+                  "n=%0d %0d events in the settled window", count,
+                  under_events + over_events - under_settled - over_settled));
+      power.clear_measurements();
+      power.wvp_set_load(low_amps);
+      ticks(12000);
+      peak[on] = power.wvp_stats_max();
+      reg_read(AddrNltUnderEvents, under_events);
+      reg_read(AddrNltOverEvents, over_events);
+      $display("INFO transient n=%0d path %s: dip %0.2f mV, peak %0.2f mV, mean after step %0.3f mV, events %0d under %0d over",
+               count, on ? "on" : "off", (dip[on] - expected) * 1.0e3,
+               (peak[on] - expected) * 1.0e3, mean_mv, under_events, over_events);
+      if (on == 1) begin
+        expect_true(under_events != 0 && over_events != 0, $sformatf(
+                    "n=%0d no undershoot or no overshoot event", count));
+        measure("dc_error_mV", $sformatf("after transient events n=%0d", count), mean_mv, 0.5,
+                mean_mv <= 0.5 && mean_mv >= -0.5);
+      end else begin
+        expect_true(under_events == 0 && over_events == 0, $sformatf(
+                    "n=%0d events with the path off", count));
+      end
+    end
+    measure("undershoot_mV", $sformatf("n=%0d path on, off %0.2f", count, (expected - dip[0]) * 1.0e3),
+            (expected - dip[1]) * 1.0e3, (expected - dip[0]) * 1.0e3, dip[1] >= dip[0]);
+    measure("overshoot_mV", $sformatf("n=%0d path on, off %0.2f", count, (peak[0] - expected) * 1.0e3),
+            (peak[1] - expected) * 1.0e3, (peak[0] - expected) * 1.0e3, peak[1] <= peak[0]);
+  endtask
+
+  task automatic test_transient();
+    sb.plan_model_checks = 0;
+    nlt_forced_tokens = 0;
+    nlt_residue_moves = 0;
+    nlt_bad_plans = 0;
+    nlt_releases = 0;
+    nlt_release_step_max = 0;
+    nlt_event_step_max = 0;
+    transient_case(4, 4.0, 60.0);
+    transient_case(8, 8.0, 120.0);
+    transient_case(2, 2.0, 40.0);
+    $display("INFO transient forced tokens %0d, releases %0d, u step at release max %0d, in events max %0d",
+             nlt_forced_tokens, nlt_releases, nlt_release_step_max, nlt_event_step_max);
+    expect_true(nlt_forced_tokens > 0 && nlt_releases > 0, "no forced token or no release seen");
+    // Only the integrator is held, so u at release moves by no more than
+    // the proportional and derivative terms move it inside an event.
+    measure("u_step_at_release_lsb", "n=2, 4, 8", real'(nlt_release_step_max),
+            real'(nlt_event_step_max), nlt_release_step_max <= nlt_event_step_max);
+    expect_true(nlt_residue_moves == 0, $sformatf(
+                "residue moved on %0d forced tokens", nlt_residue_moves));
+    expect_true(nlt_bad_plans == 0, $sformatf("%0d forced plan entries out of pattern",
+                                              nlt_bad_plans));
+    $display("INFO transient guard corrections in the last case %0d",
+             dut.status.guard_corrections);
+  endtask
+
   task automatic finish_test();
     int total_errors;
     total_errors = errors + sb.errors + power.errors + apb.errors;
@@ -1783,6 +1961,16 @@ module tb_top;
 `ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
+    if (test_name == "top_transient") begin
+      test_transient();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PLANT
+  initial begin
+    wait (started);
     if (test_name == "top_review_11") begin
       test_review(11);
       finish_test();
@@ -1812,6 +2000,7 @@ module tb_top;
     known.push_back("top_review_4");
     known.push_back("top_review_6");
     known.push_back("top_review_11");
+    known.push_back("top_transient");
 `endif
 `ifdef TOP_GROUP_CONTROL
     known.push_back("top_reset");

@@ -78,3 +78,7 @@ $(foreach n,$(TOP_REVIEWS_PLANT),test-top_review_$(n)): test-top_review_%: $(BUI
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),plant)
 $(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),control)
+
+TESTS += test-top_transient
+test-top_transient: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_transient,900,51,plant)

@@ -155,6 +155,7 @@ module wv_tb_scoreboard
   int latency_min;
   int latency_other;  // tokens whose latency was not 11
   bit enable_checks;
+  bit plan_model_checks;  // u, comb command, plan, pending edges and residue against the model
   int u_min;
   int u_max;
   int u_last;
@@ -311,6 +312,7 @@ module wv_tb_scoreboard
     unexpected_expected = 0;
     edge_count = 0;
     enable_checks = 1;
+    plan_model_checks = 1;
     v_timeout = 6;
     residue_errors = 0;
     pins_enable = 0;
@@ -558,7 +560,9 @@ module wv_tb_scoreboard
         int'(entry.vtok.tag.hold),
         int'(saturated)
     );
-    compare("utok ontime", int'(comp_comb_utok.ontime), expected_u);
+    // The saturation input comes from the model distributor, so u is
+    // compared only where the plans are.
+    if (plan_model_checks) compare("utok ontime", int'(comp_comb_utok.ontime), expected_u);
     u_last = int'(comp_comb_utok.ontime);
     if (u_last < u_min) u_min = u_last;
     if (u_last > u_max) u_max = u_last;
@@ -582,7 +586,7 @@ module wv_tb_scoreboard
     residue = low_since_arrival ? 0 : residue_last;
     expected_c = wvm_comb_step(int'(entry.utok.ontime), int'(entry.utok.tag.count),
                                int'(entry.utok.tag.hold), residue);
-    compare("ctok command", int'(comb_dist_ctok.command), expected_c);
+    if (plan_model_checks) compare("ctok command", int'(comb_dist_ctok.command), expected_c);
 
     // the distributor takes a pending restart and its configuration here
     next.ctok = comb_dist_ctok;
@@ -642,19 +646,21 @@ module wv_tb_scoreboard
         error
     );
     for (int n = 0; n < NumPhases; n++) begin
-      compare($sformatf("plan state phase %0d", n), int'(dist_dpwm_plan.phase[n].state), state[n]);
-      compare($sformatf("plan off_tick phase %0d", n), int'(dist_dpwm_plan.phase[n].off_tick),
-              off_tick[n]);
-      compare($sformatf("plan falling phase %0d", n), int'(dist_dpwm_plan.phase[n].falling),
-              falling[n]);
-      compare($sformatf("plan taps phase %0d", n), int'(dist_dpwm_plan.phase[n].taps), taps[n]);
+      if (plan_model_checks) begin
+        compare($sformatf("plan state phase %0d", n), int'(dist_dpwm_plan.phase[n].state), state[n]);
+        compare($sformatf("plan off_tick phase %0d", n), int'(dist_dpwm_plan.phase[n].off_tick),
+                off_tick[n]);
+        compare($sformatf("plan falling phase %0d", n), int'(dist_dpwm_plan.phase[n].falling),
+                falling[n]);
+        compare($sformatf("plan taps phase %0d", n), int'(dist_dpwm_plan.phase[n].taps), taps[n]);
+      end
       expected_state[n] = state[n];
       expected_off_tick[n] = off_tick[n];
       expected_falling[n] = falling[n];
       expected_code[n] = (state[n] == int'(PhMod)) ? wvm_dither_step(n, taps[n]) : 0;
     end
-    pending_check = 1;
-    residue_check = 1;
+    pending_check = plan_model_checks;
+    residue_check = plan_model_checks;
     expected_residue = residue;
     residue_last = residue;
     if (error != 0) residue_errors++;

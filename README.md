@@ -41,13 +41,18 @@ line.
 - DPWM with rising or falling coarse launch chosen against the measured
   clock high time, a 5-bit delay-line code, 4-bit sigma-delta dither and a
   last guard on the minimum on and off times.
+- Transient path that watches every V sample for an undershoot or an
+  overshoot, with thresholds, release levels and a consecutive-sample count
+  per direction, a bounded event and a lockout. It forces the phases on or
+  off in the output stage at once and in every plan of the event, holds the
+  comb, the residue and the integrator meanwhile, and hands back from the
+  compensator's present output.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
-Not in this release: the nonlinear transient path, active balance, phase
-manager, protection, telemetry beyond the live values, and the background
-delay-line calibration. Their ports are present and held inactive, as
+Not in this release: active balance, phase manager, protection, telemetry
+beyond the live values, and the background delay-line calibration. Their ports are present and held inactive, as
 doc/interface.rst states.
 
 ## Layout
@@ -94,6 +99,9 @@ customer's.
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
+| deepest dip after a load step, path off and on (50 mV thresholds), N = 2, 4, 8 at P = 64 | (none stated) | 65.5 to 54.0, 85.4 to 59.1, 149.8 to 146.0 mV | `test-top_transient` |
+| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 68.5 to 55.9, 86.9 to 61.9, 155.9 to 112.7 mV | `test-top_transient` |
+| step of u at event release against the largest step inside events | no step | 423 against 431 fine LSB | `test-top_transient` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | planted faults caught | every row | 30 of 30 | `make mutants` |
@@ -127,6 +135,19 @@ Failing tests stay in the suite and are listed, with their reasons, in
   again. `make synth` and `make pnr` were not run on this version.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: nonlinear transient path, active balance, phase manager,
-  protection, full telemetry, background delay-line calibration, and the
-  diode-emulation current average. Their ports are held inactive.
+- Not built: active balance, phase manager, protection, full telemetry,
+  background delay-line calibration, and the diode-emulation current
+  average. Their ports are held inactive.
+- Without the phase manager the transient path forces only the present
+  grid. A phase that has turned on less than P ticks ago waits for its next
+  slot, so an undershoot at N = 1 just after the pulse gets no response
+  until that slot.
+- With the transient path on at N = 8 and thresholds of 40 mV, overshoot
+  events recur after every lockout following a 120 A load step, and the
+  mean Vout settles 5 to 14 mV high. The integrator is held in every event,
+  so it cannot unwind what it gathered in the step. `test-top_transient`
+  runs at 50 mV thresholds, where this does not occur. The 40 mV case is
+  that test with `+nlt_threshold=80 +nlt_release=60 +nlt_lockout=1024`.
+- The reference model does not yet hold the forced plans of the transient
+  path, so `test-top_transient` compares only the sense tokens with the
+  model, not u, the comb command, the plans or the residue.
