@@ -111,3 +111,7 @@ TOP_CAL_SEEDS := top_cal_linearity_p64:61 top_cal_linearity_p256:62 top_cal_drif
 TESTS += $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_cal/tb
 	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))),cal)
+
+TESTS += test-top_transient
+test-top_transient: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_transient,900,51,plant)

@@ -55,13 +55,19 @@ line.
   residue leaves each phase its own correction. A per-phase cycle-by-cycle
   current limit on the midpoint sample or its predicted peak ends a pulse
   early in the output stage without an extra edge. Both are off at reset.
+- Transient path that watches every V sample for an undershoot or an
+  overshoot, with thresholds, release levels and a consecutive-sample count
+  per direction, a bounded event and a lockout. It forces the phases on or
+  off in the output stage at once and in every plan of the event, holds the
+  comb, the residue and the integrator meanwhile, and hands back from the
+  compensator's present output.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
-Not in this release: the nonlinear transient path, phase manager, protection
-and telemetry beyond the live values. Their ports are present and held
-inactive, as doc/interface.rst states.
+Not in this release: the phase manager, protection and telemetry beyond
+the live values. Their ports are present and held inactive, as
+doc/interface.rst states.
 
 ## Layout
 
@@ -128,6 +134,9 @@ customer's.
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
+| deepest dip after a load step, path off and on (50 mV thresholds), N = 2, 4, 8 at P = 64 | (none stated) | 65.5 to 54.0, 85.4 to 59.1, 149.8 to 146.0 mV | `test-top_transient` |
+| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 68.5 to 55.9, 86.9 to 61.9, 155.9 to 112.7 mV | `test-top_transient` |
+| step of u at event release against the largest step inside events | no step | 423 against 431 fine LSB | `test-top_transient` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
@@ -235,3 +244,16 @@ Failing tests stay in the suite and are listed, with their reasons, in
   enables balance or the limit needs it to read `bal_dist_trim` and
   `bal_comp_hold`, and to exempt cut pulses from the pin check, as
   doc/balance.rst describes.
+- Without the phase manager the transient path forces only the present
+  grid. A phase that has turned on less than P ticks ago waits for its next
+  slot, so an undershoot at N = 1 just after the pulse gets no response
+  until that slot.
+- With the transient path on at N = 8 and thresholds of 40 mV, overshoot
+  events recur after every lockout following a 120 A load step, and the
+  mean Vout settles 5 to 14 mV high. The integrator is held in every event,
+  so it cannot unwind what it gathered in the step. `test-top_transient`
+  runs at 50 mV thresholds, where this does not occur. The 40 mV case is
+  that test with `+nlt_threshold=80 +nlt_release=60 +nlt_lockout=1024`.
+- The reference model does not yet hold the forced plans of the transient
+  path, so `test-top_transient` compares only the sense tokens with the
+  model, not u, the comb command, the plans or the residue.
