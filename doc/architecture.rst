@@ -111,6 +111,9 @@ Units
    * - DPWM
      - wv_dpwm
      - dither, pending and active edge registers, output stages
+   * - phase manager
+     - wv_phase
+     - N selection, immediate add, diode emulation
 
 Common pieces are the package wv_pkg (widths, the loop token, the plan and
 edge structs, the configuration and status structs, the 1/N constants) and
@@ -134,6 +137,10 @@ the timebase, which applies N and acknowledges the registers at that period
 boundary. Each stage copies its own fields from the staging registers when
 the marked token reaches it. Units outside the token path (reference, DPWM
 output stage) copy theirs at the boundary.
+
+An N chosen by the phase manager takes the same path with a mark that carries
+no apply. The token brings the new N and bank in its tag, the timebase
+switches N at that boundary, and no staging register is copied.
 
 Pipeline and latency
 --------------------
@@ -337,6 +344,25 @@ only when the phase's plan is Mod::
 Over any 16 consecutive Mod plans with the same taps the number of carries is
 exactly taps[3:0].
 
+Light-load current
+~~~~~~~~~~~~~~~~~~
+
+At each on edge of phase 0 the previous pulse of phase 0 gives its average
+current. ``i_mid`` is the latest trimmed current of phase 0, ``off_tick`` and
+``falling`` come from the pulse's plan, ``T`` is the tick count from the
+previous on edge to this one (at most 4095), ``vin`` the averaged Vin code
+and ``v`` the latest trimmed V sample::
+
+   ton2  = (off_tick << 1) + falling           half ticks, Mod plan
+   num   = ton2 * vin * 64
+   den   = clamp(v, 16, 65535) * T
+   ratio = (num >= den) ? 2^14 : (num << 14) / den       (floor)
+   avg   = (max(i_mid, 0) * ratio + 2^13) >> 14
+
+A pulse whose plan was On gives ``avg = max(i_mid, 0)``. When 4095 ticks
+pass with no on edge, ``avg`` becomes zero. The division is a restoring
+divider of 15 quotient bits, one per clock.
+
 DPWM and the delay line
 -----------------------
 
@@ -408,6 +434,28 @@ name. They are part of the specification and keep their names.
    * - ref_comp_preset, ref_comp_preset_value
      - logic, ontime_t
      - integrator preset strobe and value at soft start
+   * - tb_count
+     - count_t
+     - N in force
+   * - phase_count
+     - count_t
+     - N the phase manager asks for, the count given to the timebase and
+       the V scheduler
+   * - phase_level
+     - cur_total_t
+     - filtered total current of the phase manager
+   * - phase_restart
+     - logic
+     - one-clock grid restart for an immediate add
+   * - phase_diode
+     - logic
+     - diode emulation as the output stage applies it
+   * - sense_light_current, sense_light_update
+     - cur_t, logic
+     - light-load average of phase 0 and its one-clock update strobe
+   * - nlt_phase_undershoot, nlt_force_on
+     - logic
+     - undershoot event start and force-on level from the transient path
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its
@@ -416,8 +464,7 @@ time-out expires).
 Rules for units not yet built
 -----------------------------
 
-The protection unit, the phase manager and the transient path are not part
-of this release. Their rules that other units and the tests must already
+The protection unit and the transient path are not part of this release. Their rules that other units and the tests must already
 respect are fixed here.
 
 * OVP has priority over the output state. Once OVP has acted and every phase

@@ -362,9 +362,23 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - Rising edge of the target clamp.
+   * - 
+     - 
+     - PH_COUNT [12]
+     - W1C
+     - 0
+     - direct
+     - N in force changed by the phase manager.
+   * - 
+     - 
+     - PH_DIODE [13]
+     - W1C
+     - 0
+     - direct
+     - Diode emulation was entered or left.
    * - 0x010
      - IRQ_ENABLE
-     - [4:0]
+     - [4:0], [13:12]
      - RW
      - 0
      - direct
@@ -721,6 +735,158 @@ unmapped.
    * - 0xB00 to 0xBFF
      - reserved, unmapped
 
+Phase manager window
+~~~~~~~~~~~~~~~~~~~~
+
+Every register of the phase manager is direct. Words of the window not
+listed, PH_ADD7 (0x63C) and PH_SHED0 (0x640) included, are unmapped. The
+phase manager and light load notes give the rules behind the fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x600
+     - PH_CTRL
+     - AUTO [0]
+     - RW
+     - 0
+     - direct
+     - Automatic shedding and adding by the phase manager.
+   * - 
+     - 
+     - UNDERSHOOT_ADD [1]
+     - RW
+     - 0
+     - direct
+     - Restart the grid with every populated phase on an undershoot.
+   * - 
+     - 
+     - DIODE [2]
+     - RW
+     - 0
+     - direct
+     - Diode emulation at light load and through soft start.
+   * - 0x604
+     - PH_TIMING
+     - MIN_COUNT [3:0]
+     - RW
+     - 1
+     - direct
+     - Smallest N the manager chooses.
+   * - 
+     - 
+     - DWELL [15:8]
+     - RW
+     - 16
+     - direct
+     - Consecutive period starts a comparison must hold before a decision (0 acts as 1).
+   * - 
+     - 
+     - FILTER_SHIFT [19:16]
+     - RW
+     - 4
+     - direct
+     - Current filter, 2^-shift per period.
+   * - 0x608
+     - PH_STATUS
+     - COUNT [3:0]
+     - RO
+     - 1
+     - 
+     - N in force.
+   * - 
+     - 
+     - TARGET [11:8]
+     - RO
+     - 1
+     - 
+     - N the manager asks for.
+   * - 
+     - 
+     - DIODE [16]
+     - RO
+     - 0
+     - 
+     - Diode emulation is on.
+   * - 0x60C
+     - PH_LEVEL
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Filtered total current, 1/16 I-ADC LSB, signed.
+   * - 0x610
+     - PH_DIODE_LEVEL
+     - ENTER [15:0]
+     - RW
+     - 0
+     - direct
+     - Diode emulation starts below this level at N = 1.
+   * - 
+     - 
+     - EXIT [31:16]
+     - RW
+     - 0
+     - direct
+     - Diode emulation ends above this level.
+   * - 0x614
+     - PH_LIGHT_CURRENT
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Latest light-load average of phase 0, 1/16 I-ADC LSB.
+   * - 0x620 + 4n
+     - PH_ADDn (n = 0 to 6)
+     - [17:0]
+     - RW
+     - 0x3FFFF
+     - direct
+     - Add a phase when the level is above this at N = n + 1.
+   * - 0x640 + 4n
+     - PH_SHEDn (n = 1 to 7)
+     - [17:0]
+     - RW
+     - 0
+     - direct
+     - Shed a phase when the level is below this at N = n + 1.
+   * - 0x680
+     - PH_ADDS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Decisions to add a phase.
+   * - 0x684
+     - PH_SHEDS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Decisions to shed a phase.
+   * - 0x688
+     - PH_RESTARTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Immediate adds on undershoot.
+   * - 0x68C
+     - PH_DIODE_ENTRIES
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Entries into diode emulation.
+
 Notes on the fields:
 
 * VOLT, RESIDUE and CURRENT are signed and read sign-extended to 32 bits.
@@ -776,6 +942,7 @@ and APPLY_REFUSED are set by the apply logic. SENSE_FAULT, RESIDUE_ERROR and
 TARGET_CLAMPED are set on a clock where the unit's level is high and was low
 on the previous clock, or on the first clock after core reset if it is high
 then.
+PH_COUNT and PH_DIODE are set by the phase manager, as its notes describe.
 
 Resets
 ------

@@ -1,0 +1,177 @@
+Phase manager and light load
+============================
+
+The phase manager (``wv_phase``) chooses the active phase count N from the
+filtered total current, restarts the grid with every populated phase on an
+undershoot, and runs the single remaining phase in diode emulation at light
+load. It never touches a token. Every N it chooses reaches the loop in the
+token's tag and in the timebase at a period boundary, exactly as an N from
+the PHASE register does, so the compensator, comb, distributor and DPWM see
+one N per subcycle and change it on the first token of the new grid.
+
+Its registers sit in window 0x600 (``wv_regs_phase``). They are direct, not
+staged, because the manager acts only at period boundaries and everything
+it decides reaches the loop through the tag.
+
+N selection
+-----------
+
+We filter the total current once per switching period and compare the
+result with an add and a shed threshold for the N in force. The gap between
+the add threshold of N and the shed threshold of N + 1 is the hysteresis, and
+software must keep ``ADD[N-1]`` above ``SHED[N]``. A decision needs the same
+comparison to hold at ``DWELL`` consecutive period starts, and it moves N by
+one.
+
+At every ``tb_period_start`` while switching, with ``i`` the total current
+(``sense_total_current``, 1/16 I-ADC LSB) in that clock and ``s`` the
+``FILTER_SHIFT`` field::
+
+   f     = f + (((i << 12) - f) >>> s)          f is 31 bits signed
+   level = f >>> 12                             19 bits signed
+
+``f`` is zero after reset and while switching is stopped. On the clock after
+the update, with N the count in force (``tb_count``), ``hi`` the legal
+POPULATED value and ``lo = min(max(MIN_COUNT, 1), hi)``::
+
+   up   = level > ADD[N-1]  and N < hi
+   down = level < SHED[N-1] and N > lo
+
+A counter of consecutive period starts counts ``up`` (or ``down``) and
+clears when neither holds, when the direction changes and when N in force
+changes. When it reaches ``max(DWELL, 1)`` the target becomes N + 1 (or
+N - 1) and the counter clears. While the target differs from N in force, no
+comparison is made. A target outside ``lo`` to ``hi`` is moved inside at the
+next period start without waiting for the dwell.
+
+Decisions are taken only while automatic shedding is on (``PH_CTRL.AUTO``),
+the regulator is switching and soft start has ended. While AUTO is on and
+switching is stopped, the target follows the legal COUNT field of PHASE,
+clamped to ``lo`` and ``hi``, so COUNT is the starting N. While AUTO is on,
+an apply carries the target, not COUNT. While AUTO is off, the target follows
+N in force, and N is set by COUNT and an apply as before. Turning AUTO off
+leaves N where it is until software applies a COUNT.
+
+The N change
+------------
+
+The target reaches the loop through the V scheduler. At the end of every
+period it compares the target with the N of its latest scheduled subcycle.
+When they differ and no apply takes that boundary, it marks the subcycle-0
+request of the next period as an N change. That token carries the new N and
+bank in its tag but no apply mark, so no staging register is copied. The
+timebase switches N at the period boundary that request belongs to, which
+is at least one sample lead away. ``tb_apply_done`` does not pulse and
+``STATUS.APPLY_PENDING`` is not touched. An apply and an N change never share
+a boundary, because a pending apply takes the boundary first and carries the
+target itself.
+
+What happens at the boundary is the same as for an apply of COUNT:
+
+* The phases keep their firing order. The distributor's chain rule decides
+  which phases continue (see the distributor notes, N change), and the
+  residue carries over unchanged.
+* Subcycle j of the new grid starts at tick ``floor(j*P/N)``, so the
+  active phases realign to 360/N degrees. No phase gets an extra edge,
+  because a phase that is on continues in its new position and every other
+  phase fires only as the newest of its own slot.
+* A shed phase is Tri from the first plan of the new N. It finishes its
+  present period low and is tri-stated at the tick where its next slot
+  would have begun, P ticks after its latest on edge.
+* An added phase enters Tri and leaves tri-state at its first on edge.
+* The coefficient bank follows the tag's N. The compensator rewrites its
+  integrator on the first token of the new bank, the comb refills its
+  history with its last output, and the ripple table restarts.
+
+Immediate add on undershoot
+---------------------------
+
+An undershoot does not wait for a boundary. On the one-clock pulse
+``nlt_phase_undershoot`` from the transient path, while switching,
+``PH_CTRL.UNDERSHOOT_ADD`` set and N in force below the POPULATED value in
+force, the manager raises ``phase_restart`` for one clock on the next edge.
+In that clock:
+
+* The timebase restarts the grid. Its tick and subcycle index return to zero
+  with a period start, and N in force becomes the POPULATED value. The
+  target follows.
+* The distributor takes the restart (its ``restart`` input), so every
+  phase's present period ends and the next token is planned from a cleared
+  machine with r = 0 and fp = 0.
+* The V scheduler drops every scheduled subcycle. It targets the first
+  subcycle of the new grid whose nominal request instant still lies ahead,
+  so its first request is one lead before that subcycle. The subcycles
+  before it have no plan and take the transient path's forced pattern.
+* The output stage keeps the two-edge rule. A phase passes over a slot that
+  starts less than P ticks after its latest on edge, and it waits for its
+  next slot. A phase that is high stays high into the new grid with no new
+  edge, and a shed phase leaves tri-state at its first on edge.
+
+A restart while a change is on its way cancels the change, and the dwell
+counter starts again. The restart sets ``IRQ_STATUS.PH_COUNT`` and counts in
+``PH_RESTARTS``.
+
+Light load
+----------
+
+Diode emulation is on while ``PH_CTRL.DIODE`` is set and either soft start
+is running (at any N, so a pre-biased output is never pulled down) or N in
+force is 1 and the filtered level is low. It is decided at every period
+start, from the level of the previous update and the N in force from that
+start:
+
+* enter when N is 1 and ``level < DIODE_ENTER``;
+* leave when N is above 1 or ``level > DIODE_EXIT``.
+
+``DIODE_EXIT`` above ``DIODE_ENTER`` is the hysteresis. An N change or a
+restart to N above 1 therefore ends diode emulation at the boundary where it
+takes effect. While diode emulation is on, a phase drives low at its off
+edge as usual, with its fine code, and is tri-stated on the next tick. It
+leaves tri-state at its next on edge, which still waits for the minimum off
+time.
+
+Pulse skipping needs no mode of its own. A newest pulse shorter than the
+minimum on time is not emitted, its on-time stays in the residue, and slot
+ownership rotates, so at any N every phase takes its turn.
+
+Light-load current
+~~~~~~~~~~~~~~~~~~
+
+In discontinuous conduction the midpoint current is half the peak, not the
+average. The sense unit (``wv_sense_light``) rebuilds the average of phase 0
+once per pulse, at its next on edge, from the midpoint current of the pulse,
+its planned on-time, Vin, Vout and the time T between the two on edges. The
+formula is given under Bit-exact arithmetic in the microarchitecture notes.
+A serial divider produces the result 20 clocks after the on edge, far off
+the loop path. If no on edge comes within 4095 ticks, the average is set to
+zero.
+
+While diode emulation is on at N = 1, the light-load average replaces the
+midpoint sum as the total current, so the filter, the load line and the
+CURRENT register all see it. We require it to be within 10% of the plant's
+mean inductor current, or 32 (2 I-ADC LSB) in 1/16 I-ADC LSB, whichever is
+larger, when both are averaged over 16 pulses in steady state.
+
+Status and interrupts
+---------------------
+
+``PH_STATUS`` gives the N in force, the target and the diode-emulation
+state. Four counters count adds, sheds, restarts and diode-emulation entries.
+They stop at 65535 and are cleared only by rst_n. The manager sets two
+interrupt bits:
+
+* IRQ_STATUS bit 12 (``PH_COUNT``), when N in force changes by a decision of
+  the manager or by a restart;
+* IRQ_STATUS bit 13 (``PH_DIODE``), when diode emulation is entered or left.
+
+Automatic shedding, the immediate add and diode emulation are off after
+reset, and the manager then leaves N to the PHASE register.
+
+Tests
+-----
+
+The checker ``wv_phase_chk`` is bound to the manager. It checks that the
+target stays between ``lo`` and ``hi``, moves by one per decision and only
+after the dwell, that a restart is one clock after an undershoot pulse and
+only with UNDERSHOOT_ADD set, and that diode emulation is never on at N
+above 1 outside soft start.
