@@ -125,7 +125,8 @@ Loop token
 One token travels through sense, compensator, comb and distributor for every
 subcycle. Its tag (``tag_t``) carries the subcycle index k, the phase count
 N, the coefficient bank (N-1), the subcycle length S in ticks, the ripple
-offset index, a sample-valid bit, an apply mark and a hold bit. A missing or
+offset index, a sample-valid bit, an apply mark, a hold bit and an epoch bit
+that toggles at every grid restart. A missing or
 invalid ADC result still produces a token, with sample-valid low, so every
 stage sees one token per subcycle and an apply mark is never lost. Every
 stage uses the tag's N and bank, never the live register.
@@ -349,7 +350,8 @@ Light-load current
 
 At each on edge of phase 0 the previous pulse of phase 0 gives its average
 current. ``i_mid`` is the latest trimmed current of phase 0, ``off_tick`` and
-``falling`` come from the pulse's plan, ``T`` is the tick count from the
+``falling`` come from the pulse's plan (the active plan of phase 0 on the
+clock after its on edge), ``T`` is the tick count from the
 previous on edge to this one (at most 4095), ``vin`` the averaged Vin code
 and ``v`` the latest trimmed V sample::
 
@@ -361,7 +363,7 @@ and ``v`` the latest trimmed V sample::
 
 A pulse whose plan was On gives ``avg = max(i_mid, 0)``. When 4095 ticks
 pass with no on edge, ``avg`` becomes zero. The division is a restoring
-divider of 15 quotient bits, one per clock.
+divider of 14 quotient bits, one per clock.
 
 DPWM and the delay line
 -----------------------
@@ -459,7 +461,8 @@ name. They are part of the specification and keep their names.
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its
-time-out expires).
+time-out expires). The only exception is a token requested before a grid
+restart, whose plan is dropped.
 
 Rules for units not yet built
 -----------------------------

@@ -95,19 +95,32 @@ In that clock:
 * The timebase restarts the grid. Its tick and subcycle index return to zero
   with a period start, and N in force becomes the POPULATED value. The
   target follows.
-* The distributor takes the restart (its ``restart`` input), so every
-  phase's present period ends and the next token is planned from a cleared
-  machine with r = 0 and fp = 0.
-* The V scheduler drops every scheduled subcycle. It targets the first
-  subcycle of the new grid whose nominal request instant still lies ahead,
-  so its first request is one lead before that subcycle. The subcycles
-  before it have no plan and take the transient path's forced pattern.
-* The output stage keeps the two-edge rule. A phase passes over a slot that
-  starts less than P ticks after its latest on edge, and it waits for its
-  next slot. A phase that is high stays high into the new grid with no new
-  edge, and a shed phase leaves tri-state at its first on edge.
+* The V scheduler drops every scheduled subcycle and every mark it has not
+  yet handed to the timebase, and toggles the epoch bit of the tag. It locks
+  to the new grid at the restart's own period start, so its first request
+  is one lead before subcycle 0 of the second period of the new grid. That
+  is the first unforced subcycle. The subcycles before it have no plan and
+  take the transient path's forced pattern, and without one every phase is
+  Off in them.
+* A token requested before the restart is still planned, but its plan never
+  reaches the output stage, which takes only plans whose epoch is the
+  present one. The output stage also drops its pending plans at the
+  restart. Such a token therefore gives no pending edge write.
+* The first token of the new epoch restarts the distributor (its
+  ``restart`` input, raised when that token enters the comb), so it is
+  planned from a cleared machine with r = 0 and fp = 0, and the comb adds
+  no residue of the old grid to it. Its subcycle is 0, so fp = 0 names its
+  slot.
+* The output stage keeps the two-edge rule. After a restart a phase passes
+  over every slot that starts less than P ticks after its latest on edge.
+  Because the first planned slot of phase j lies P + floor(j*P/N) ticks
+  after the restart, this only matters for edges the transient path adds.
+  A shed phase leaves tri-state at its first on edge.
+* An apply armed in the timebase takes effect at the restart, with the
+  restart's N. An apply whose mark had not reached the timebase is marked
+  again on the new grid. An N change on its way is dropped.
 
-A restart while a change is on its way cancels the change, and the dwell
+The target becomes the POPULATED value in the restart clock, and the dwell
 counter starts again. The restart sets ``IRQ_STATUS.PH_COUNT`` and counts in
 ``PH_RESTARTS``.
 
@@ -142,8 +155,8 @@ average. The sense unit (``wv_sense_light``) rebuilds the average of phase 0
 once per pulse, at its next on edge, from the midpoint current of the pulse,
 its planned on-time, Vin, Vout and the time T between the two on edges. The
 formula is given under Bit-exact arithmetic in the microarchitecture notes.
-A serial divider produces the result 20 clocks after the on edge, far off
-the loop path. If no on edge comes within 4095 ticks, the average is set to
+A serial divider produces the result within 20 clocks of the on edge, far
+off the loop path. If no on edge comes within 4095 ticks, the average is set to
 zero.
 
 While diode emulation is on at N = 1, the light-load average replaces the
