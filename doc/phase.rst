@@ -45,7 +45,8 @@ comparison is made. A target outside ``lo`` to ``hi`` is moved inside at the
 next period start without waiting for the dwell.
 
 Decisions are taken only while automatic shedding is on (``PH_CTRL.AUTO``),
-the regulator is switching and soft start has ended. While AUTO is on and
+the regulator is switching, soft start has ended and the transient path is
+not forcing the phases on. While AUTO is on and
 switching is stopped, the target follows the legal COUNT field of PHASE,
 clamped to ``lo`` and ``hi``, so COUNT is the starting N. While AUTO is on,
 an apply carries the target, not COUNT. While AUTO is off, the target follows
