@@ -200,7 +200,10 @@ on a rising clock edge, with a fine code of zero. An off edge may launch on
 either clock edge and is delayed by ``fine_code`` taps in the external
 delay-line macro. ``fine_code`` of a phase is stable from one tick before to
 one tick after its coarse edge, and the macro must sample it in that window.
-In reset every ``pwm_oe`` and ``stage_en`` is low.
+In reset every ``pwm_oe`` and ``stage_en`` is low. In diode emulation a
+phase drives ``pwm`` low at its off edge, and ``pwm_oe`` falls on the
+second clock after the clock that launched that edge, so the pin is low
+before it is released.
 
 Outputs held in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

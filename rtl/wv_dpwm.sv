@@ -14,10 +14,13 @@ module wv_dpwm
     input  count_t                           tb_count,
     input  logic                             tb_apply_done,
     input  plan_t                            dist_dpwm_plan,
+    input  logic                             phase_dpwm_diode,
+    input  logic                             phase_dpwm_restart,
     output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
     output edge_t  [NumPhases-1:0]           dpwm_sense_active,
     output tick_t  [NumPhases-1:0]           dpwm_sense_last_ontime,
     output logic                             dpwm_edge_write,
+    output logic   [NumPhases-1:0]           dpwm_sense_on_edge,
     output logic                             dpwm_rst_safe,
     output logic   [         15:0]           dpwm_guard_corrections,
     output logic   [NumPhases-1:0]           pwm,
@@ -162,7 +165,8 @@ module wv_dpwm
         pending_valid_q[write_slot]    <= switching;
         pending_subcycle_q[write_slot] <= dist_dpwm_plan.tag.subcycle;
       end
-      if (!switching) begin
+      // A restart drops every plan of the old grid
+      if (!switching || phase_dpwm_restart) begin
         pending_valid_q <= '0;
       end
     end
@@ -228,6 +232,7 @@ module wv_dpwm
     logic oe_q;
     logic enable_q;
     tick_t last_ontime_q;
+    logic restart_hold_q;  // a restart came less than P ticks after the on edge
 
     edge_t plan;
     logic populated;
@@ -257,7 +262,7 @@ module wv_dpwm
       end else begin
         request = on_request_q;
       end
-      request  = request && !stop && populated;
+      request  = request && !stop && populated && !(restart_hold_q && (since_on_q < period_now));
       on_drop  = request && mod_due;
       on_event = request && !mod_due && low_done;
       on_wait  = request && !mod_due && !low_done;
@@ -272,6 +277,12 @@ module wv_dpwm
     assign tri_event = (state_q == StageLow) && !on_event && low_done
                        && (stop || ((!populated || (plan.state == PhTri))
                                     && (since_on_q >= period_now)));
+
+    // Diode emulation tri-states a phase one tick after its off edge, once
+    // the fine edge has driven the pin low.
+    logic diode_event;
+
+    assign diode_event = (state_q == StageLow) && !on_event && phase_dpwm_diode;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -288,7 +299,7 @@ module wv_dpwm
           state_q <= StageHigh;
         end else if (off_event) begin
           state_q <= StageLow;
-        end else if (tri_event) begin
+        end else if (tri_event || diode_event) begin
           state_q <= StageTri;
         end
 
@@ -312,6 +323,18 @@ module wv_dpwm
         on_request_q  <= on_wait;
         on_delayed_q  <= on_wait;
         off_delayed_q <= off_wait;
+      end
+    end
+
+    // After a grid restart a phase passes over every slot that starts less
+    // than P ticks after its latest on edge.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        restart_hold_q <= 1'b0;
+      end else if (phase_dpwm_restart) begin
+        restart_hold_q <= 1'b1;
+      end else if (since_on_q >= period_now) begin
+        restart_hold_q <= 1'b0;
       end
     end
 
@@ -361,6 +384,7 @@ module wv_dpwm
     );
 
     assign stage_tri[n] = state_q == StageTri;
+    assign dpwm_sense_on_edge[n] = on_event;
     assign pwm_oe[n] = oe_q;
     assign stage_en[n] = enable_q;
     assign fine_code[n] = code_q;

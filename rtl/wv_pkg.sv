@@ -95,6 +95,7 @@ package wv_pkg;
     phase_t subcycle;  // subcycle index k within its period
     tick_t sublen;  // subcycle length S in ticks
     logic [2:0] ripple_offset;  // sampling offset index, 0 to M - 1
+    logic epoch;  // toggles at every grid restart
   } tag_t;
 
   // Sense to compensator, one per subcycle

@@ -84,7 +84,7 @@ module wv_regs
   // INTERRUPT BITS
   // Bits 31 to 8 belong to the unit blocks. IrqExtMask names the ones in use.
   localparam int unsigned IrqW = 32;
-  localparam logic [ExtIrqW-1:0] IrqExtMask = '0;
+  localparam logic [ExtIrqW-1:0] IrqExtMask = ExtIrqW'('h30);  // phase manager 13:12
   localparam logic [IrqW-1:0] IrqMask = {IrqExtMask, 3'b000, 5'b11111};
   localparam int unsigned IrqApplyDone = 0;
   localparam int unsigned IrqApplyRefused = 1;

@@ -13,6 +13,12 @@ module wv_sense
     input  logic                                      regs_apply_req,
     output logic                                      sense_tb_apply_arm,
     output count_t                                    sense_tb_apply_count,
+    output logic                                      sense_tb_apply_full,
+    input  logic                                      phase_sense_follow,
+    input  logic                                      phase_sense_diode,
+    input  logic                                      phase_sense_restart,
+    output logic                                      sense_epoch,
+    input  logic                                      dpwm_sense_on_edge,
     input  tick_t                                     tb_tick,
     input  phase_t                                    tb_subcycle,
     input  logic                                      tb_sub_start,
@@ -44,6 +50,8 @@ module wv_sense
     output cur_t       [NumPhases-1:0]                sense_phase_current,
     output cur_total_t                                sense_total_current,
     output logic                                      sense_current_update,
+    output cur_t                                      sense_light_current,
+    output logic                                      sense_light_update,
     output logic       [    SAdcW-1:0]                sense_vin,
     output logic       [    SAdcW-1:0]                sense_temp,
     output logic       [         15:0]                sense_v_unblanked,
@@ -91,6 +99,9 @@ module wv_sense
       .run                 (run),
       .regs_apply_req      (regs_apply_req),
       .cfg_count           (cfg.count),
+      .phase_follow        (phase_sense_follow),
+      .phase_restart       (phase_sense_restart),
+      .sense_epoch         (sense_epoch),
       .cfg_period          (tb_period),
       .cfg_v_lead          (cfg.v_lead),
       .cfg_v_blank         (cfg.v_blank),
@@ -105,6 +116,7 @@ module wv_sense
       .sched_tag           (sched_tag),
       .sense_tb_apply_arm  (sense_tb_apply_arm),
       .sense_tb_apply_count(sense_tb_apply_count),
+      .sense_tb_apply_full (sense_tb_apply_full),
       .v_unblanked         (sense_v_unblanked)
   );
 
@@ -155,6 +167,8 @@ module wv_sense
   // CURRENT
   logic [NumPhases-1:0] request_due;
   logic [NumPhases-1:0] request_waiting;
+  cur_total_t midpoint_total;
+  logic midpoint_update;
 
   wv_sense_isample #(
       .Past (Past),
@@ -180,12 +194,33 @@ module wv_sense
       .iadc_phase            (iadc_phase),
       .iadc_data             (iadc_data),
       .sense_phase_current   (sense_phase_current),
-      .sense_total_current   (sense_total_current),
-      .sense_current_update  (sense_current_update),
+      .sense_total_current   (midpoint_total),
+      .sense_current_update  (midpoint_update),
       .i_unblanked           (sense_i_unblanked),
       .request_due           (request_due),
       .request_waiting       (request_waiting)
   );
+
+  // LIGHT LOAD
+  logic light_total;
+
+  wv_sense_light u_light (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .run                (run),
+      .dpwm_sense_on_edge (dpwm_sense_on_edge),
+      .dpwm_sense_active  (dpwm_sense_active[0]),
+      .sense_phase_current(sense_phase_current[0]),
+      .sense_vin          (sense_vin),
+      .sense_comp_vtok    (sense_comp_vtok),
+      .sense_light_current(sense_light_current),
+      .sense_light_update (sense_light_update)
+  );
+
+  // In diode emulation at one phase the rebuilt average stands for the total
+  assign light_total = phase_sense_diode && (tb_count == count_t'(1));
+  assign sense_total_current = light_total ? cur_total_t'(sense_light_current) : midpoint_total;
+  assign sense_current_update = light_total ? sense_light_update : midpoint_update;
 
   // SLOW CHANNEL
   wv_sense_slow u_slow (

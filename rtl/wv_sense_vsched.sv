@@ -10,6 +10,8 @@ module wv_sense_vsched
     input logic run,
     input logic regs_apply_req,
     input count_t cfg_count,
+    input logic phase_follow,  // N follows cfg_count without an apply
+    input logic phase_restart,  // grid restart
     input tick_t cfg_period,
     input logic [LeadW-1:0] cfg_v_lead,
     input logic [2:0] cfg_v_blank,
@@ -24,6 +26,8 @@ module wv_sense_vsched
     output tag_t sched_tag,  // tag of the request on vadc_req
     output logic sense_tb_apply_arm,
     output count_t sense_tb_apply_count,
+    output logic sense_tb_apply_full,  // the arm is an apply, not only an N change
+    output logic sense_epoch,
     output logic [15:0] v_unblanked
 );
 
@@ -62,6 +66,7 @@ module wv_sense_vsched
   logic loaded_q;
 
   logic target_marked_q;  // target is subcycle 0 of a marked period
+  logic target_apply_q;  // the mark carries an apply
   logic arm_pending_q;
   dist_t arm_dist_q;
 
@@ -171,7 +176,7 @@ module wv_sense_vsched
   assign advance = issue || (locked_q && settled && run && skip);
   assign mark_now = issue && target_marked_q;
   assign unblanked_now = issue && !early_ok && blanked[1];
-  assign sched_copy = !run || !loaded_q || mark_now;
+  assign sched_copy = !run || !loaded_q || (mark_now && target_apply_q);
 
   // Next target, and the mark of a subcycle 0 entered while an apply waits
   logic wrap;
@@ -180,6 +185,14 @@ module wv_sense_vsched
   assign wrap = last_sub_q;
   assign mark_next = wrap && started_q && regs_apply_req && !apply_taken_q && !target_marked_q
                    && !arm_pending_q;
+
+  // N CHANGE WITHOUT AN APPLY
+  logic count_next;
+
+  assign count_next = wrap && started_q && phase_follow && !mark_next && !target_marked_q
+                    && !arm_pending_q && (legal_count(
+      cfg_count
+  ) != target_count_q);
 
   // The fields are loaded in the first clock after reset, even under run
   always_ff @(posedge clk or negedge rst_n) begin
@@ -202,6 +215,19 @@ module wv_sense_vsched
     end
   end
 
+  // RESTART
+  logic epoch_q;
+
+  assign sense_epoch = epoch_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_q <= 1'b0;
+    end else if (run && phase_restart) begin
+      epoch_q <= !epoch_q;
+    end
+  end
+
   // TARGET STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,6 +238,7 @@ module wv_sense_vsched
       target_count_q  <= count_t'(1);
       target_dist_q   <= '0;
       target_marked_q <= 1'b0;
+      target_apply_q  <= 1'b0;
       offset_index_q  <= '0;
     end else if (!run) begin
       locked_q        <= 1'b0;
@@ -220,6 +247,17 @@ module wv_sense_vsched
       target_sub_q    <= '0;
       target_dist_q   <= '0;
       target_marked_q <= 1'b0;
+      target_apply_q  <= 1'b0;
+      offset_index_q  <= '0;
+    end else if (phase_restart) begin
+      // The restart's own period start locks the new grid, so the first
+      // request is for subcycle 0 of its second period.
+      locked_q        <= 1'b0;
+      started_q       <= 1'b0;
+      settle_q        <= '0;
+      target_sub_q    <= '0;
+      target_marked_q <= 1'b0;
+      target_apply_q  <= 1'b0;
       offset_index_q  <= '0;
     end else if (!locked_q) begin
       if (tb_period_start) begin
@@ -234,8 +272,9 @@ module wv_sense_vsched
       settle_q      <= advance ? 2'b00 : {settle_q[0], 1'b1};
       if (advance) begin
         target_sub_q    <= wrap ? '0 : target_sub_q + phase_t'(1);
-        target_marked_q <= mark_next;
-        if (mark_next) begin
+        target_marked_q <= mark_next || count_next;
+        target_apply_q  <= mark_next;
+        if (mark_next || count_next) begin
           target_count_q <= legal_count(cfg_count);
         end
       end
@@ -265,13 +304,14 @@ module wv_sense_vsched
       vadc_req <= issue;
       if (issue) begin
         sched_tag.sample_ok     <= 1'b0;
-        sched_tag.apply         <= mark_now;
+        sched_tag.apply         <= mark_now && target_apply_q;
         sched_tag.hold          <= 1'b0;
         sched_tag.count         <= target_count_q;
         sched_tag.bank          <= row;
         sched_tag.subcycle      <= target_sub_q;
         sched_tag.sublen        <= sublen_q;
         sched_tag.ripple_offset <= offset_index;
+        sched_tag.epoch         <= epoch_q;
       end
     end
   end
@@ -280,6 +320,7 @@ module wv_sense_vsched
   // The arm must land inside the period that ends at the marked boundary,
   // so a mark made more than a period ahead waits until P - 1 ticks remain.
   logic arm_fits;
+  logic arm_full_q;
 
   assign arm_fits = (target_dist_q - dist_t'(1)) <= (dist_t'(cfg_period) - dist_t'(1));
 
@@ -290,6 +331,8 @@ module wv_sense_vsched
       arm_dist_q           <= '0;
       sense_tb_apply_arm   <= 1'b0;
       sense_tb_apply_count <= count_t'(1);
+      sense_tb_apply_full  <= 1'b1;
+      arm_full_q           <= 1'b1;
     end else begin
       sense_tb_apply_arm <= 1'b0;
       if (!regs_apply_req) begin
@@ -301,24 +344,35 @@ module wv_sense_vsched
         if (regs_apply_req && !apply_taken_q) begin
           sense_tb_apply_arm   <= 1'b1;
           sense_tb_apply_count <= legal_count(cfg_count);
+          sense_tb_apply_full  <= 1'b1;
           apply_taken_q        <= 1'b1;
         end
       end else if (mark_now) begin
         sense_tb_apply_count <= target_count_q;
         arm_dist_q           <= target_dist_q - dist_t'(1);
+        arm_full_q           <= target_apply_q;
         if (arm_fits) begin
-          sense_tb_apply_arm <= 1'b1;
-          apply_taken_q      <= 1'b1;
+          sense_tb_apply_arm  <= 1'b1;
+          sense_tb_apply_full <= target_apply_q;
+          apply_taken_q       <= apply_taken_q || target_apply_q;
         end else begin
           arm_pending_q <= 1'b1;
         end
       end else if (arm_pending_q) begin
         arm_dist_q <= arm_dist_q - dist_t'(1);
         if (arm_dist_q == dist_t'(cfg_period)) begin
-          sense_tb_apply_arm <= 1'b1;
-          apply_taken_q      <= 1'b1;
-          arm_pending_q      <= 1'b0;
+          sense_tb_apply_arm  <= 1'b1;
+          sense_tb_apply_full <= arm_full_q;
+          apply_taken_q       <= apply_taken_q || arm_full_q;
+          arm_pending_q       <= 1'b0;
         end
+      end
+      // Marks issued before a restart are dropped, and an apply among them is
+      // marked again on the new grid.
+      if (run && phase_restart) begin
+        sense_tb_apply_arm <= 1'b0;
+        arm_pending_q      <= 1'b0;
+        apply_taken_q      <= 1'b0;
       end
     end
   end

@@ -9,6 +9,9 @@ module wv_timebase
     input  count_t                                count,
     input  logic                                  sense_tb_apply_arm,
     input  count_t                                sense_tb_apply_count,
+    input  logic                                  sense_tb_apply_full,
+    input  logic                                  phase_tb_restart,
+    input  count_t                                phase_tb_restart_count,
     output tick_t                                 tb_tick,
     output phase_t                                tb_subcycle,
     output logic                                  tb_sub_start,
@@ -54,6 +57,7 @@ module wv_timebase
 
   logic running_q;
   logic armed_q;
+  logic armed_full_q;  // an apply, not only an N change
   count_t armed_count_q;
 
   // START TABLE
@@ -149,6 +153,7 @@ module wv_timebase
 
   // COUNTERS
   logic   wrap;
+  logic   restart;
   logic   apply_now;
   tick_t  tick_next;
   phase_t subcycle_next;
@@ -158,7 +163,8 @@ module wv_timebase
   assign tb_period = table_period_q;
 
   assign wrap = running_q && (tb_tick == table_period_q - tick_t'(1));
-  assign apply_now = armed_q && (!running_q || wrap);
+  assign restart = running_q && phase_tb_restart;
+  assign apply_now = armed_q && (!running_q || wrap || restart);
   assign tick_next = tb_tick + tick_t'(1);
   assign subcycle_next = tb_subcycle + phase_t'(1);
   assign sub_next = (count_t'(subcycle_next) < tb_count) && (subcycle_next != '0)
@@ -183,7 +189,7 @@ module wv_timebase
       tb_subcycle     <= '0;
       tb_sub_start    <= tb_ready;
       tb_period_start <= tb_ready;
-    end else if (wrap) begin
+    end else if (wrap || restart) begin
       tb_tick         <= '0;
       tb_subcycle     <= '0;
       tb_sub_start    <= 1'b1;
@@ -202,16 +208,22 @@ module wv_timebase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q       <= 1'b0;
+      armed_full_q  <= 1'b0;
       armed_count_q <= '0;
       tb_count      <= count_t'(1);
       tb_apply_done <= 1'b0;
     end else begin
-      armed_q       <= sense_tb_apply_arm || (armed_q && !apply_now);
-      tb_apply_done <= apply_now;
+      // An arm that meets a restart came from a request before it, and the
+      // V scheduler marks that apply again on the new grid.
+      armed_q       <= !restart && (sense_tb_apply_arm || (armed_q && !apply_now));
+      tb_apply_done <= apply_now && armed_full_q;
       if (sense_tb_apply_arm) begin
         armed_count_q <= saturate_count(sense_tb_apply_count);
+        armed_full_q  <= sense_tb_apply_full;
       end
-      if (apply_now) begin
+      if (restart) begin
+        tb_count <= saturate_count(phase_tb_restart_count);
+      end else if (apply_now) begin
         tb_count <= armed_count_q;
       end else if (!running_q) begin
         tb_count <= saturate_count(count);

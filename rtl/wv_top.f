@@ -1,4 +1,5 @@
 rtl/wv_pkg.sv
+rtl/wv_phase_pkg.sv
 rtl/wv_comb.sv
 rtl/wv_comp.sv
 rtl/wv_dist.sv
@@ -7,13 +8,16 @@ rtl/wv_dist_fine.sv
 rtl/wv_dist_phase.sv
 rtl/wv_dpwm.sv
 rtl/wv_pwm_edge_cell.sv
+rtl/wv_phase.sv
 rtl/wv_ref.sv
 rtl/wv_regs.sv
+rtl/wv_regs_phase.sv
 rtl/wv_reset_ctrl.sv
 rtl/wv_reset_sync.sv
 rtl/wv_sense.sv
 rtl/wv_sense_edges.sv
 rtl/wv_sense_isample.sv
+rtl/wv_sense_light.sv
 rtl/wv_sense_slow.sv
 rtl/wv_sense_vpair.sv
 rtl/wv_sense_vsched.sv

@@ -1,6 +1,7 @@
 // Eight-phase voltage-regulator controller, top level.
 module wv_top
   import wv_pkg::*;
+  import wv_phase_pkg::*;
 (
     input  logic                             clk,
     input  logic                             rst_n,
@@ -110,15 +111,88 @@ module wv_top
       .ext_regs_irq_set  (ext_regs_irq_set)
   );
 
-  // TIME BASE
-  logic run;
-  logic sense_tb_apply_arm;
-  count_t sense_tb_apply_count;
+  // PHASE MANAGER
+  // The transient path drives these once it is part of the build.
+  logic nlt_phase_undershoot;
+  logic nlt_force_on;
+
+  assign nlt_phase_undershoot = 1'b0;
+  assign nlt_force_on = 1'b0;
+
+  phase_cfg_t cfg_phase;
+  phase_status_t phase_status;
+  count_t phase_count;
+  logic phase_follow;
+  logic phase_restart;
+  count_t phase_restart_count;
+  logic phase_diode;
+  cur_total_t phase_level;
+  logic phase_irq_count;
+  logic phase_irq_diode;
+  logic ref_soft_start;
   tick_t tb_tick;
   phase_t tb_subcycle;
   logic tb_sub_start;
   logic tb_period_start;
   count_t tb_count;
+  cur_total_t sense_total_current;
+  cur_t sense_light_current;
+  cfg_t phase_cfg;  // configuration with the manager's N
+  logic sense_epoch;
+
+  wv_regs_phase u_regs_phase (
+      .clk         (clk),
+      .rst_n       (core_rst_n),
+      .regs_ext_bus(regs_ext_bus),
+      .regs_ext_rsp(regs_ext_rsp[SlotPhase]),
+      .cfg_phase   (cfg_phase),
+      .phase_status(phase_status)
+  );
+
+  wv_phase u_phase (
+      .clk                 (clk),
+      .rst_n               (core_rst_n),
+      .cfg_phase           (cfg_phase),
+      .cfg_count           (regs_cfg.count),
+      .cfg_populated       (regs_cfg.populated),
+      .switching           (ref_switching),
+      .ref_soft_start      (ref_soft_start),
+      .tb_period_start     (tb_period_start),
+      .tb_apply_done       (tb_apply_done),
+      .tb_count            (tb_count),
+      .sense_total_current (sense_total_current),
+      .nlt_phase_undershoot(nlt_phase_undershoot),
+      .nlt_force_on        (nlt_force_on),
+      .phase_count         (phase_count),
+      .phase_follow        (phase_follow),
+      .phase_restart       (phase_restart),
+      .phase_restart_count (phase_restart_count),
+      .phase_diode         (phase_diode),
+      .phase_level         (phase_level),
+      .phase_target        (phase_status.target),
+      .phase_adds          (phase_status.adds),
+      .phase_sheds         (phase_status.sheds),
+      .phase_restarts      (phase_status.restarts),
+      .phase_diode_entries (phase_status.diode_entries),
+      .phase_irq_count     (phase_irq_count),
+      .phase_irq_diode     (phase_irq_diode)
+  );
+
+  always_comb begin
+    phase_cfg       = regs_cfg;
+    phase_cfg.count = phase_count;
+  end
+
+  assign phase_status.count = tb_count;
+  assign phase_status.diode = phase_diode;
+  assign phase_status.level = phase_level;
+  assign phase_status.light_current = sense_light_current;
+
+  // TIME BASE
+  logic run;
+  logic sense_tb_apply_arm;
+  count_t sense_tb_apply_count;
+  logic sense_tb_apply_full;
   tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts;
   logic tb_ready;
   tick_t tb_period;
@@ -131,9 +205,12 @@ module wv_top
       .rst_n               (core_rst_n),
       .enable              (regs_cfg.enable),
       .period              (regs_cfg.period),
-      .count               (regs_cfg.count),
+      .count               (phase_count),
       .sense_tb_apply_arm  (sense_tb_apply_arm),
       .sense_tb_apply_count(sense_tb_apply_count),
+      .sense_tb_apply_full (sense_tb_apply_full),
+      .phase_tb_restart    (phase_restart),
+      .phase_tb_restart_count(phase_restart_count),
       .tb_tick             (tb_tick),
       .tb_subcycle         (tb_subcycle),
       .tb_sub_start        (tb_sub_start),
@@ -150,22 +227,28 @@ module wv_top
   edge_t [NumPhases-1:0] dpwm_sense_active;
   tick_t [NumPhases-1:0] dpwm_sense_last_ontime;
   logic ref_ramping;
-  logic ref_soft_start;
   vtok_t sense_comp_vtok;
   cur_t [NumPhases-1:0] sense_phase_current;
-  cur_total_t sense_total_current;
   logic sense_current_update;
+  logic sense_light_update;
+  logic [NumPhases-1:0] dpwm_sense_on_edge;
   logic [SAdcW-1:0] sense_vin;
   logic [SAdcW-1:0] sense_temp;
 
   wv_sense u_sense (
       .clk                   (clk),
       .rst_n                 (core_rst_n),
-      .cfg                   (regs_cfg),
+      .cfg                   (phase_cfg),
       .run                   (run),
       .regs_apply_req        (regs_apply_req),
       .sense_tb_apply_arm    (sense_tb_apply_arm),
       .sense_tb_apply_count  (sense_tb_apply_count),
+      .sense_tb_apply_full   (sense_tb_apply_full),
+      .phase_sense_follow    (phase_follow),
+      .phase_sense_diode     (phase_diode),
+      .phase_sense_restart   (phase_restart),
+      .sense_epoch           (sense_epoch),
+      .dpwm_sense_on_edge    (dpwm_sense_on_edge[0]),
       .tb_tick               (tb_tick),
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
@@ -197,6 +280,8 @@ module wv_top
       .sense_phase_current   (sense_phase_current),
       .sense_total_current   (sense_total_current),
       .sense_current_update  (sense_current_update),
+      .sense_light_current   (sense_light_current),
+      .sense_light_update    (sense_light_update),
       .sense_vin             (sense_vin),
       .sense_temp            (sense_temp),
       .sense_v_unblanked     (status.v_unblanked),
@@ -270,15 +355,38 @@ module wv_top
   // Balance trims stay zero until the active balance unit drives them.
   trim_t [NumPhases-1:0] bal_dist_trim;
   plan_t dist_dpwm_plan;
+  plan_t dist_dpwm_plan_kept;
 
   assign bal_dist_trim = '0;
+
+  // The first token of a restarted grid restarts the distributor. It is
+  // seen at the comb input, two clocks ahead, so the comb adds no residue of
+  // the old grid to it.
+  logic utok_epoch_q;
+  logic dist_restart;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      utok_epoch_q <= 1'b0;
+    end else if (comp_comb_utok.valid) begin
+      utok_epoch_q <= comp_comb_utok.tag.epoch;
+    end
+  end
+
+  assign dist_restart = comp_comb_utok.valid && (comp_comb_utok.tag.epoch != utok_epoch_q);
+
+  // Plans of tokens requested before a restart never reach the output stage
+  always_comb begin
+    dist_dpwm_plan_kept       = dist_dpwm_plan;
+    dist_dpwm_plan_kept.valid = dist_dpwm_plan.valid && (dist_dpwm_plan.tag.epoch == sense_epoch);
+  end
 
   wv_dist u_dist (
       .clk                (clk),
       .rst_n              (core_rst_n),
       .cfg                (regs_cfg),
       .switching          (ref_switching),
-      .restart            (1'b0),
+      .restart            (dist_restart),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (bal_dist_trim),
       .cal_dist_scale     (regs_cfg.scale),
@@ -305,11 +413,14 @@ module wv_top
       .tb_period_start       (tb_period_start),
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
-      .dist_dpwm_plan        (dist_dpwm_plan),
+      .dist_dpwm_plan        (dist_dpwm_plan_kept),
+      .phase_dpwm_diode      (phase_diode),
+      .phase_dpwm_restart    (phase_restart),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
       .dpwm_edge_write       (dpwm_edge_write),
+      .dpwm_sense_on_edge    (dpwm_sense_on_edge),
       .dpwm_rst_safe         (dpwm_rst_safe),
       .dpwm_guard_corrections(status.guard_corrections),
       .pwm                   (pwm),
@@ -350,13 +461,12 @@ module wv_top
   // Register windows and interrupt bits of units not in this build
   assign regs_ext_rsp[SlotCal]       = '0;
   assign regs_ext_rsp[SlotNlt]       = '0;
-  assign regs_ext_rsp[SlotPhase]     = '0;
   assign regs_ext_rsp[SlotBal]       = '0;
   assign regs_ext_rsp[SlotProt]      = '0;
   assign regs_ext_rsp[SlotFaultLog]  = '0;
   assign regs_ext_rsp[SlotTelem]     = '0;
   assign regs_ext_rsp[SlotSpare]     = '0;
-  assign ext_regs_irq_set            = '0;
+  assign ext_regs_irq_set            = ExtIrqW'({phase_irq_diode, phase_irq_count} << 4);
 
   // The calibration engine drives the replica ring. Until then the scale and
   // high time come from registers and the ring stays off.
@@ -372,10 +482,12 @@ module wv_top
   // ring_out: consumed by the delay-line calibration engine
   // stage_fault_n: consumed by protection
   // sense_phase_current: consumed by active balance and protection
-  // dpwm_edge_write: latency observation point for the testbench
+  // dpwm_edge_write, sense_light_update: observation points for the testbench
+  // dpwm_sense_on_edge: only phase 0 feeds the light-load average
   logic unused_inputs;
   assign unused_inputs = ^{ring_out, stage_fault_n, sense_phase_current, dpwm_edge_write,
-                           regs_ext_bus};
+                           regs_ext_bus, sense_light_update,
+                           dpwm_sense_on_edge[NumPhases-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

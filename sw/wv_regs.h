@@ -39,7 +39,9 @@
 #define WV_IRQ_SENSE_FAULT_SHIFT       2u
 #define WV_IRQ_RESIDUE_ERROR_SHIFT     3u
 #define WV_IRQ_TARGET_CLAMPED_SHIFT    4u
-#define WV_IRQ_ALL_MASK                0x1Fu
+#define WV_IRQ_PH_COUNT_SHIFT          12u
+#define WV_IRQ_PH_DIODE_SHIFT          13u
+#define WV_IRQ_ALL_MASK                0x301Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -192,5 +194,59 @@
 #define WV_TEMP                        0x358u
 #define WV_TEMP_MASK                   0xFFFu
 #define WV_OBSERVE_RESET               0x00000000u
+
+/* PHASE MANAGER WINDOW, direct */
+#define WV_PH_CTRL                     0x600u
+#define WV_PH_CTRL_RESET               0x00000000u
+#define WV_PH_CTRL_AUTO_SHIFT          0u
+#define WV_PH_CTRL_AUTO_MASK           0x1u
+#define WV_PH_CTRL_UNDERSHOOT_ADD_SHIFT 1u
+#define WV_PH_CTRL_UNDERSHOOT_ADD_MASK 0x1u
+#define WV_PH_CTRL_DIODE_SHIFT         2u
+#define WV_PH_CTRL_DIODE_MASK          0x1u
+
+#define WV_PH_TIMING                   0x604u
+#define WV_PH_TIMING_RESET             0x00041001u
+#define WV_PH_TIMING_MIN_COUNT_SHIFT   0u
+#define WV_PH_TIMING_MIN_COUNT_MASK    0xFu
+#define WV_PH_TIMING_DWELL_SHIFT       8u
+#define WV_PH_TIMING_DWELL_MASK        0xFFu
+#define WV_PH_TIMING_FILTER_SHIFT_SHIFT 16u
+#define WV_PH_TIMING_FILTER_SHIFT_MASK 0xFu
+
+#define WV_PH_STATUS                   0x608u
+#define WV_PH_STATUS_RESET             0x00000101u
+#define WV_PH_STATUS_COUNT_SHIFT       0u
+#define WV_PH_STATUS_COUNT_MASK        0xFu
+#define WV_PH_STATUS_TARGET_SHIFT      8u
+#define WV_PH_STATUS_TARGET_MASK       0xFu
+#define WV_PH_STATUS_DIODE_SHIFT       16u
+#define WV_PH_STATUS_DIODE_MASK        0x1u
+
+/* filtered total current, sign-extended */
+#define WV_PH_LEVEL                    0x60Cu
+
+#define WV_PH_DIODE_LEVEL              0x610u
+#define WV_PH_DIODE_LEVEL_RESET        0x00000000u
+#define WV_PH_DIODE_LEVEL_ENTER_SHIFT  0u
+#define WV_PH_DIODE_LEVEL_ENTER_MASK   0xFFFFu
+#define WV_PH_DIODE_LEVEL_EXIT_SHIFT   16u
+#define WV_PH_DIODE_LEVEL_EXIT_MASK    0xFFFFu
+
+#define WV_PH_LIGHT_CURRENT            0x614u
+#define WV_PH_LIGHT_CURRENT_MASK       0xFFFFu
+
+/* PH_ADDn for n = 0 to 6, PH_SHEDn for n = 1 to 7 */
+#define WV_PH_ADD(n)                   (0x620u + 4u * (n))
+#define WV_PH_ADD_RESET                0x0003FFFFu
+#define WV_PH_SHED(n)                  (0x640u + 4u * (n))
+#define WV_PH_SHED_RESET               0x00000000u
+#define WV_PH_THRESHOLD_MASK           0x3FFFFu
+
+/* counters, read only, 16 bits, saturating */
+#define WV_PH_ADDS                     0x680u
+#define WV_PH_SHEDS                    0x684u
+#define WV_PH_RESTARTS                 0x688u
+#define WV_PH_DIODE_ENTRIES            0x68Cu
 
 #endif

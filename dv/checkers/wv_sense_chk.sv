@@ -115,10 +115,12 @@ module wv_sense_chk
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    run && seen_q && sense_comp_vtok.valid |-> sense_comp_vtok.tag.subcycle == expected_subcycle);
+    run && seen_q && sense_comp_vtok.valid && sense_comp_vtok.tag.epoch == last_tag_q.epoch
+    |-> sense_comp_vtok.tag.subcycle == expected_subcycle);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    run && seen_q && sense_comp_vtok.valid && !sense_comp_vtok.tag.apply
+    run && seen_q && sense_comp_vtok.valid && sense_comp_vtok.tag.subcycle != '0
+    && sense_comp_vtok.tag.epoch == last_tag_q.epoch
     |-> sense_comp_vtok.tag.count == last_tag_q.count);
 
   // TIMEBASE ARM

@@ -55,7 +55,7 @@ module wv_timebase_chk
       running
   ) && tb_count != $past(
       tb_count
-  ) |-> tb_period_start && tb_apply_done);
+  ) |-> tb_period_start);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running |-> tb_ready && $stable(tb_starts));
 

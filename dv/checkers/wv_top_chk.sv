@@ -25,6 +25,7 @@ module wv_top_chk
     input vtok_t                           sense_comp_vtok,
     input utok_t                           comp_comb_utok,
     input plan_t                           dist_dpwm_plan,
+    input logic                            sense_epoch,
     input logic                            dpwm_edge_write
 );
 
@@ -81,8 +82,10 @@ module wv_top_chk
   vtok_reaches_comb_in_four :
   assert property (@(posedge clk) disable iff (!core_rst_n || !started)
                    sense_comp_vtok.valid |-> ##4 comp_comb_utok.valid);
+  // A plan requested before a grid restart is dropped
   edge_write_with_plan :
-  assert property (@(posedge clk) disable iff (!core_rst_n || !started) dpwm_edge_write == dist_dpwm_plan.valid);
+  assert property (@(posedge clk) disable iff (!core_rst_n || !started)
+                   dpwm_edge_write == (dist_dpwm_plan.valid && dist_dpwm_plan.tag.epoch == sense_epoch));
   one_mod_phase_per_plan :
   assert property (@(posedge clk) disable iff (!core_rst_n || !started)
                    dist_dpwm_plan.valid |-> mod_phases(
@@ -119,5 +122,6 @@ bind wv_top wv_top_chk u_wv_top_chk (
     .sense_comp_vtok(sense_comp_vtok),
     .comp_comb_utok (comp_comb_utok),
     .dist_dpwm_plan (dist_dpwm_plan),
+    .sense_epoch    (sense_epoch),
     .dpwm_edge_write(dpwm_edge_write)
 );

@@ -33,6 +33,7 @@ module tb_sense;
   logic regs_apply_req;
   logic sense_tb_apply_arm;
   count_t sense_tb_apply_count;
+  logic sense_tb_apply_full;
   tick_t tb_tick;
   phase_t tb_subcycle;
   logic tb_sub_start;
@@ -84,6 +85,12 @@ module tb_sense;
       .regs_apply_req        (regs_apply_req),
       .sense_tb_apply_arm    (sense_tb_apply_arm),
       .sense_tb_apply_count  (sense_tb_apply_count),
+      .sense_tb_apply_full   (sense_tb_apply_full),
+      .phase_sense_follow    (1'b0),
+      .phase_sense_diode     (1'b0),
+      .phase_sense_restart   (1'b0),
+      .sense_epoch           (),
+      .dpwm_sense_on_edge    (1'b0),
       .tb_tick               (tb_tick),
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
@@ -115,6 +122,8 @@ module tb_sense;
       .sense_phase_current   (phase_current),
       .sense_total_current   (total_current),
       .sense_current_update  (current_update),
+      .sense_light_current   (),
+      .sense_light_update    (),
       .sense_vin             (vin),
       .sense_temp            (temp),
       .sense_v_unblanked     (v_unblanked),
@@ -238,6 +247,9 @@ module tb_sense;
       .count               (cfg.count),
       .sense_tb_apply_arm  (sense_tb_apply_arm),
       .sense_tb_apply_count(sense_tb_apply_count),
+      .sense_tb_apply_full (sense_tb_apply_full),
+      .phase_tb_restart    (1'b0),
+      .phase_tb_restart_count(count_t'(1)),
       .tb_tick             (rt_tick),
       .tb_subcycle         (rt_subcycle),
       .tb_sub_start        (rt_sub_start),

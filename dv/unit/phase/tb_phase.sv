@@ -1,0 +1,501 @@
+// Unit testbench of the phase manager and its registers against a model written from the spec.
+module tb_phase;
+  import wv_pkg::*;
+  import wv_phase_pkg::*;
+
+  localparam longint WatchdogCycles = 3_000_000;
+  localparam int Period = 64;
+
+  // CLOCK, RESET AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  regbus_t bus;
+  regrsp_t rsp;
+  phase_cfg_t cfg_phase;
+  phase_status_t status;
+  count_t cfg_count;
+  count_t cfg_populated;
+  logic switching;
+  logic soft_start;
+  logic period_start;
+  logic apply_done;
+  count_t tb_count;
+  cur_total_t current;
+  logic undershoot;
+
+  count_t phase_count;
+  logic phase_follow;
+  logic phase_restart;
+  logic phase_diode;
+  cur_total_t phase_level;
+  logic irq_count;
+  logic irq_diode;
+
+  wv_regs_phase u_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .regs_ext_bus(bus),
+      .regs_ext_rsp(rsp),
+      .cfg_phase   (cfg_phase),
+      .phase_status(status)
+  );
+
+  wv_phase dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_phase           (cfg_phase),
+      .cfg_count           (cfg_count),
+      .cfg_populated       (cfg_populated),
+      .switching           (switching),
+      .ref_soft_start      (soft_start),
+      .tb_period_start     (period_start),
+      .tb_apply_done       (apply_done),
+      .tb_count            (tb_count),
+      .sense_total_current (current),
+      .nlt_phase_undershoot(undershoot),
+      .nlt_force_on        (1'b0),
+      .phase_count         (phase_count),
+      .phase_follow        (phase_follow),
+      .phase_restart       (phase_restart),
+      .phase_restart_count (),
+      .phase_diode         (phase_diode),
+      .phase_level         (phase_level),
+      .phase_target        (status.target),
+      .phase_adds          (status.adds),
+      .phase_sheds         (status.sheds),
+      .phase_restarts      (status.restarts),
+      .phase_diode_entries (status.diode_entries),
+      .phase_irq_count     (irq_count),
+      .phase_irq_diode     (irq_diode)
+  );
+
+  assign status.count = tb_count;
+  assign status.diode = phase_diode;
+  assign status.level = phase_level;
+  assign status.light_current = 16'sd1234;
+
+  // ERRORS
+  int errors = 0;
+  longint cycles = 0;
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("ERROR at cycle %0d: %s", cycles, what);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > WatchdogCycles) begin
+      $display("ERROR watchdog expired");
+      $display("RESULT FAIL");
+      $finish;
+    end
+  end
+
+  // REGISTER ACCESS
+  localparam logic [RegAddrW-1:0] Window = ExtBase + RegAddrW'(int'(SlotPhase) << ExtWordW);
+
+  task automatic reg_write(input int word, input logic [31:0] data);
+    @(negedge clk);
+    bus.write = 1'b1;
+    bus.addr  = Window + RegAddrW'(word);
+    bus.wdata = data;
+    @(negedge clk);
+    bus.write = 1'b0;
+  endtask
+
+  task automatic reg_read(input int word, output logic [31:0] value, output bit mapped,
+                         output bit read_only);
+    bus.setup_addr = Window + RegAddrW'(word);
+    #1;
+    mapped = rsp.mapped;
+    read_only = rsp.read_only;
+    value = rsp.rdata;
+  endtask
+
+  // MODEL
+  // Cycle model of the spec: filter at each period start, decision on the
+  // next clock, diode emulation at period starts, restart a clock after the
+  // undershoot.
+  longint m_filter;
+  int m_target;
+  int m_dwell;
+  bit m_dwell_up;
+  bit m_evaluate;
+  bit m_light;
+  bit m_restart;
+  int m_populated;
+  int m_last_count;
+  int m_adds;
+  int m_sheds;
+  int m_restarts;
+  int m_entries;
+  bit m_diode_prev;
+
+  function automatic int legal(input int value);
+    return value < 1 ? 1 : value > NumPhases ? NumPhases : value;
+  endfunction
+
+  function automatic longint level_of(input longint filter);
+    return filter >>> FilterFracW;
+  endfunction
+
+  function automatic bit model_diode();
+    return cfg_phase.diode && switching && (soft_start || (m_light && tb_count == 1));
+  endfunction
+
+  task automatic model_step();
+    int hi, lo, n, need, next_dwell;
+    bit up, down, decide, take_up, take_down, settled, moved, request;
+    longint level;
+    hi = m_populated;
+    lo = legal(int'(cfg_phase.min_count));
+    if (lo > hi) lo = hi;
+    n = int'(tb_count);
+    level = level_of(m_filter);
+    up = level > longint'(cfg_phase.add[n-1]) && n < hi;
+    down = level < longint'(cfg_phase.shed[n-1]) && n > lo;
+    decide = cfg_phase.auto_count && switching && !soft_start && m_evaluate;
+    settled = m_target == n;
+    moved = n != m_last_count;
+    need = cfg_phase.dwell == 0 ? 1 : int'(cfg_phase.dwell);
+    next_dwell = (m_dwell_up == up) ? m_dwell + 1 : 1;
+    take_up = decide && settled && up && next_dwell >= need;
+    take_down = decide && settled && !up && down && next_dwell >= need;
+    request = undershoot && switching && cfg_phase.undershoot_add && n < hi;
+
+    // diode emulation, before the filter moves
+    if (!cfg_phase.diode || !switching || n != 1) m_light = 0;
+    else if (period_start) m_light = m_light ? (level <= longint'(cfg_phase.diode_exit))
+                                             : (level < longint'(cfg_phase.diode_enter));
+
+    if (take_up) m_adds++;
+    if (take_down) m_sheds++;
+    if (m_restart) m_restarts++;
+
+    if (!cfg_phase.auto_count || !switching || moved || !settled || take_up || take_down)
+      m_dwell = 0;
+    else if (decide && (up || down)) begin
+      m_dwell = next_dwell;
+      m_dwell_up = up;
+    end else if (decide) m_dwell = 0;
+
+    if (!cfg_phase.auto_count) m_target = n;
+    else if (!switching) begin
+      m_target = legal(int'(cfg_count));
+      if (m_target > hi) m_target = hi;
+      if (m_target < lo) m_target = lo;
+    end else if (request) m_target = hi;
+    else if (take_up) m_target++;
+    else if (take_down) m_target--;
+    else if (m_evaluate && m_target > hi) m_target = hi;
+    else if (m_evaluate && m_target < lo) m_target = lo;
+
+    if (!switching) m_filter = 0;
+    else if (period_start) begin
+      longint target_value;
+      target_value = longint'(current) <<< FilterFracW;
+      m_filter = m_filter + ((target_value - m_filter) >>> cfg_phase.filter_shift);
+    end
+    m_evaluate = switching && period_start;
+    m_restart = request;
+    if (!switching || apply_done) m_populated = legal(int'(cfg_populated));
+    m_last_count = n;
+  endtask
+
+  // The diode output and its entry count are combinational views of the
+  // state, compared before the clock edge.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit expected_diode;
+      expected_diode = model_diode();
+      check(phase_diode == expected_diode, $sformatf("diode %0b, model %0b", phase_diode,
+                                                     expected_diode));
+      check(irq_diode == (expected_diode != m_diode_prev), "diode interrupt");
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit diode_now;
+      diode_now = model_diode();
+      if (diode_now && !m_diode_prev) m_entries++;
+      m_diode_prev = diode_now;
+      model_step();
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      check(int'(dut.target_q) == m_target, $sformatf("target %0d, model %0d", dut.target_q,
+                                                      m_target));
+      check(phase_count == (cfg_phase.auto_count ? count_t'(m_target) : cfg_count),
+            "count output");
+      check(phase_follow == cfg_phase.auto_count, "follow");
+      check(longint'(phase_level) == level_of(m_filter), $sformatf(
+            "level %0d, model %0d", phase_level, level_of(m_filter)));
+      check(phase_restart == m_restart, "restart");
+      check(int'(status.adds) == m_adds && int'(status.sheds) == m_sheds
+            && int'(status.restarts) == m_restarts && int'(status.diode_entries) == m_entries,
+            "counters");
+    end
+  end
+
+  // LOOP STAND-IN
+  // N in force follows the requested count at a period start one to two
+  // periods later, as the V scheduler and timebase do.
+  int tick = 0;
+  int pending_delay = -1;
+  bit force_restart_count = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tick <= 0;
+      period_start <= 1'b0;
+      tb_count <= count_t'(1);
+      pending_delay = -1;
+    end else if (!switching) begin
+      tick <= 0;
+      period_start <= 1'b0;
+      tb_count <= count_t'(legal(int'(phase_count)));
+      pending_delay = -1;
+    end else if (phase_restart) begin
+      tick <= 1;
+      period_start <= 1'b1;
+      tb_count <= dut.populated_q;
+      pending_delay = -1;
+    end else begin
+      tick <= (tick + 1) % Period;
+      period_start <= (tick + 1) % Period == 0;
+      if ((tick + 1) % Period == 0) begin
+        if (pending_delay == 0) begin
+          tb_count <= count_t'(legal(int'(phase_count)));
+          pending_delay = -1;
+        end else if (pending_delay > 0) pending_delay--;
+        else if (phase_follow && legal(int'(phase_count)) != int'(tb_count))
+          pending_delay = $urandom_range(0, 1);
+      end
+    end
+  end
+
+  // STIMULUS
+  int level_seen[NumPhases+1];
+
+  // Stimulus moves on falling edges only, away from the flops
+  task automatic wait_periods(input int count);
+    repeat (count * Period) @(negedge clk);
+  endtask
+
+  task automatic set_thresholds();
+    // Add at 100 per phase in force, shed at 80 per phase below
+    for (int n = 1; n < NumPhases; n++) reg_write(8 + n - 1, 32'(100 * 16 * n));
+    for (int n = 2; n <= NumPhases; n++) reg_write(16 + n - 1, 32'(80 * 16 * (n - 1)));
+  endtask
+
+  task automatic check_registers();
+    bit mapped, read_only;
+    logic [31:0] value;
+    reg_read(0, value, mapped, read_only);
+    check(mapped && !read_only && value == 0, "PH_CTRL reset");
+    reg_read(1, value, mapped, read_only);
+    check(mapped && value == 32'h0004_1001, $sformatf("PH_TIMING reset %08x", value));
+    reg_read(8, value, mapped, read_only);
+    check(mapped && value == 32'h3FFFF, "PH_ADD0 reset");
+    reg_read(15, value, mapped, read_only);
+    check(!mapped, "PH_ADD7 unmapped");
+    reg_read(16, value, mapped, read_only);
+    check(!mapped, "PH_SHED0 unmapped");
+    reg_read(17, value, mapped, read_only);
+    check(mapped && value == 0, "PH_SHED1 reset");
+    reg_read(5, value, mapped, read_only);
+    check(mapped && read_only && value == 32'd1234, "PH_LIGHT_CURRENT");
+    reg_read(2, value, mapped, read_only);
+    check(mapped && read_only, "PH_STATUS read only");
+    reg_read(6, value, mapped, read_only);
+    check(!mapped, "word 6 unmapped");
+    reg_read(63, value, mapped, read_only);
+    check(!mapped, "word 63 unmapped");
+    reg_write(4, 32'h0123_0045);
+    reg_read(4, value, mapped, read_only);
+    check(value == 32'h0123_0045, "PH_DIODE_LEVEL read back");
+    reg_write(17, 32'hFFFF_FFFF);
+    reg_read(17, value, mapped, read_only);
+    check(value == 32'h3FFFF, "PH_SHED1 width");
+  endtask
+
+  task automatic ramp_current(input int from, input int to, input int periods);
+    for (int p = 0; p <= periods; p++) begin
+      current = cur_total_t'(from + (to - from) * p / periods);
+      wait_periods(1);
+      level_seen[int'(tb_count)]++;
+    end
+  endtask
+
+  initial begin
+    bit mapped, read_only;
+    logic [31:0] value;
+    int adds_before;
+    bus = '0;
+    cfg_count = count_t'(2);
+    cfg_populated = count_t'(8);
+    switching = 1'b0;
+    soft_start = 1'b0;
+    apply_done = 1'b0;
+    current = '0;
+    undershoot = 1'b0;
+    m_filter = 0;
+    m_target = 1;
+    m_dwell = 0;
+    m_dwell_up = 0;
+    m_evaluate = 0;
+    m_light = 0;
+    m_restart = 0;
+    m_populated = 8;
+    m_last_count = 1;
+    m_adds = 0;
+    m_sheds = 0;
+    m_restarts = 0;
+    m_entries = 0;
+    m_diode_prev = 0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    check_registers();
+    set_thresholds();
+
+    // Automatic shedding off: N is left to COUNT
+    switching = 1'b1;
+    ramp_current(0, 900 * 16, 40);
+    check(status.adds == 0 && tb_count == count_t'(2), "no decision with AUTO off");
+
+    // Up through every N and back down, dwell 4, shift 2
+    reg_write(1, 32'h0002_0401);
+    reg_write(0, 32'h1);
+    ramp_current(900 * 16, 0, 200);
+    ramp_current(0, 900 * 16, 200);
+    ramp_current(900 * 16, 0, 200);
+    for (int n = 1; n <= NumPhases; n++) check(level_seen[n] > 0, $sformatf("N = %0d never seen", n));
+    check(tb_count == count_t'(1), "back at one phase");
+
+    // Minimum count and a populated limit
+    reg_write(1, 32'h0002_0103);
+    ramp_current(0, 0, 20);
+    check(tb_count == count_t'(3), "held at the minimum count");
+    cfg_populated = count_t'(5);
+    @(negedge clk);
+    apply_done = 1'b1;
+    @(negedge clk);
+    apply_done = 1'b0;
+    ramp_current(0, 900 * 16, 60);
+    check(tb_count == count_t'(5), "held at the populated count");
+
+    // Soft start blocks decisions, and the undershoot restart without and with its enable
+    soft_start = 1'b1;
+    ramp_current(900 * 16, 0, 30);
+    check(tb_count == count_t'(5), "no decision in soft start");
+    soft_start = 1'b0;
+    ramp_current(0, 0, 60);
+    check(tb_count == count_t'(3), "shed after soft start");
+    @(negedge clk);
+    undershoot = 1'b1;
+    @(negedge clk);
+    undershoot = 1'b0;
+    check(status.restarts == 0, "no restart without its enable");
+    reg_write(0, 32'h3);
+    for (int k = 0; k < 6; k++) begin
+      wait_periods(2);
+      repeat ($urandom_range(0, Period - 1)) @(negedge clk);
+      undershoot = 1'b1;
+      @(negedge clk);
+      undershoot = 1'b0;
+      repeat (3) @(negedge clk);
+      check(tb_count == count_t'(5), "restart to the populated count");
+      wait_periods(15);
+    end
+    check(status.restarts != 0, "restart taken");
+
+    // Diode emulation at one phase, with hysteresis, and through soft start
+    reg_write(1, 32'h0002_0101);
+    reg_write(4, {16'd300, 16'd200});
+    reg_write(0, 32'h5);
+    ramp_current(0, 0, 60);
+    check(tb_count == count_t'(1) && phase_diode, "diode emulation at light load");
+    ramp_current(150, 350, 20);
+    ramp_current(350, 100, 20);
+    ramp_current(100, 1500, 20);
+    check(!phase_diode, "diode emulation left above the exit level");
+    switching = 1'b0;
+    repeat (10) @(negedge clk);
+    switching = 1'b1;
+    soft_start = 1'b1;
+    current = 16'sd5000;
+    wait_periods(20);
+    check(phase_diode, "diode emulation held through soft start");
+    soft_start = 1'b0;
+    wait_periods(4);
+
+    // Random traffic with every setting moving
+    adds_before = int'(status.adds);
+    for (int k = 0; k < 400; k++) begin
+      int pick;
+      pick = $urandom_range(0, 9);
+      if (pick == 0) reg_write(1, {12'd0, 4'($urandom_range(0, 6)), 8'($urandom_range(0, 5)), 4'd0,
+                                    4'($urandom_range(0, 9))});
+      else if (pick == 1) reg_write(0, 32'($urandom_range(0, 7)));
+      else if (pick == 2) reg_write(4, {16'($urandom_range(0, 400)), 16'($urandom_range(0, 400))});
+      else if (pick == 3) soft_start = 1'($urandom_range(0, 3) == 0);
+      else if (pick == 4) begin
+        @(negedge clk);
+        undershoot = 1'b1;
+        @(negedge clk);
+        undershoot = 1'b0;
+      end else if (pick == 5 && $urandom_range(0, 9) == 0) begin
+        switching = 1'b0;
+        cfg_count = count_t'($urandom_range(0, 9));
+        cfg_populated = count_t'($urandom_range(1, 8));
+        repeat ($urandom_range(1, 20)) @(negedge clk);
+        switching = 1'b1;
+      end
+      current = cur_total_t'($urandom_range(0, 1000 * 16));
+      repeat ($urandom_range(1, 3 * Period)) @(negedge clk);
+    end
+    check(int'(status.adds) > adds_before, "random traffic added phases");
+
+    $display("adds %0d sheds %0d restarts %0d diode entries %0d", status.adds, status.sheds,
+             status.restarts, status.diode_entries);
+
+    // reset under traffic, then the register reset values again
+    @(negedge clk);
+    rst_n = 1'b0;
+    m_filter = 0;
+    m_target = 1;
+    m_dwell = 0;
+    m_evaluate = 0;
+    m_light = 0;
+    m_restart = 0;
+    m_populated = 8;
+    m_last_count = 1;
+    m_adds = 0;
+    m_sheds = 0;
+    m_restarts = 0;
+    m_entries = 0;
+    m_diode_prev = 0;
+    switching = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    reg_read(0, value, mapped, read_only);
+    check(value == 0, "PH_CTRL after reset");
+
+    if (errors == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

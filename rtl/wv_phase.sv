@@ -1,0 +1,257 @@
+// Phase manager: N selection, immediate add and diode emulation.
+module wv_phase
+  import wv_pkg::*;
+  import wv_phase_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  phase_cfg_t        cfg_phase,
+    input  count_t            cfg_count,             // staged COUNT
+    input  count_t            cfg_populated,         // staged POPULATED
+    input  logic              switching,
+    input  logic              ref_soft_start,
+    input  logic              tb_period_start,
+    input  logic              tb_apply_done,
+    input  count_t            tb_count,
+    input  cur_total_t        sense_total_current,
+    input  logic              nlt_phase_undershoot,
+    input  logic              nlt_force_on,
+    output count_t            phase_count,           // N for the timebase and V scheduler
+    output logic              phase_follow,          // N follows phase_count without an apply
+    output logic              phase_restart,
+    output count_t            phase_restart_count,   // N in force after a restart
+    output logic              phase_diode,
+    output cur_total_t        phase_level,
+    output count_t            phase_target,
+    output logic       [15:0] phase_adds,
+    output logic       [15:0] phase_sheds,
+    output logic       [15:0] phase_restarts,
+    output logic       [15:0] phase_diode_entries,
+    output logic              phase_irq_count,
+    output logic              phase_irq_diode
+);
+
+  typedef logic signed [FilterW-1:0] filter_t;
+  typedef logic signed [FilterW:0] filter_diff_t;
+
+  function automatic count_t legal_count(input count_t value);
+    if (value == '0) begin
+      legal_count = count_t'(1);
+    end else if (value > count_t'(NumPhases)) begin
+      legal_count = count_t'(NumPhases);
+    end else begin
+      legal_count = value;
+    end
+  endfunction
+
+  // LIMITS
+  count_t populated_q;
+  count_t limit_high;
+  count_t limit_low;
+  count_t start_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      populated_q <= count_t'(NumPhases);
+    end else if (!switching || tb_apply_done) begin
+      populated_q <= legal_count(cfg_populated);
+    end
+  end
+
+  count_t min_legal;
+  count_t start_legal;
+
+  assign min_legal = legal_count(cfg_phase.min_count);
+  assign start_legal = legal_count(cfg_count);
+  assign limit_high = populated_q;
+  assign limit_low = (min_legal > limit_high) ? limit_high : min_legal;
+  assign start_count = (start_legal > limit_high) ? limit_high
+                     : (start_legal < limit_low) ? limit_low : start_legal;
+
+  // CURRENT FILTER
+  filter_t filter_q;
+  filter_diff_t filter_step;
+  logic evaluate_q;  // clock after a filter update
+
+  assign filter_step = (filter_diff_t'({sense_total_current, FilterFracW'(0)})
+                        - filter_diff_t'(filter_q)) >>> cfg_phase.filter_shift;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filter_q <= '0;
+    end else if (!switching) begin
+      filter_q <= '0;
+    end else if (tb_period_start) begin
+      filter_q <= filter_t'(filter_diff_t'(filter_q) + filter_step);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evaluate_q <= 1'b0;
+    end else begin
+      evaluate_q <= switching && tb_period_start;
+    end
+  end
+
+  assign phase_level = cur_total_t'(filter_q >>> FilterFracW);
+
+  // COMPARISONS
+  localparam int unsigned CompareW = CurTotW + 1;
+
+  typedef logic signed [CompareW-1:0] compare_t;
+
+  phase_t row;
+  logic   above_add;
+  logic   below_shed;
+  logic   want_up;
+  logic   want_down;
+
+  assign row = phase_t'(tb_count - count_t'(1));
+  assign above_add = compare_t'(phase_level) > compare_t'({1'b0, cfg_phase.add[row]});
+  assign below_shed = compare_t'(phase_level) < compare_t'({1'b0, cfg_phase.shed[row]});
+  assign want_up = above_add && (tb_count < limit_high);
+  assign want_down = below_shed && (tb_count > limit_low);
+
+  // DWELL AND TARGET
+  count_t target_q;
+  count_t last_count_q;
+  logic [DwellW-1:0] dwell_q;
+  logic dwell_up_q;  // direction being counted
+  logic decide;
+  logic count_moved;
+  logic settled;
+  logic [DwellW-1:0] dwell_next;
+  logic [DwellW-1:0] dwell_need;
+  logic take_up;
+  logic take_down;
+
+  assign decide = cfg_phase.auto_count && switching && !ref_soft_start && !nlt_force_on
+                  && evaluate_q;
+  assign count_moved = tb_count != last_count_q;
+  assign settled = target_q == tb_count;
+  assign dwell_need = (cfg_phase.dwell == '0) ? DwellW'(1) : cfg_phase.dwell;
+  assign dwell_next = (dwell_up_q == want_up) ? dwell_q + DwellW'(1) : DwellW'(1);
+  assign take_up = decide && settled && want_up && (dwell_next >= dwell_need);
+  assign take_down = decide && settled && !want_up && want_down && (dwell_next >= dwell_need);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_count_q <= count_t'(1);
+    end else begin
+      last_count_q <= tb_count;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dwell_q    <= '0;
+      dwell_up_q <= 1'b0;
+    end else if (!cfg_phase.auto_count || !switching || count_moved || !settled
+                 || take_up || take_down) begin
+      dwell_q <= '0;
+    end else if (decide && (want_up || want_down)) begin
+      dwell_q    <= dwell_next;
+      dwell_up_q <= want_up;
+    end else if (decide) begin
+      dwell_q <= '0;
+    end
+  end
+
+  logic restart_request;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target_q <= count_t'(1);
+    end else if (!cfg_phase.auto_count) begin
+      target_q <= tb_count;
+    end else if (!switching) begin
+      target_q <= start_count;
+    end else if (restart_request) begin
+      target_q <= limit_high;
+    end else if (take_up) begin
+      target_q <= target_q + count_t'(1);
+    end else if (take_down) begin
+      target_q <= target_q - count_t'(1);
+    end else if (evaluate_q && (target_q > limit_high)) begin
+      target_q <= limit_high;
+    end else if (evaluate_q && (target_q < limit_low)) begin
+      target_q <= limit_low;
+    end
+  end
+
+  assign phase_count = cfg_phase.auto_count ? target_q : cfg_count;
+  assign phase_follow = cfg_phase.auto_count;
+  assign phase_target = target_q;
+
+  // IMMEDIATE ADD
+  assign restart_request = nlt_phase_undershoot && switching && cfg_phase.undershoot_add
+                           && (tb_count < limit_high);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_restart <= 1'b0;
+    end else begin
+      phase_restart <= restart_request;
+    end
+  end
+
+  assign phase_restart_count = populated_q;
+
+  // DIODE EMULATION
+  logic light_q;
+  logic light_next;
+
+  assign light_next = light_q ? (compare_t'(phase_level) <= compare_t'({1'b0, cfg_phase.diode_exit}))
+                              : (compare_t'(phase_level) < compare_t'({1'b0, cfg_phase.diode_enter}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      light_q <= 1'b0;
+    end else if (!cfg_phase.diode || !switching || (tb_count != count_t'(1))) begin
+      light_q <= 1'b0;
+    end else if (tb_period_start) begin
+      light_q <= light_next;
+    end
+  end
+
+  assign phase_diode = cfg_phase.diode && switching
+                       && (ref_soft_start || (light_q && (tb_count == count_t'(1))));
+
+  // COUNTERS AND INTERRUPTS
+  logic diode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diode_q <= 1'b0;
+    end else begin
+      diode_q <= phase_diode;
+    end
+  end
+
+  assign phase_irq_count = phase_restart || (cfg_phase.auto_count && switching && count_moved);
+  assign phase_irq_diode = phase_diode != diode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_adds          <= '0;
+      phase_sheds         <= '0;
+      phase_restarts      <= '0;
+      phase_diode_entries <= '0;
+    end else begin
+      if (take_up && phase_adds != '1) begin
+        phase_adds <= phase_adds + 16'd1;
+      end
+      if (take_down && phase_sheds != '1) begin
+        phase_sheds <= phase_sheds + 16'd1;
+      end
+      if (phase_restart && phase_restarts != '1) begin
+        phase_restarts <= phase_restarts + 16'd1;
+      end
+      if (phase_diode && !diode_q && phase_diode_entries != '1) begin
+        phase_diode_entries <= phase_diode_entries + 16'd1;
+      end
+    end
+  end
+
+endmodule
