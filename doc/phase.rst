@@ -164,7 +164,9 @@ While diode emulation is on at N = 1, the light-load average replaces the
 midpoint sum as the total current, so the filter, the load line and the
 CURRENT register all see it. We require it to be within 10% of the plant's
 mean inductor current, or 32 (2 I-ADC LSB) in 1/16 I-ADC LSB, whichever is
-larger, when both are averaged over 16 pulses in steady state.
+larger. Both are averaged over the same 16 pulses in steady state, from an on
+edge of phase 0 to the 16th after it, with each rebuilt value weighted by
+its T.
 
 Status and interrupts
 ---------------------
