@@ -80,7 +80,8 @@ First review
        for up to 7.7 us.
      - high
      - An undershoot restarts the grid at once with every populated phase.
-     - Not built yet (transient path and phase manager).
+     - top_phase_restart (the undershoot pulse is forced, because the
+       transient path is not built yet, so its force-on is not covered)
    * - Pulse skipping at even N skips the same phases forever.
      - high
      - Slot ownership rotates by one on each skipped newest pulse.
@@ -90,7 +91,8 @@ First review
      - medium
      - Newest Mod pulses are sampled at half their planned length. The
        diode-emulation average is rebuilt from the midpoint.
-     - sense_current (midpoint sampling). The diode-emulation average is not built yet (light-load operation).
+     - sense_current (midpoint sampling), top_phase (diode-emulation average
+       against the plant at P = 64 and 256)
    * - The comb held forced samples at event release, and an N change
        refilled it with the compensator output.
      - medium
@@ -144,7 +146,8 @@ Second review
      - At a restart the shed phases turn on at once, and a phase that turned
        on less than P ticks ago passes over its new slots until P ticks have
        elapsed.
-     - Not built yet (phase manager). The rule is in the specification.
+     - top_phase_restart (pin monitor of the two-edge rule against P at each
+       restart, one of them 7 ticks after an on edge at N = 2, P = 64)
    * - Asynchronous reset changes the inputs of the output stage while it
        still times a pulse, which can give a runt pulse.
      - high

@@ -240,6 +240,7 @@ module tb_top;
       .dpwm_sense_pending(dut.dpwm_sense_pending),
       .tb_sub_start      (dut.tb_sub_start),
       .tb_subcycle       (dut.tb_subcycle),
+      .phase_restart     (dut.phase_restart),
       .high_ticks_sum    (high_ticks_sum)
   );
 
@@ -920,6 +921,186 @@ module tb_top;
   endtask
 
 
+  // PHASE MANAGER
+  // Thresholds in 1/16 I-ADC LSB at 0.125 A per LSB, so 128 per ampere. A
+  // phase is added above 8 A per phase in force and shed below 6 A per
+  // remaining phase.
+  task automatic phase_thresholds();
+    for (int n = 1; n < NumPhases; n++) reg_write(12'h620 + 12'(4 * (n - 1)), 32'(1024 * n));
+    for (int n = 2; n <= NumPhases; n++) reg_write(12'h640 + 12'(4 * (n - 1)), 32'(768 * (n - 1)));
+  endtask
+
+  // Load ramp in steps, recording every N in force that is reached
+  task automatic phase_ramp(input real from, input real to, input int steps, input int period,
+                            input int periods_per_step, inout int seen[NumPhases+1]);
+    for (int k = 0; k <= steps; k++) begin
+      power.wvp_set_load(from + (to - from) * real'(k) / real'(steps));
+      for (int t = 0; t < periods_per_step; t++) begin
+        ticks(period);
+        seen[int'(dut.tb_count)]++;
+      end
+    end
+  endtask
+
+  task automatic phase_shedding(input int period, input int periods_per_step);
+    int seen[NumPhases+1];
+    logic [31:0] value;
+    foreach (seen[n]) seen[n] = 0;
+    start_case(2, period, 12.0, 25600, 0);
+    phase_thresholds();
+    reg_write(12'h604, 32'h0002_0401);  // shift 2, dwell 4, minimum 1
+    reg_write(12'h600, 32'h1);
+    sb.clear_measurements();
+    // A realigned period is shorter than P, so only the output stage's own
+    // check of one on edge per period applies across the changes.
+    power.monitor_period = 0;
+    phase_ramp(4.0, 72.0, 17, period, periods_per_step, seen);
+    phase_ramp(72.0, 2.0, 35, period, periods_per_step, seen);
+    for (int n = 1; n <= NumPhases; n++) begin
+      expect_true(seen[n] > 0, $sformatf("p=%0d N = %0d never in force", period, n));
+    end
+    expect_true(sb.residue_errors == 0, $sformatf("p=%0d residue reached its bound", period));
+    reg_read(12'h680, value);
+    expect_true(value >= 7, $sformatf("p=%0d only %0d adds", period, value));
+    reg_read(12'h684, value);
+    expect_true(value >= 7, $sformatf("p=%0d only %0d sheds", period, value));
+    // The duty spread at P = 256 is a known issue of its own, so only P = 64
+    // measures regulation here.
+    if (period == 64) measure_regulation("after_shedding p=64", 20000, 32, 2.0);
+    reg_write(12'h600, 32'h0);
+    power.monitor_period = 1;
+  endtask
+
+  // Diode emulation at one phase and light load, and the light-load average
+  // against the plant's own mean current of phase 0
+  task automatic phase_light_load(input int period, input real amps);
+    real light_sum;
+    real weight_sum;
+    int interval[16];
+    int edges;
+    int since_edge;
+    real plant_mean;
+    real light_mean;
+    real bound;
+    int updates;
+    int tri_ticks;
+    int waited;
+    start_case(1, period, 12.0, 25600, 0);
+    reg_write(12'h610, {16'd384, 16'd256});  // enter below 2 A, leave above 3 A
+    reg_write(12'h600, 32'h4);
+    power.wvp_set_load(amps);
+    // The 2 mF output settles slowly at a light load
+    ticks(200000);
+    expect_true(dut.phase_diode === 1'b1, $sformatf("no diode emulation at %0.2f A", amps));
+    // The window runs from one on edge of phase 0 to the 16th after it, and
+    // each rebuilt value is weighted by the time between its two on edges.
+    waited = 0;
+    while (dut.dpwm_sense_on_edge[0] !== 1'b1 && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    power.clear_measurements();
+    light_sum = 0.0;
+    weight_sum = 0.0;
+    updates = 0;
+    edges = 0;
+    since_edge = 0;
+    tri_ticks = 0;
+    plant_mean = 0.0;
+    while (updates < 16 && waited < 80000) begin
+      @(posedge clk);
+      waited++;
+      since_edge++;
+      if (pwm_oe[0] !== 1'b1) tri_ticks++;
+      if (dut.sense_light_update && edges > updates) begin
+        light_sum += real'(dut.sense_light_current) * real'(interval[updates]);
+        weight_sum += real'(interval[updates]);
+        updates++;
+      end
+      if (dut.dpwm_sense_on_edge[0] === 1'b1 && edges < 16) begin
+        interval[edges] = since_edge;
+        since_edge = 0;
+        edges++;
+        if (edges == 16) plant_mean = power.wvp_stats_phase_mean(0);
+      end
+    end
+    plant_mean = power.wvp_stats_phase_mean(0);
+    light_mean = light_sum / (weight_sum > 0.0 ? weight_sum : 1.0) / 16.0 * 0.125;
+    bound = 0.1 * plant_mean > 0.25 ? 0.1 * plant_mean : 0.25;
+    $display("INFO light load p=%0d load=%0.2f A: plant mean %0.3f A, rebuilt %0.3f A, %0d updates",
+             period, amps, plant_mean, light_mean, updates);
+    expect_true(updates == 16, "light-load average not updated");
+    expect_true(tri_ticks > 0, "phase 0 never tri-stated in diode emulation");
+    measure("light_current_error_A", $sformatf("p=%0d load=%0.2f", period, amps),
+            light_mean - plant_mean, bound,
+            light_mean - plant_mean <= bound && plant_mean - light_mean <= bound);
+
+    // a heavy load ends diode emulation
+    power.wvp_set_load(8.0);
+    waited = 0;
+    while (dut.phase_diode === 1'b1 && waited < 200 * period) begin
+      ticks(period);
+      waited += period;
+    end
+    expect_true(dut.phase_diode === 1'b0, "diode emulation kept at 8 A");
+    reg_write(12'h600, 32'h0);
+  endtask
+
+  // Immediate add: an undershoot pulse a few ticks after an on edge of
+  // phase 0 restarts the grid with every populated phase. The pin monitor
+  // checks that no phase turns on again within P ticks.
+  task automatic phase_restart_case(input int count, input int period, input int after_on_edge,
+                                    input bit after_pulse);
+    int waited;
+    logic [31:0] value;
+    start_case(count, period, 12.0, 25600, 0);
+    reg_write(12'h600, 32'h2);
+    power.wvp_set_load(2.0 * count);
+    ticks(50 * period);
+    waited = 0;
+    while (!(pwm[0] === 1'b1 && pwm_oe[0] === 1'b1) && waited < 4 * period) begin
+      ticks(1);
+      waited++;
+    end
+    if (after_pulse) begin
+      while (pwm[0] === 1'b1 && waited < 8 * period) begin
+        ticks(1);
+        waited++;
+      end
+    end
+    ticks(after_on_edge);
+    power.clear_measurements();
+    force dut.nlt_phase_undershoot = 1'b1;
+    ticks(1);
+    release dut.nlt_phase_undershoot;
+    ticks(4);
+    expect_true(int'(dut.tb_count) == NumPhases, $sformatf(
+                "n=%0d p=%0d N in force %0d after the restart", count, period, dut.tb_count));
+    power.wvp_set_load(6.0 * count);
+    ticks(40 * period);
+    for (int n = 0; n < NumPhases; n++) begin
+      expect_true(power.pulse_rises[n] > 0, $sformatf("phase %0d never fired after the restart", n));
+    end
+    expect_true(sb.residue_errors == 0, "residue reached its bound after a restart");
+    reg_read(12'h688, value);
+    expect_true(value == 1, $sformatf("PH_RESTARTS reads %0d", value));
+    reg_write(12'h600, 32'h0);
+  endtask
+
+  task automatic test_phase_restart();
+    phase_restart_case(2, 64, 7, 0);
+    phase_restart_case(1, 256, 3, 1);
+    phase_restart_case(4, 100, 20, 0);
+  endtask
+
+  task automatic test_phase();
+    phase_shedding(64, 30);
+    phase_shedding(256, 12);
+    phase_light_load(256, 0.5);
+    phase_light_load(256, 1.5);
+    phase_light_load(64, 1.0);
+  endtask
+
   // RESETS
   // rst_n in the middle of switching. The pin monitor checks every pulse
   // against min_on, and after the hold every output must be off.
@@ -1099,7 +1280,7 @@ module tb_top;
     table_entries.push_back('{AddrId, 32'h57560100, 32'h0, 1});
     table_entries.push_back('{AddrStatus, 32'h0, 32'h0, 1});
     table_entries.push_back('{AddrIrqStatus, 32'h0, 32'h0, 0});
-    table_entries.push_back('{AddrIrqEnable, 32'h0, 32'h1f, 0});
+    table_entries.push_back('{AddrIrqEnable, 32'h0, 32'h301f, 0});
     table_entries.push_back('{AddrPhase, 32'h108, 32'h0, 0});
     table_entries.push_back('{AddrPeriod, 32'd64, 32'h0, 0});
     table_entries.push_back('{AddrMinTime, 32'h0303, 32'h1f1f, 0});
@@ -1783,6 +1964,26 @@ module tb_top;
 `ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
+    if (test_name == "top_phase_restart") begin
+      test_phase_restart();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PLANT
+  initial begin
+    wait (started);
+    if (test_name == "top_phase") begin
+      test_phase();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PLANT
+  initial begin
+    wait (started);
     if (test_name == "top_review_11") begin
       test_review(11);
       finish_test();
@@ -1812,6 +2013,8 @@ module tb_top;
     known.push_back("top_review_4");
     known.push_back("top_review_6");
     known.push_back("top_review_11");
+    known.push_back("top_phase");
+    known.push_back("top_phase_restart");
 `endif
 `ifdef TOP_GROUP_CONTROL
     known.push_back("top_reset");

@@ -78,3 +78,11 @@ $(foreach n,$(TOP_REVIEWS_PLANT),test-top_review_$(n)): test-top_review_%: $(BUI
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),plant)
 $(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),control)
+
+TESTS += test-top_phase
+test-top_phase: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_phase,1500,51,plant)
+
+TESTS += test-top_phase_restart
+test-top_phase_restart: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_phase_restart,900,52,plant)

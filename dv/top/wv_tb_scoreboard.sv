@@ -25,6 +25,7 @@ module wv_tb_scoreboard
     input edge_t    [NumPhases-1:0] dpwm_sense_pending,
     input logic                     tb_sub_start,
     input phase_t                   tb_subcycle,
+    input logic                     phase_restart,
     input real                      high_ticks_sum
 );
 
@@ -239,7 +240,12 @@ module wv_tb_scoreboard
 
   // Reset every model to the state the core reset leaves, with the register
   // reset values loaded into the compensator.
+  bit epoch_now;  // epoch of the grid in force
+  bit ctok_epoch;  // epoch of the latest c token
+
   function automatic void reset_models();
+    epoch_now = 0;
+    ctok_epoch = 0;
     wvm_vtrim_reset();
     wvm_comp_reset();
     for (int b = 0; b < NumPhases; b++) wvm_comp_bank(b, 0, 0, 0, 0, 0, 0);
@@ -336,6 +342,14 @@ module wv_tb_scoreboard
       end
       if (!run) run_low_seen = 1;
 
+      // A grid restart drops the pending plans and every plan requested
+      // before it, and the first token of the new epoch restarts the
+      // distributor.
+      if (phase_restart) begin
+        epoch_now = !epoch_now;
+        plan_queue.delete();
+      end
+
       // pending register and residue of the plan written on the last edge
       if (pending_check) begin
         pending_check = 0;
@@ -376,7 +390,8 @@ module wv_tb_scoreboard
       if (comp_comb_utok.valid) take_utok();
       if (comb_dist_ctok.valid) take_ctok();
       if (dist_dpwm_plan.valid) take_plan();
-      if (dpwm_edge_write !== dist_dpwm_plan.valid) fail("dpwm_edge_write differs from plan valid");
+      if (dpwm_edge_write !== (dist_dpwm_plan.valid && dist_dpwm_plan.tag.epoch == epoch_now))
+        fail("dpwm_edge_write differs from the kept plan valid");
       // A preset waits for a clock with no token in compensator clocks 2 to 5
       if (preset) begin
         preset_pending = 1;
@@ -569,6 +584,7 @@ module wv_tb_scoreboard
 
   // COMB TOKEN
   function automatic void take_ctok();
+    bit epoch_change;
     comb_entry_t entry;
     dist_entry_t next;
     int residue;
@@ -579,7 +595,9 @@ module wv_tb_scoreboard
     end
     entry = comb_queue.pop_front();
     compare("ctok tag", int'(comb_dist_ctok.tag), int'(entry.utok.tag));
-    residue = low_since_arrival ? 0 : residue_last;
+    epoch_change = comb_dist_ctok.tag.epoch != ctok_epoch;
+    ctok_epoch = comb_dist_ctok.tag.epoch;
+    residue = (low_since_arrival || epoch_change) ? 0 : residue_last;
     expected_c = wvm_comb_step(int'(entry.utok.ontime), int'(entry.utok.tag.count),
                                int'(entry.utok.tag.hold), residue);
     compare("ctok command", int'(comb_dist_ctok.command), expected_c);
@@ -588,7 +606,7 @@ module wv_tb_scoreboard
     next.ctok = comb_dist_ctok;
     next.close_edge = entry.close_edge;
     next.switching = switching;
-    next.restart = low_since_arrival && switching;
+    next.restart = (low_since_arrival || epoch_change) && switching;
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply;
     low_since_arrival = !switching;
     dist_queue.push_back(next);
@@ -607,12 +625,14 @@ module wv_tb_scoreboard
     int residue;
     int latency;
     saturation_t mark;
+    bit kept;
     if (dist_queue.size() == 0) begin
       fail("plan without a c token");
       return;
     end
     entry = dist_queue.pop_front();
     compare("plan tag", int'(dist_dpwm_plan.tag), int'(entry.ctok.tag));
+    kept = dist_dpwm_plan.tag.epoch == epoch_now;
 
     // latency from the strobe or time-out edge to the pending write
     latency = int'(edge_count - entry.close_edge);
@@ -651,9 +671,9 @@ module wv_tb_scoreboard
       expected_state[n] = state[n];
       expected_off_tick[n] = off_tick[n];
       expected_falling[n] = falling[n];
-      expected_code[n] = (state[n] == int'(PhMod)) ? wvm_dither_step(n, taps[n]) : 0;
+      expected_code[n] = (state[n] == int'(PhMod) && kept) ? wvm_dither_step(n, taps[n]) : 0;
     end
-    pending_check = 1;
+    pending_check = kept;
     residue_check = 1;
     expected_residue = residue;
     residue_last = residue;
@@ -687,7 +707,7 @@ module wv_tb_scoreboard
           expected_code[n] = plan_queue[0].code[n];
         end
       end
-      if (entry.switching && switching) begin
+      if (entry.switching && switching && kept) begin
         if (plan_queue.size() >= 2) fail("plan written into a full pending queue");
         else plan_queue.push_back(record);
       end

@@ -41,12 +41,17 @@ line.
 - DPWM with rising or falling coarse launch chosen against the measured
   clock high time, a 5-bit delay-line code, 4-bit sigma-delta dither and a
   last guard on the minimum on and off times.
+- Phase manager: N chosen from the filtered total current with add and shed
+  thresholds per N, a dwell and limits, carried to the loop in the token's
+  tag. An undershoot from the transient path restarts the grid with every
+  populated phase. Diode emulation at one phase and light load, with the
+  average current rebuilt from the midpoint sample.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
-Not in this release: the nonlinear transient path, active balance, phase
-manager, protection, telemetry beyond the live values, and the background
+Not in this release: the nonlinear transient path, active balance,
+protection, telemetry beyond the live values, and the background
 delay-line calibration. Their ports are present and held inactive, as
 doc/interface.rst states.
 
@@ -127,6 +132,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
   again. `make synth` and `make pnr` were not run on this version.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: nonlinear transient path, active balance, phase manager,
-  protection, full telemetry, background delay-line calibration, and the
-  diode-emulation current average. Their ports are held inactive.
+- Not built: nonlinear transient path, active balance, protection, full
+  telemetry and background delay-line calibration. Their ports are held
+  inactive. The immediate add on undershoot waits for the transient path's
+  pulse, which is held low, so only `test-top_phase_restart` reaches it.
