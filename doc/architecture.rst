@@ -117,6 +117,9 @@ Units
    * - transient path
      - wv_nlt
      - undershoot and overshoot events, force levels, token hold
+   * - phase manager
+     - wv_phase
+     - N selection, immediate add, diode emulation
 
 Common pieces are the package wv_pkg (widths, the loop token, the plan and
 edge structs, the configuration and status structs, the 1/N constants) and
@@ -128,7 +131,8 @@ Loop token
 One token travels through sense, compensator, comb and distributor for every
 subcycle. Its tag (``tag_t``) carries the subcycle index k, the phase count
 N, the coefficient bank (N-1), the subcycle length S in ticks, the ripple
-offset index, a sample-valid bit, an apply mark and a hold bit. A missing or
+offset index, a sample-valid bit, an apply mark, a hold bit and an epoch bit
+that toggles at every grid restart. A missing or
 invalid ADC result still produces a token, with sample-valid low, so every
 stage sees one token per subcycle and an apply mark is never lost. Every
 stage uses the tag's N and bank, never the live register.
@@ -140,6 +144,10 @@ the timebase, which applies N and acknowledges the registers at that period
 boundary. Each stage copies its own fields from the staging registers when
 the marked token reaches it. Units outside the token path (reference, DPWM
 output stage) copy theirs at the boundary.
+
+An N chosen by the phase manager takes the same path with a mark that carries
+no apply. The token brings the new N and bank in its tag, the timebase
+switches N at that boundary, and no staging register is copied.
 
 Pipeline and latency
 --------------------
@@ -452,6 +460,26 @@ only when the phase's plan is Mod::
 Over any 16 consecutive Mod plans with the same taps the number of carries is
 exactly taps[3:0].
 
+Light-load current
+~~~~~~~~~~~~~~~~~~
+
+At each on edge of phase 0 the previous pulse of phase 0 gives its average
+current. ``i_mid`` is the latest trimmed current of phase 0, ``off_tick`` and
+``falling`` come from the pulse's plan (the active plan of phase 0 on the
+clock after its on edge), ``T`` is the tick count from the
+previous on edge to this one (at most 4095), ``vin`` the averaged Vin code
+and ``v`` the latest trimmed V sample::
+
+   ton2  = (off_tick << 1) + falling           half ticks, Mod plan
+   num   = ton2 * vin * 64
+   den   = clamp(v, 16, 65535) * T
+   ratio = (num >= den) ? 2^14 : (num << 14) / den       (floor)
+   avg   = (max(i_mid, 0) * ratio + 2^13) >> 14
+
+A pulse whose plan was On gives ``avg = max(i_mid, 0)``. When 4095 ticks
+pass with no on edge, ``avg`` becomes zero. The division is a restoring
+divider of 14 quotient bits, one per clock.
+
 DPWM and the delay line
 -----------------------
 
@@ -564,18 +592,37 @@ name. They are part of the specification and keep their names.
      - logic per phase
      - output stage of the phase is high, sampled by the distributor with
        each token
+   * - tb_count
+     - count_t
+     - N in force
+   * - phase_count
+     - count_t
+     - N the phase manager asks for, the count given to the timebase and
+       the V scheduler
+   * - phase_level
+     - cur_total_t
+     - filtered total current of the phase manager
+   * - phase_restart
+     - logic
+     - one-clock grid restart for an immediate add
+   * - phase_diode
+     - logic
+     - diode emulation as the output stage applies it
+   * - sense_light_current, sense_light_update
+     - cur_t, logic
+     - light-load average of phase 0 and its one-clock update strobe
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its
 time-out expires), or later by the wait of a token held behind a miss (see
-the sense notes).
+the sense notes). The only exception is a token requested before a grid
+restart, whose plan is dropped.
 
 Rules for units not yet built
 -----------------------------
 
-The protection unit and the phase manager are not part of this release.
-Their rules that other units and the tests must already respect are fixed
-here.
+The protection unit is not part of this release. Its rules that other
+units and the tests must already respect are fixed here.
 
 * OVP has priority over the output state. Once OVP has acted and every phase
   drives low, the outputs stay low until OVP itself is cleared, whatever

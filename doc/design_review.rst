@@ -83,8 +83,9 @@ First review
      - high
      - An undershoot restarts the grid at once with every populated phase.
      - nlt_random (undershoot pulse to the phase manager), top_transient
-       (force-on on the present grid at N = 2, 4, 8). The restart is not
-       built yet (phase manager), and N = 1 after the pulse is not run.
+       (force-on on the present grid at N = 2, 4, 8), top_phase_restart
+       (grid restart from a forced undershoot pulse at N = 2 seven ticks
+       after an on edge, at N = 1 after the pulse and at N = 4)
    * - Pulse skipping at even N skips the same phases forever.
      - high
      - Slot ownership rotates by one on each skipped newest pulse.
@@ -94,7 +95,8 @@ First review
      - medium
      - Newest Mod pulses are sampled at half their planned length. The
        diode-emulation average is rebuilt from the midpoint.
-     - sense_current (midpoint sampling). The diode-emulation average is not built yet (light-load operation).
+     - sense_current (midpoint sampling), top_phase (diode-emulation average
+       against the plant at P = 64 and 256)
    * - The comb held forced samples at event release, and an N change
        refilled it with the compensator output.
      - medium
@@ -156,7 +158,8 @@ Second review
      - At a restart the shed phases turn on at once, and a phase that turned
        on less than P ticks ago passes over its new slots until P ticks have
        elapsed.
-     - Not built yet (phase manager). The rule is in the specification.
+     - top_phase_restart (pin monitor of the two-edge rule against P at each
+       restart, one of them 7 ticks after an on edge at N = 2, P = 64)
    * - Asynchronous reset changes the inputs of the output stage while it
        still times a pulse, which can give a runt pulse.
      - high

@@ -3,6 +3,7 @@ rtl/wv_cal.sv
 rtl/wv_cal_div.sv
 rtl/wv_bal.sv
 rtl/wv_bal_mean.sv
+rtl/wv_phase_pkg.sv
 rtl/wv_comb.sv
 rtl/wv_comp.sv
 rtl/wv_dist.sv
@@ -12,16 +13,19 @@ rtl/wv_dist_phase.sv
 rtl/wv_dpwm.sv
 rtl/wv_nlt.sv
 rtl/wv_pwm_edge_cell.sv
+rtl/wv_phase.sv
 rtl/wv_ref.sv
 rtl/wv_regs.sv
 rtl/wv_regs_cal.sv
 rtl/wv_regs_bal.sv
 rtl/wv_regs_nlt.sv
+rtl/wv_regs_phase.sv
 rtl/wv_reset_ctrl.sv
 rtl/wv_reset_sync.sv
 rtl/wv_sense.sv
 rtl/wv_sense_edges.sv
 rtl/wv_sense_isample.sv
+rtl/wv_sense_light.sv
 rtl/wv_sense_slow.sv
 rtl/wv_sense_vpair.sv
 rtl/wv_sense_vsched.sv

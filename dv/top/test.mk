@@ -115,3 +115,11 @@ $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)
 TESTS += test-top_transient
 test-top_transient: $(BUILD)/top_plant/tb
 	$(call TOP_RUN,top_transient,900,51,plant)
+
+TESTS += test-top_phase
+test-top_phase: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_phase,1500,51,plant)
+
+TESTS += test-top_phase_restart
+test-top_phase_restart: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_phase_restart,900,52,plant)

@@ -61,12 +61,17 @@ line.
   off in the output stage at once and in every plan of the event, holds the
   comb, the residue and the integrator meanwhile, and hands back from the
   compensator's present output.
+- Phase manager: N chosen from the filtered total current with add and shed
+  thresholds per N, a dwell and limits, carried to the loop in the token's
+  tag. An undershoot from the transient path restarts the grid with every
+  populated phase. Diode emulation at one phase and light load, with the
+  average current rebuilt from the midpoint sample.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, and a clock-aligned core reset that first lets every pulse
   finish its minimum on time.
 
-Not in this release: the phase manager, protection and telemetry beyond
-the live values. Their ports are present and held inactive, as
+Not in this release: protection and telemetry beyond the live values.
+Their ports are present and held inactive, as
 doc/interface.rst states.
 
 ## Layout
@@ -223,10 +228,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   mid-switching give a full reset (`test-top_short_reset`).
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: nonlinear transient path, phase manager,
-  protection, full telemetry and the diode-emulation current average. Their
-  ports are held inactive. The calibration fault is formed
-  (`cal_prot_fault`) but nothing acts on it until protection exists.
 - The clock high time reaches the distributor in whole fine LSB, so an off
   edge launched on the falling clock edge carries up to 0.5 LSB of its
   rounding on top of the tap rounding and the scale error. At the slow
@@ -257,3 +258,26 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The reference model does not yet hold the forced plans of the transient
   path, so `test-top_transient` compares only the sense tokens with the
   model, not u, the comb command, the plans or the residue.
+- The steady-state duty command spread target (2 LSB) is unmet at many
+  operating points. The error is rounded to whole ADC LSBs, but a one-code
+  flicker of the sample still moves u by the proportional and derivative
+  terms (`test-top_regulation_*`, `test-top_review_2`, `test-top_review_3`).
+- Mean Vout after a load step at N = 2 (2.8 mV) and after a restart at N = 1
+  (3.4 mV) is outside 0.5 mV in the window the tests allow
+  (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
+- After a missed V strobe the next token can wait up to 4 clocks to keep the
+  5-clock token spacing, so its latency is 13 clocks (`test-top_review_5`).
+- The light-load average of phase 0 reads 27 to 37% below the plant's mean
+  current at 0.5 A and 1 A, inside the specification's 0.25 A floor, and at
+  1.5 A and P = 256 diode emulation is not held (`test-top_phase`). The
+  cause is not yet found.
+- `rst_n` must stay low for at least 72 clocks. A shorter pulse may end
+  before the core reset is asserted, and the block is then not reset.
+- The pending plan queue in the DPWM keeps a head that belongs to the next
+  subcycle. A late plan followed by an on-time plan in the same queue is not
+  handled, which the latency of the loop rules out in normal operation.
+- Timing was checked once by synthesis and placement of an earlier
+  snapshot of the RTL, which failed 64 MHz at the slow corner on the sense
+  scheduling path (about -7.6 ns after placement without repair). The sense
+  unit has since registered its edge map, and the design has not been timed
+  again. `make synth` and `make pnr` were not run on this version.
