@@ -173,9 +173,6 @@ module wv_top
   logic ref_soft_start;
 
   // TIME BASE
-  logic run;
-  logic sense_tb_apply_arm;
-  count_t sense_tb_apply_count;
   tick_t tb_tick;
   phase_t tb_subcycle;
   logic tb_sub_start;
