@@ -14,6 +14,8 @@ static double cap = 2e-3;
 static double esr = 0.2e-3;
 static double vin = 12.0;
 static double load;
+static double load_target;
+static double load_slope;  // amperes per tick while a ramp runs
 static double diode = 0.7;
 
 static double current[PHASES_MAX];
@@ -28,6 +30,8 @@ static double stats_vout_max;
 static double stats_current_area[PHASES_MAX];
 static double stats_current_min[PHASES_MAX];
 static double stats_high[PHASES_MAX];
+static double stats_load_area;
+static double stats_tri[PHASES_MAX];
 
 enum { DRIVE_LOW, DRIVE_HIGH, DRIVE_TRI, DRIVE_DIODE_LOW, DRIVE_DIODE_HIGH, DRIVE_IDLE };
 
@@ -102,7 +106,9 @@ static void advance(const int *mode, double dt) {
     stats_current_area[n] += current[n] * ticks;
     if (current[n] < stats_current_min[n]) stats_current_min[n] = current[n];
     if (drive[n] == DRIVE_HIGH) stats_high[n] += ticks;
+    if (mode[n] == DRIVE_TRI) stats_tri[n] += ticks;
   }
+  stats_load_area += load * ticks;
 }
 
 void wvp_config(int count, double capacitance, double resistance, double input, double vout) {
@@ -111,6 +117,8 @@ void wvp_config(int count, double capacitance, double resistance, double input, 
   esr = resistance;
   vin = input;
   load = 0.0;
+  load_target = 0.0;
+  load_slope = 0.0;
   vcap = vout;
   now_ticks = 0.0;
   for (int n = 0; n < PHASES_MAX; n++) {
@@ -130,7 +138,24 @@ void wvp_phase(int phase, double l, double r) {
 void wvp_set_vin(double volts) { vin = volts; }
 
 // The capacitor voltage is kept, so a load step shows its ESR jump at once.
-void wvp_set_load(double amps) { load = amps; }
+void wvp_set_load(double amps) {
+  load = amps;
+  load_target = amps;
+  load_slope = 0.0;
+}
+
+// The load moves by a fixed amount each tick until it reaches the target.
+void wvp_ramp_load(double amps, double ticks) {
+  load_target = amps;
+  if (ticks < 1.0) {
+    load = amps;
+    load_slope = 0.0;
+  } else {
+    load_slope = (amps - load) / ticks;
+  }
+}
+
+double wvp_load(void) { return load; }
 
 void wvp_set_diode(double volts) { diode = volts; }
 
@@ -174,6 +199,13 @@ void wvp_tick(const double *high_from, const double *high_to, const int *tri) {
     for (int step = 0; step < SUBSTEPS; step++) advance(drive, dt);
   }
   now_ticks += 1.0;
+  if (load_slope != 0.0) {
+    load += load_slope;
+    if ((load_slope > 0.0 && load >= load_target) || (load_slope < 0.0 && load <= load_target)) {
+      load = load_target;
+      load_slope = 0.0;
+    }
+  }
 }
 
 double wvp_vout(void) { return output_voltage(current, vcap); }
@@ -189,7 +221,9 @@ void wvp_stats_clear(void) {
   stats_vout_area = 0.0;
   stats_vout_min = DBL_MAX;
   stats_vout_max = -DBL_MAX;
+  stats_load_area = 0.0;
   for (int n = 0; n < PHASES_MAX; n++) {
+    stats_tri[n] = 0.0;
     stats_current_area[n] = 0.0;
     stats_current_min[n] = DBL_MAX;
     stats_high[n] = 0.0;
@@ -211,4 +245,16 @@ double wvp_stats_current_min(int phase) {
 
 double wvp_stats_high_ticks(int phase) {
   return (phase >= 0 && phase < PHASES_MAX) ? stats_high[phase] : 0.0;
+}
+
+double wvp_stats_total_mean(void) {
+  double sum = 0.0;
+  for (int n = 0; n < phases; n++) sum += wvp_stats_phase_mean(n);
+  return sum;
+}
+
+double wvp_stats_load_mean(void) { return stats_time > 0.0 ? stats_load_area / stats_time : 0.0; }
+
+double wvp_stats_tri_ticks(int phase) {
+  return (phase >= 0 && phase < PHASES_MAX) ? stats_tri[phase] : 0.0;
 }

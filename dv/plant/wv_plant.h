@@ -10,6 +10,7 @@ void wvp_config(int phases, double cap, double esr, double vin, double vout);
 void wvp_phase(int phase, double inductance, double dcr);
 void wvp_set_vin(double vin);
 void wvp_set_load(double amps);
+void wvp_ramp_load(double amps, double ticks);
 void wvp_set_diode(double volts);
 
 // One clock tick. Phase n is high over [high_from[n], high_to[n]) as fractions
@@ -20,6 +21,7 @@ void wvp_tick(const double *high_from, const double *high_to, const int *tri);
 double wvp_vout(void);
 double wvp_current(int phase);
 double wvp_time(void);
+double wvp_load(void);
 
 // STATISTICS since the last clear
 void wvp_stats_clear(void);
@@ -29,6 +31,9 @@ double wvp_stats_max(void);
 double wvp_stats_phase_mean(int phase);
 double wvp_stats_current_min(int phase);
 double wvp_stats_high_ticks(int phase);
+double wvp_stats_total_mean(void);
+double wvp_stats_load_mean(void);
+double wvp_stats_tri_ticks(int phase);
 
 #ifdef __cplusplus
 }

@@ -180,6 +180,55 @@ static void diode_case(void) {
         on, 1e-9);
 }
 
+// DISCONTINUOUS CONDUCTION IN STEADY STATE
+// Fixed pulses at one phase with the stage tri-stated between them. Vout
+// settles where the charge balances, so the true average inductor current
+// must equal the load.
+static void dcm_average_case(int period, double on_ticks, double amps) {
+  wvp_config(1, 2e-3, 0.2e-3, 12.0, 0.8);
+  wvp_phase(0, 150e-9, 0.5e-3);
+  wvp_set_diode(0.7);
+  wvp_set_load(amps);
+  run_periods(1, period, on_ticks, 8000, 1);
+  wvp_stats_clear();
+  run_periods(1, period, on_ticks, 400, 1);
+  char what[96];
+  snprintf(what, sizeof what, "dcm_total_mean_A p=%d", period);
+  check(fabs(wvp_stats_total_mean() - amps) < 0.01 * amps, what, wvp_stats_total_mean(), amps,
+        0.01 * amps);
+  snprintf(what, sizeof what, "dcm_tri_share p=%d", period);
+  double share = wvp_stats_tri_ticks(0) / (400.0 * period);
+  check(share > 1.0 - on_ticks / period - 1e-9 && share < 1.0, what, share,
+        1.0 - on_ticks / period, 0.0);
+  snprintf(what, sizeof what, "dcm_no_reverse_A p=%d", period);
+  check(wvp_stats_current_min(0) >= 0.0, what, wvp_stats_current_min(0), 0.0, 0.0);
+}
+
+// LOAD RAMP
+static void load_ramp_case(void) {
+  double from[8] = {0}, to[8] = {0};
+  int tri[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  wvp_config(1, 2e-3, 0.2e-3, 12.0, 0.8);
+  wvp_set_load(2.0);
+  // the load of a tick is the one in force when it starts
+  wvp_ramp_load(12.0, 100.0);
+  wvp_stats_clear();
+  for (int t = 0; t < 100; t++) {
+    wvp_tick(from, to, tri);
+    ticks_run++;
+  }
+  check(fabs(wvp_load() - 12.0) < 1e-9, "ramp_end_A", wvp_load(), 12.0, 1e-9);
+  check(fabs(wvp_stats_load_mean() - 6.95) < 1e-6, "ramp_mean_A", wvp_stats_load_mean(), 6.95,
+        1e-6);
+  for (int t = 0; t < 10; t++) {
+    wvp_tick(from, to, tri);
+    ticks_run++;
+  }
+  check(fabs(wvp_load() - 12.0) < 1e-9, "ramp_hold_A", wvp_load(), 12.0, 1e-9);
+  wvp_ramp_load(4.0, 0.0);
+  check(fabs(wvp_load() - 4.0) < 1e-9, "ramp_step_A", wvp_load(), 4.0, 1e-9);
+}
+
 int main(void) {
   dc_case(1, 64, 12.0, 4.37, 20.0, 0);
   dc_case(1, 256, 10.8, 19.21, 15.0, 0);
@@ -189,6 +238,9 @@ int main(void) {
   ripple_case(256, 12.0, 0.8, 10.0);
   ripple_case(64, 12.0, 0.8, 10.0);
   diode_case();
+  dcm_average_case(256, 6.0, 1.0);
+  dcm_average_case(64, 3.0, 1.2);
+  load_ramp_case();
 
   if (ticks_run > TICK_LIMIT)
     printf("RESULT FAIL watchdog after %ld ticks\n", ticks_run);
