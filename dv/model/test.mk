@@ -1,5 +1,6 @@
 MODEL_SOURCES := dv/model/wv_model_trim.c dv/model/wv_model_comp.c dv/model/wv_model_comb.c \
-                 dv/model/wv_model_dither.c dv/model/wv_model_dist.c
+                 dv/model/wv_model_dither.c dv/model/wv_model_dist.c \
+                 dv/model/wv_model_phase.c
 
 TESTS += test-model_selftest
 test-model_selftest:

@@ -584,8 +584,53 @@ static void test_dist_random(void) {
   check("dist rotation no short pulse", short_pulses, 0);
 }
 
+// PHASE MANAGER
+static void test_phase(void) {
+  wvm_phase_reset();
+  wvm_phase_config(1, 1, 3, 2, 8);
+  wvm_phase_thresholds(1, 800, 300);  // N = 2
+  wvm_phase_thresholds(2, 2000, 600);  // N = 3
+  wvm_phase_stopped(2);
+  check("phase target from count", wvm_phase_target(), 2);
+
+  // f moves by a quarter of the distance each period
+  check("phase first update", wvm_phase_period(1000, 2), 2);
+  check("phase level quarter", wvm_phase_level(), 250);
+  wvm_phase_period(1000, 2);
+  check("phase level second", wvm_phase_level(), 437);
+
+  // level 578 then 683: inside the band, no decision
+  check("phase inside band", wvm_phase_period(1000, 2), 2);
+  check("phase inside band again", wvm_phase_period(1000, 2), 2);
+
+  // above ADD1 from 801 on: the third consecutive start decides
+  for (int k = 0; k < 3; k++) wvm_phase_period(4000, 2);
+  check("phase level high", wvm_phase_level() > 800, 1);
+  wvm_phase_stopped(2);
+  for (int k = 0; k < 2; k++) wvm_phase_period(4000, 2);
+  check("phase level after two", wvm_phase_level(), 1750);
+  check("phase dwell not reached", wvm_phase_target(), 2);
+  check("phase add after dwell", wvm_phase_period(4000, 2), 3);
+  check("phase waits for N", wvm_phase_period(4000, 2), 3);
+
+  // down at N = 3 after the dwell, one step at a time
+  for (int k = 0; k < 40; k++) wvm_phase_period(0, 3);
+  check("phase shed by one", wvm_phase_target(), 2);
+
+  // a restart takes every populated phase
+  wvm_phase_restart();
+  check("phase restart", wvm_phase_target(), 8);
+
+  // light-load average: 10 ticks at 12 V and 0.8 V over 256 ticks
+  check("light average", wvm_light_average(320, 10, 0, 0, 256, 3000, 25600), 188);
+  check("light average on", wvm_light_average(320, 0, 0, 1, 256, 3000, 25600), 320);
+  check("light average negative", wvm_light_average(-5, 10, 1, 0, 256, 3000, 25600), 0);
+  check("light average ratio one", wvm_light_average(320, 200, 0, 0, 10, 3000, 25600), 320);
+}
+
 int main(void) {
   test_vtrim();
+  test_phase();
   test_itrim();
   test_comp();
   test_comb();

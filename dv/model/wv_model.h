@@ -53,6 +53,21 @@ void wvm_dither_reset(void);
 // Steps phase's accumulator with a Mod plan's taps and returns the tap code.
 int wvm_dither_step(int phase, int taps);
 
+// Phase manager: current filter, N decision and light-load average
+void wvm_phase_reset(void);
+void wvm_phase_config(int automatic, int minimum, int dwell_periods, int shift, int stages);
+// Thresholds of N = index + 1
+void wvm_phase_thresholds(int index, int add, int shed);
+void wvm_phase_stopped(int count);
+void wvm_phase_restart(void);
+// One period start with the total current and the N in force; returns the
+// target.
+int wvm_phase_period(int current, int count);
+int wvm_phase_level(void);
+int wvm_phase_target(void);
+int wvm_light_average(int i_mid, int off_tick, int falling, int plan_on, int between, int vin,
+                      int volt);
+
 #ifdef __cplusplus
 }
 #endif

@@ -243,6 +243,21 @@ module tb_top;
       .high_ticks_sum    (high_ticks_sum)
   );
 
+  wv_tb_invariants inv (
+      .clk              (clk),
+      .core_rst_n       (dut.core_rst_n),
+      .switching        (dut.ref_switching),
+      .pwm              (pwm),
+      .pwm_oe           (pwm_oe),
+      .stage_en         (stage_en),
+      .tb_sub_start     (dut.tb_sub_start),
+      .tb_subcycle      (dut.tb_subcycle),
+      .comb_dist_ctok   (dut.comb_dist_ctok),
+      .dist_dpwm_plan   (dut.dist_dpwm_plan),
+      .dist_comb_residue(dut.dist_comb_residue),
+      .high_ticks_sum   (high_ticks_sum)
+  );
+
   // TEST STATE
   bit started;
   string test_name;
@@ -1544,6 +1559,10 @@ module tb_top;
     endcase
   endtask
 
+`include "wv_tb_bal_tests.svh"
+`include "wv_tb_nlt_tests.svh"
+`include "wv_tb_phase_tests.svh"
+
   task automatic finish_test();
     int total_errors;
     total_errors = errors + sb.errors + power.errors + apb.errors;
@@ -1790,6 +1809,17 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_walk") begin
+      phase_walk(64);
+      phase_walk(256);
+      finish_test();
+    end
+  end
+`endif
+
   initial begin
     string known[$];
     bit found;
@@ -1820,6 +1850,9 @@ module tb_top;
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");
+`endif
+`ifdef TOP_GROUP_PHASE
+    known.push_back("top_phase_walk");
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

@@ -28,6 +28,11 @@ module wv_tb_power
   );
   import "DPI-C" function void wvp_set_vin(input real vin);
   import "DPI-C" function void wvp_set_load(input real amps);
+  import "DPI-C" function void wvp_ramp_load(
+    input real amps,
+    input real ticks
+  );
+  import "DPI-C" function real wvp_load();
   import "DPI-C" function void wvp_tick(
     input real high_from[8],
     input real high_to  [8],
@@ -41,6 +46,9 @@ module wv_tb_power
   import "DPI-C" function real wvp_stats_max();
   import "DPI-C" function real wvp_stats_phase_mean(input int phase);
   import "DPI-C" function real wvp_stats_high_ticks(input int phase);
+  import "DPI-C" function real wvp_stats_total_mean();
+  import "DPI-C" function real wvp_stats_load_mean();
+  import "DPI-C" function real wvp_stats_tri_ticks(input int phase);
 
   localparam real TickPs = 15625.0;
   localparam int QueueDepth = 16;

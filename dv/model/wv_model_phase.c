@@ -1,0 +1,130 @@
+#include <stdint.h>
+
+#include "wv_model.h"
+
+// FILTER AND DECISION STATE
+static int64_t filter;
+static int dwell_count;
+static int dwell_up;
+static int target;
+static int count_seen;
+
+static int auto_on;
+static int min_count;
+static int dwell;
+static int filter_shift;
+static int populated;
+static int add_level[8];
+static int shed_level[8];
+
+void wvm_phase_reset(void) {
+  filter = 0;
+  dwell_count = 0;
+  dwell_up = 0;
+  target = 1;
+  count_seen = 0;
+  auto_on = 0;
+  min_count = 1;
+  dwell = 16;
+  filter_shift = 4;
+  populated = 8;
+  for (int n = 0; n < 8; n++) {
+    add_level[n] = 0x3FFFF;
+    shed_level[n] = 0;
+  }
+}
+
+void wvm_phase_config(int automatic, int minimum, int dwell_periods, int shift, int stages) {
+  auto_on = automatic;
+  min_count = minimum;
+  dwell = dwell_periods;
+  filter_shift = shift;
+  populated = stages < 1 ? 1 : stages > 8 ? 8 : stages;
+}
+
+void wvm_phase_thresholds(int index, int add, int shed) {
+  if (index < 0 || index > 7) return;
+  add_level[index] = add;
+  shed_level[index] = shed;
+}
+
+// While switching is stopped the filter is zero and the target follows the
+// staged count.
+void wvm_phase_stopped(int count) {
+  int lo = min_count < 1 ? 1 : min_count;
+  if (lo > populated) lo = populated;
+  filter = 0;
+  dwell_count = 0;
+  target = count < lo ? lo : count > populated ? populated : count;
+  count_seen = count;
+}
+
+int wvm_phase_level(void) { return (int)(filter >> 12); }
+int wvm_phase_target(void) { return target; }
+
+// Restart for an immediate add: the target becomes the populated count and
+// the dwell starts again.
+void wvm_phase_restart(void) {
+  target = populated;
+  dwell_count = 0;
+}
+
+// One period start. current is the total current in that clock, count the
+// N in force. Returns the target after the decision of this start.
+int wvm_phase_period(int current, int count) {
+  int64_t i = current;
+  int64_t wide = (i * 4096 - filter);
+  // arithmetic shift of a signed value
+  filter += wide >> filter_shift;
+  filter &= 0x7FFFFFFF;
+  if (filter & 0x40000000) filter -= 0x80000000LL;
+
+  int hi = populated;
+  int lo = min_count < 1 ? 1 : min_count;
+  if (lo > hi) lo = hi;
+  int level = (int)(filter >> 12);
+  int need = dwell < 1 ? 1 : dwell;
+
+  if (count != count_seen) dwell_count = 0;
+  count_seen = count;
+
+  if (!auto_on) {
+    target = count;
+    dwell_count = 0;
+    return target;
+  }
+  if (target < lo || target > hi) {
+    target = target < lo ? lo : hi;
+    dwell_count = 0;
+    return target;
+  }
+  if (target != count) return target;
+
+  int up = level > add_level[count - 1] && count < hi;
+  int down = count >= 2 && level < shed_level[count - 1] && count > lo;
+  if (!up && !down) {
+    dwell_count = 0;
+  } else {
+    if (dwell_count > 0 && dwell_up != up) dwell_count = 0;
+    dwell_up = up;
+    dwell_count++;
+    if (dwell_count >= need) {
+      target = up ? count + 1 : count - 1;
+      dwell_count = 0;
+    }
+  }
+  return target;
+}
+
+// Light-load average of one pulse, 1/16 I-ADC LSB
+int wvm_light_average(int i_mid, int off_tick, int falling, int plan_on, int between, int vin,
+                      int volt) {
+  int64_t mid = i_mid > 0 ? i_mid : 0;
+  if (plan_on) return (int)mid;
+  int64_t half_ticks = ((int64_t)off_tick << 1) + falling;
+  int64_t num = half_ticks * vin * 64;
+  int64_t v = volt < 16 ? 16 : volt > 65535 ? 65535 : volt;
+  int64_t den = v * between;
+  int64_t ratio = num >= den ? 16384 : (num << 14) / den;
+  return (int)((mid * ratio + 8192) >> 14);
+}

@@ -1,0 +1,393 @@
+// Phase-pin invariants across phase-count changes, restarts and light load.
+module wv_tb_invariants
+  import wv_pkg::*;
+(
+    input logic                     clk,
+    input logic                     core_rst_n,
+    input logic                     switching,
+    input logic     [NumPhases-1:0] pwm,
+    input logic     [NumPhases-1:0] pwm_oe,
+    input logic     [NumPhases-1:0] stage_en,
+    input logic                     tb_sub_start,
+    input phase_t                   tb_subcycle,
+    input ctok_t                    comb_dist_ctok,
+    input plan_t                    dist_dpwm_plan,
+    input residue_t                 dist_comb_residue,
+    input real                      high_ticks_sum
+);
+
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam int ReportLimit = 20;
+  localparam int History = 16;
+
+  typedef enum int {
+    LevelLow  = 0,
+    LevelHigh = 1,
+    LevelTri  = 2
+  } level_e;
+
+  // SETTINGS
+  bit enable = 1'b0;
+  int period = 64;
+  real tap_fine = 12.2;  // one tap in fine LSB
+  int window_length = 64;  // subcycles per conservation window
+  bit event_active = 1'b0;  // force-on or force-off in progress
+  bit restart = 1'b0;  // one-clock mark of an immediate grid restart
+  bit diode_allowed = 1'b0;  // a phase may tri-state at its off edge
+  bit fault_active = 1'b0;  // protection may tri-state at any time
+
+  // RESULTS
+  int checks;
+  int errors;
+  int rises[NumPhases];
+  int sheds;
+  int adds;
+  int diode_offs;
+  int count_changes;
+  int relaxed_rises;  // rises checked against the bound of an N change
+  int strict_rises;
+  int windows_checked;
+  int windows_across_change;
+  int unplanned_subcycles;
+  real window_error_max;  // fine LSB per Mod edge
+  int rise_lag;  // clocks from a subcycle start mark to the rise at the pins
+
+  // STATE
+  longint edge_count;
+  level_e level[NumPhases];
+  longint last_rise[NumPhases];
+  longint last_fall[NumPhases];
+  bit count_changed_since[NumPhases];
+  bit restart_since[NumPhases];
+  bit ever_rose[NumPhases];
+  longint last_sub_start;
+  longint sub_start_edges[$];
+  int count_now;
+  longint count_change_edge;
+  longint last_event_edge;
+  longint rise_edge_seen;
+  int rises_this_edge;
+
+  // conservation state
+  typedef struct {
+    longint boundary_edge;
+    longint delivered;
+    int mod_edges;
+    bit hold;
+    bit planned;
+    bit count_change;
+  } subcycle_t;
+  typedef struct {
+    longint delivered;
+    int subcycle;
+    int mod_edges;
+    int count;
+    bit hold;
+  } queued_plan_t;
+  cmd_t commands[$];
+  queued_plan_t plan_queue[$];
+  subcycle_t subcycles[$];
+  subcycle_t subcycle_now;
+  bit subcycle_now_valid;
+  bit residue_wait;
+  queued_plan_t plan_waiting;
+  real high_mark;
+  int window_subcycles;
+  longint window_expected;
+  real window_seen;
+  int window_mod_edges;
+  bit window_across_change;
+
+  function automatic void fail(input string what);
+    errors++;
+    if (errors <= ReportLimit) $display("ERROR %0t invariants: %s", $time, what);
+  endfunction
+
+  function automatic void clear_measurements();
+    for (int n = 0; n < NumPhases; n++) rises[n] = 0;
+    sheds = 0;
+    adds = 0;
+    diode_offs = 0;
+    count_changes = 0;
+    relaxed_rises = 0;
+    strict_rises = 0;
+    windows_checked = 0;
+    windows_across_change = 0;
+    unplanned_subcycles = 0;
+    window_error_max = 0.0;
+  endfunction
+
+  function automatic void window_restart();
+    window_subcycles = 0;
+    window_expected = 0;
+    window_seen = 0.0;
+    window_mod_edges = 0;
+    window_across_change = 0;
+  endfunction
+
+  function automatic void restart_all();
+    for (int n = 0; n < NumPhases; n++) begin
+      last_rise[n] = -1;
+      last_fall[n] = -1;
+      count_changed_since[n] = 0;
+      restart_since[n] = 0;
+      ever_rose[n] = 0;
+    end
+    sub_start_edges.delete();
+    commands.delete();
+    plan_queue.delete();
+    subcycles.delete();
+    subcycle_now_valid = 0;
+    residue_wait = 0;
+    count_now = 0;
+    count_change_edge = -1;
+    last_event_edge = -1000;
+    rise_lag = -1;
+    window_restart();
+  endfunction
+
+  initial begin
+    checks = 0;
+    errors = 0;
+    edge_count = 0;
+    for (int n = 0; n < NumPhases; n++) level[n] = LevelTri;
+    clear_measurements();
+    restart_all();
+  end
+
+  function automatic level_e pin_level(input int n);
+    if (!(pwm_oe[n] === 1'b1 && stage_en[n] === 1'b1)) return LevelTri;
+    return pwm[n] === 1'b1 ? LevelHigh : LevelLow;
+  endfunction
+
+  function automatic int smallest_subcycle();
+    return period / NumPhases;
+  endfunction
+
+  // ON EDGES
+  // Two-edge rule against the phase's own period. A restart keeps the full
+  // period. Only an N change may shorten it, to no less than one subcycle.
+  function automatic void phase_rise(input int n);
+    longint spacing;
+    rise_alignment(n);
+    if (last_rise[n] >= 0) begin
+      spacing = edge_count - last_rise[n];
+      checks++;
+      if (count_changed_since[n] && !restart_since[n]) begin
+        relaxed_rises++;
+        if (spacing < longint'(smallest_subcycle()))
+          fail($sformatf("phase %0d turned on again after %0d ticks across an N change", n, spacing));
+      end else begin
+        strict_rises++;
+        if (spacing < longint'(period))
+          fail($sformatf("phase %0d turned on again after %0d ticks, period %0d, N %0d changed %0d ticks ago",
+                         n, spacing, period, count_now, edge_count - count_change_edge));
+      end
+    end
+    last_rise[n] = edge_count;
+    count_changed_since[n] = 0;
+    restart_since[n] = 0;
+    ever_rose[n] = 1;
+    rises[n]++;
+  endfunction
+
+  // Outside a transient event every on edge sits at a subcycle start, a
+  // fixed number of clocks after its mark, and one subcycle start turns on
+  // at most one phase. Together these keep the phases 360/N apart.
+  function automatic void rise_alignment(input int n);
+    longint lag;
+    if (event_active || edge_count - last_event_edge < 2) return;
+    if (rise_edge_seen == edge_count) begin
+      checks++;
+      if (rises_this_edge > 0) fail($sformatf("phase %0d turned on with another phase at one subcycle start", n));
+      rises_this_edge++;
+    end else begin
+      rise_edge_seen  = edge_count;
+      rises_this_edge = 1;
+    end
+    lag = -1;
+    foreach (sub_start_edges[k]) begin
+      if (edge_count - sub_start_edges[k] <= 4) begin
+        lag = edge_count - sub_start_edges[k];
+        break;
+      end
+    end
+    checks++;
+    if (lag < 0) begin
+      fail($sformatf("phase %0d turned on away from a subcycle start", n));
+    end else if (rise_lag < 0) begin
+      rise_lag = int'(lag);
+    end else if (int'(lag) != rise_lag) begin
+      fail($sformatf("phase %0d turned on %0d clocks after a subcycle start, others %0d", n, lag,
+                     rise_lag));
+    end
+  endfunction
+
+  // TRI-STATE
+  // A shed phase leaves low for tri-state where its next slot would have
+  // begun, one period after its last on edge. In diode emulation a phase
+  // goes low at its off edge and tri-state on the next tick.
+  function automatic void phase_tri(input int n, input level_e from);
+    longint since;
+    checks++;
+    if (fault_active) return;
+    if (from == LevelHigh) begin
+      fail($sformatf("phase %0d tri-stated while high", n));
+      return;
+    end
+    if (last_fall[n] >= 0 && edge_count - last_fall[n] <= 2 && last_fall[n] > last_rise[n]) begin
+      diode_offs++;
+      if (!diode_allowed) fail($sformatf("phase %0d tri-stated just after its off edge", n));
+      return;
+    end
+    sheds++;
+    since = edge_count - last_rise[n];
+    if (last_rise[n] >= 0 && since < 2 * period) begin
+      if (since != longint'(period))
+        fail($sformatf("phase %0d tri-stated %0d ticks after its on edge, period %0d", n, since,
+                       period));
+    end
+  endfunction
+
+  // An added phase leaves tri-state at its first on edge.
+  function automatic void phase_untri(input int n, input level_e to);
+    checks++;
+    if (to == LevelHigh) begin
+      if (ever_rose[n]) adds++;
+    end else if (ever_rose[n] && !fault_active) begin
+      fail($sformatf("phase %0d left tri-state low after it had switched", n));
+    end
+  endfunction
+
+  // CONSERVATION
+  // Delivered on-time at the pins against c - r of each plan, with c and r
+  // as the design shows them, so the check holds with trims and across N
+  // changes where the reference model is not followed. Since c = y + r of
+  // the previous plan, the sum over a window is the commanded sum less the
+  // residue change. A window never spans a transient event or a subcycle
+  // without a plan. N in force changes at the subcycle start that
+  // activates the first plan of the new N.
+  function automatic void conservation_edge();
+    if (residue_wait) begin
+      residue_wait = 0;
+      plan_waiting.delivered -= longint'(dist_comb_residue);
+      if (plan_queue.size() >= 2) fail("plan written into a full pending queue");
+      else plan_queue.push_back(plan_waiting);
+    end
+    if (tb_sub_start) begin
+      subcycle_t next;
+      next.boundary_edge = edge_count + 1;
+      next.delivered = 0;
+      next.mod_edges = 0;
+      next.hold = 0;
+      next.planned = 0;
+      next.count_change = 0;
+      if (plan_queue.size() > 0 && plan_queue[0].subcycle == int'(tb_subcycle)) begin
+        next.planned = 1;
+        next.delivered = plan_queue[0].delivered;
+        next.mod_edges = plan_queue[0].mod_edges;
+        next.hold = plan_queue[0].hold;
+        if (count_now != 0 && plan_queue[0].count != count_now) begin
+          count_changes++;
+          count_change_edge = edge_count;
+          next.count_change = 1;
+          for (int n = 0; n < NumPhases; n++) count_changed_since[n] = 1;
+        end
+        count_now = plan_queue[0].count;
+        void'(plan_queue.pop_front());
+      end
+      subcycles.push_back(next);
+    end
+    if (comb_dist_ctok.valid) commands.push_back(comb_dist_ctok.command);
+    if (dist_dpwm_plan.valid) begin
+      if (commands.size() == 0) begin
+        fail("plan without a command token");
+      end else begin
+        plan_waiting.delivered = longint'(commands.pop_front());
+        plan_waiting.subcycle = int'(dist_dpwm_plan.tag.subcycle);
+        plan_waiting.count = int'(dist_dpwm_plan.tag.count);
+        plan_waiting.hold = dist_dpwm_plan.tag.hold;
+        plan_waiting.mod_edges = 0;
+        for (int n = 0; n < NumPhases; n++)
+          if (dist_dpwm_plan.phase[n].state == PhMod) plan_waiting.mod_edges++;
+        residue_wait = 1;
+      end
+    end
+  endfunction
+
+  // PIN SAMPLING
+  always @(posedge clk) begin
+    edge_count++;
+    if (!core_rst_n || !switching || !enable) begin
+      restart_all();
+      for (int n = 0; n < NumPhases; n++) level[n] = pin_level(n);
+    end else begin
+      if (event_active) last_event_edge = edge_count;
+      if (restart) begin
+        for (int n = 0; n < NumPhases; n++) restart_since[n] = 1;
+      end
+
+      conservation_edge();
+
+      for (int n = 0; n < NumPhases; n++) begin
+        level_e now;
+        now = pin_level(n);
+        if (now != level[n]) begin
+          if (now == LevelHigh) phase_rise(n);
+          if (level[n] == LevelHigh) last_fall[n] = edge_count;
+          if (now == LevelTri) phase_tri(n, level[n]);
+          if (level[n] == LevelTri) phase_untri(n, now);
+        end
+        level[n] = now;
+      end
+
+      if (tb_sub_start) begin
+        sub_start_edges.push_front(edge_count);
+        if (sub_start_edges.size() > History) void'(sub_start_edges.pop_back());
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    real seen;
+    real error;
+    real bound;
+    if (!core_rst_n || !switching || !enable) begin
+      subcycles.delete();
+      subcycle_now_valid = 0;
+      window_restart();
+    end else if (subcycles.size() > 0 && subcycles[0].boundary_edge <= edge_count) begin
+      seen = (high_ticks_sum - high_mark) * 512.0;
+      high_mark = high_ticks_sum;
+      if (event_active || edge_count - last_event_edge < 2 || subcycle_now.hold ||
+          !subcycle_now.planned) begin
+        if (!subcycle_now.planned) unplanned_subcycles++;
+        window_restart();
+      end else if (subcycle_now_valid) begin
+        window_expected += subcycle_now.delivered;
+        window_seen += seen;
+        window_mod_edges += subcycle_now.mod_edges;
+        window_subcycles++;
+        if (subcycle_now.count_change) window_across_change = 1;
+        if (window_subcycles >= window_length) begin
+          error = window_seen - real'(window_expected);
+          error = error < 0 ? -error : error;
+          bound = real'(window_mod_edges) + tap_fine;
+          checks++;
+          windows_checked++;
+          if (window_across_change) windows_across_change++;
+          if (window_mod_edges > 0 && error / window_mod_edges > window_error_max)
+            window_error_max = error / window_mod_edges;
+          if (error > bound)
+            fail($sformatf("window on-time at the pins %0.1f fine LSB, plans %0d, bound %0.1f, N %0d changed %0d ticks ago",
+                           window_seen, window_expected, bound, count_now, edge_count - count_change_edge));
+          window_restart();
+        end
+      end
+      subcycle_now = subcycles.pop_front();
+      subcycle_now_valid = 1;
+    end
+  end
+
+endmodule
