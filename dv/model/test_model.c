@@ -621,6 +621,27 @@ static void test_phase(void) {
   wvm_phase_restart();
   check("phase restart", wvm_phase_target(), 8);
 
+  // forced plans keep the residue and move the pointer
+  {
+    int trim[8] = {0}, high[8] = {0, 0, 1, 0, 0, 0, 0, 0};
+    int st[8], tick[8], fall[8], taps[8], sat, err;
+    wvm_dist_reset();
+    wvm_dist_config(3, 3, 64, 43008, 256);
+    int r0 = wvm_dist_step(3000, 4, 16, 1, 1, trim, st, tick, fall, taps, &sat, &err);
+    int fp = wvm_dist_firing_pointer();
+    wvm_dist_force(1, 0, high);
+    int r1 = wvm_dist_step(99999, 4, 16, 1, 0, trim, st, tick, fall, taps, &sat, &err);
+    check("forced residue kept", r1, r0);
+    check("forced pointer moves", wvm_dist_firing_pointer(), (fp + 1) % 4);
+    check("forced newest on", st[fp], 1);
+    check("forced high on", st[2], 1);
+    check("forced other off", st[(fp + 1) % 4 == 2 ? 3 : (fp + 1) % 4], 0);
+    wvm_dist_force(0, 1, high);
+    wvm_dist_step(99999, 4, 16, 1, 0, trim, st, tick, fall, taps, &sat, &err);
+    check("force-off all off", st[0] + st[1] + st[2] + st[3], 0);
+    check("force-off shed tri", st[5], 3);
+  }
+
   // light-load average: 10 ticks at 12 V and 0.8 V over 256 ticks
   check("light average", wvm_light_average(320, 10, 0, 0, 256, 3000, 25600), 188);
   check("light average on", wvm_light_average(320, 0, 0, 1, 256, 3000, 25600), 320);

@@ -42,6 +42,8 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
                   const int *trim, int *state, int *off_tick, int *falling, int *taps,
                   int *saturated, int *error);
 int wvm_dist_residue(void);
+// Force levels and the stage's high phases for the next plan only
+void wvm_dist_force(int force_on, int force_off, const int *high);
 int wvm_dist_firing_pointer(void);
 // Residue errors counted since reset, and one phase's on-time in the latest
 // plan in fine LSB after trim.

@@ -33,6 +33,10 @@ static int64_t amount[8];      // on-time of the latest plan, fine LSB
 static int64_t residue;
 static int firing;
 static int error_count;
+static int saturated_last;
+static int force_on_next;
+static int force_off_next;
+static int high_next[8];
 
 static void clear_plan_state(void) {
   for (int n = 0; n < 8; n++) {
@@ -41,6 +45,7 @@ static void clear_plan_state(void) {
   }
   residue = 0;
   firing = 0;
+  saturated_last = 0;
 }
 
 void wvm_dist_reset(void) {
@@ -63,6 +68,12 @@ void wvm_dist_config(int min_on_ticks, int min_off_ticks, int period_ticks, int 
 }
 
 int wvm_dist_residue(void) { return (int)residue; }
+
+void wvm_dist_force(int force_on, int force_off, const int *high) {
+  force_on_next = force_on;
+  force_off_next = force_off;
+  for (int n = 0; n < 8; n++) high_next[n] = high[n];
+}
 
 int wvm_dist_firing_pointer(void) { return firing; }
 
@@ -88,6 +99,10 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   }
   *saturated = 0;
   *error = 0;
+  int force_on = force_on_next;
+  int force_off = force_off_next;
+  force_on_next = 0;
+  force_off_next = 0;
 
   // Switching stopped. Clearing last[] too is our choice, because the notes
   // name only r, fp and st, and the pending restart hides the difference.
@@ -97,6 +112,24 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
     return 0;
   }
   if (restart) clear_plan_state();
+  if (firing >= n_count) firing = 0;
+
+  // forced plan of a transient event: no chain, no trim, residue kept
+  if (force_on || force_off) {
+    for (int n = 0; n < 8; n++) {
+      state[n] = PH_TRI;
+      last_position[n] = 0;
+    }
+    for (int n = 0; n < n_count; n++) {
+      int position = (firing - n + n_count) % n_count;
+      state[n] = force_off ? PH_OFF : (position == 0 || high_next[n]) ? PH_ON : PH_OFF;
+      last_position[n] = position == n_count - 1;
+    }
+    for (int n = 0; n < 8; n++) phase_state[n] = state[n];
+    firing = (firing + 1) % n_count;
+    *saturated = saturated_last;
+    return (int)residue;
+  }
 
   // division
   int64_t cp = c > 0 ? c : 0;
@@ -146,6 +179,7 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   *error = d >= bound || d <= -bound;
   if (*error && error_count < 65535) error_count++;
   *saturated = residue > sf;
+  saturated_last = *saturated;
   if (!skip) firing = (firing + 1) % n_count;
 
   // fine fraction

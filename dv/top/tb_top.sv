@@ -1809,12 +1809,227 @@ module tb_top;
   end
 `endif
 
-`ifdef TOP_GROUP_PHASE
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_walk") begin
       phase_walk(64);
       phase_walk(256);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_share_p64") begin
+      bal_share(64);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_share_p100") begin
+      bal_share(100);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_share_p256") begin
+      bal_share(256);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_converge") begin
+      bal_converge();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_change") begin
+      bal_change_and_step(64);
+      bal_change_and_step(256);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_limit_positions") begin
+      bal_limit_positions();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_limit_step") begin
+      bal_limit_step();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_BAL
+  initial begin
+    wait (started);
+    if (test_name == "top_bal_chain_bias") begin
+      bal_chain_bias();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_NLT
+  initial begin
+    wait (started);
+    if (test_name == "top_nlt_steps") begin
+      nlt_steps();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_NLT
+  initial begin
+    wait (started);
+    if (test_name == "top_nlt_undershoot_n1") begin
+      nlt_undershoot_n1();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_NLT
+  initial begin
+    wait (started);
+    if (test_name == "top_nlt_overshoot") begin
+      nlt_overshoot();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_step_p64") begin
+      phase_during_step(64);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_step_p256") begin
+      phase_during_step(256);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_every_count") begin
+      phase_every_count(64);
+      phase_every_count(256);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_dvid") begin
+      phase_dvid();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_restart") begin
+      phase_restart_offsets();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_undershoot_n1") begin
+      phase_undershoot_n1();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_diode") begin
+      phase_diode_cycle();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_skip") begin
+      phase_skip(8);
+      phase_skip(2);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_light_current") begin
+      phase_light_current(256, 1.0);
+      phase_light_current(256, 4.5);
+      phase_light_current(64, 1.0);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PHASE
+  initial begin
+    wait (started);
+    if (test_name == "top_phase_prebias") begin
+      phase_prebias();
       finish_test();
     end
   end
@@ -1851,8 +2066,35 @@ module tb_top;
     known.push_back("top_review_8");
     known.push_back("top_review_9");
 `endif
-`ifdef TOP_GROUP_PHASE
+`ifdef TOP_GROUP_PLANT
     known.push_back("top_phase_walk");
+`endif
+`ifdef TOP_GROUP_BAL
+    known.push_back("top_bal_share_p64");
+    known.push_back("top_bal_share_p100");
+    known.push_back("top_bal_share_p256");
+    known.push_back("top_bal_converge");
+    known.push_back("top_bal_change");
+    known.push_back("top_bal_limit_positions");
+    known.push_back("top_bal_limit_step");
+    known.push_back("top_bal_chain_bias");
+`endif
+`ifdef TOP_GROUP_NLT
+    known.push_back("top_nlt_steps");
+    known.push_back("top_nlt_undershoot_n1");
+    known.push_back("top_nlt_overshoot");
+`endif
+`ifdef TOP_GROUP_PHASE
+    known.push_back("top_phase_step_p64");
+    known.push_back("top_phase_step_p256");
+    known.push_back("top_phase_every_count");
+    known.push_back("top_phase_dvid");
+    known.push_back("top_phase_restart");
+    known.push_back("top_phase_undershoot_n1");
+    known.push_back("top_phase_diode");
+    known.push_back("top_phase_skip");
+    known.push_back("top_phase_light_current");
+    known.push_back("top_phase_prebias");
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

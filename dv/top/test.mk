@@ -79,10 +79,84 @@ $(foreach n,$(TOP_REVIEWS_PLANT),test-top_review_$(n)): test-top_review_%: $(BUI
 $(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),control)
 
-# PHASE MANAGER, TRANSIENT PATH AND BALANCE
+TESTS += test-top_phase_walk
+test-top_phase_walk: $(BUILD)/top_plant/tb
+	$(call TOP_RUN,top_phase_walk,900,61,plant)
+
+# BALANCE, TRANSIENT PATH AND PHASE MANAGER
+# One binary per unit. A group joins TESTS once its unit is in the build.
+$(BUILD)/top_bal/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,bal,TOP_GROUP_BAL)
+
+$(BUILD)/top_nlt/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,nlt,TOP_GROUP_NLT)
+
 $(BUILD)/top_phase/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,phase,TOP_GROUP_PHASE)
 
-TESTS += test-top_phase_walk
-test-top_phase_walk: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_walk,1800,61,phase)
+TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
+TOP_NLT_TESTS := top_nlt_steps top_nlt_undershoot_n1 top_nlt_overshoot
+TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias
+
+test-top_bal_share_p64: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_share_p64,1800,70,bal)
+
+test-top_bal_share_p100: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_share_p100,1800,71,bal)
+
+test-top_bal_share_p256: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_share_p256,1800,72,bal)
+
+test-top_bal_converge: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_converge,1800,73,bal)
+
+test-top_bal_change: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_change,1800,74,bal)
+
+test-top_bal_limit_positions: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_limit_positions,1800,75,bal)
+
+test-top_bal_limit_step: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_limit_step,1800,76,bal)
+
+test-top_bal_chain_bias: $(BUILD)/top_bal/tb
+	$(call TOP_RUN,top_bal_chain_bias,1800,77,bal)
+
+test-top_nlt_steps: $(BUILD)/top_nlt/tb
+	$(call TOP_RUN,top_nlt_steps,1800,78,nlt)
+
+test-top_nlt_undershoot_n1: $(BUILD)/top_nlt/tb
+	$(call TOP_RUN,top_nlt_undershoot_n1,1800,79,nlt)
+
+test-top_nlt_overshoot: $(BUILD)/top_nlt/tb
+	$(call TOP_RUN,top_nlt_overshoot,1800,80,nlt)
+
+test-top_phase_step_p64: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_step_p64,1800,81,phase)
+
+test-top_phase_step_p256: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_step_p256,1800,82,phase)
+
+test-top_phase_every_count: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_every_count,1800,83,phase)
+
+test-top_phase_dvid: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_dvid,1800,84,phase)
+
+test-top_phase_restart: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_restart,1800,85,phase)
+
+test-top_phase_undershoot_n1: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_undershoot_n1,1800,86,phase)
+
+test-top_phase_diode: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_diode,1800,87,phase)
+
+test-top_phase_skip: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_skip,1800,88,phase)
+
+test-top_phase_light_current: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_light_current,1800,89,phase)
+
+test-top_phase_prebias: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_prebias,1800,90,phase)

@@ -32,10 +32,11 @@ module wv_tb_invariants
   int period = 64;
   real tap_fine = 12.2;  // one tap in fine LSB
   int window_length = 64;  // subcycles per conservation window
-  bit event_active = 1'b0;  // force-on or force-off in progress
-  bit restart = 1'b0;  // one-clock mark of an immediate grid restart
-  bit diode_allowed = 1'b0;  // a phase may tri-state at its off edge
-  bit fault_active = 1'b0;  // protection may tri-state at any time
+  bit event_active;  // force-on or force-off in progress
+  bit restart;  // one-clock mark of an immediate grid restart
+  bit diode_allowed;  // a phase may tri-state after its off edge
+  bit fault_active;  // protection may tri-state at any time
+  bit cut_seen;  // a limit event of the balance unit on this clock
 
   // RESULTS
   int checks;
@@ -66,6 +67,8 @@ module wv_tb_invariants
   int count_now;
   longint count_change_edge;
   longint last_event_edge;
+  longint last_cut_edge;
+  int cut_windows;  // windows dropped because a limit cut fell in them
   longint rise_edge_seen;
   int rises_this_edge;
 
@@ -113,6 +116,7 @@ module wv_tb_invariants
     relaxed_rises = 0;
     strict_rises = 0;
     windows_checked = 0;
+    cut_windows = 0;
     windows_across_change = 0;
     unplanned_subcycles = 0;
     window_error_max = 0.0;
@@ -143,6 +147,7 @@ module wv_tb_invariants
     count_now = 0;
     count_change_edge = -1;
     last_event_edge = -1000;
+    last_cut_edge = -100000;
     rise_lag = -1;
     window_restart();
   endfunction
@@ -324,6 +329,7 @@ module wv_tb_invariants
       for (int n = 0; n < NumPhases; n++) level[n] = pin_level(n);
     end else begin
       if (event_active) last_event_edge = edge_count;
+      if (cut_seen) last_cut_edge = edge_count;
       if (restart) begin
         for (int n = 0; n < NumPhases; n++) restart_since[n] = 1;
       end
@@ -360,9 +366,12 @@ module wv_tb_invariants
     end else if (subcycles.size() > 0 && subcycles[0].boundary_edge <= edge_count) begin
       seen = (high_ticks_sum - high_mark) * 512.0;
       high_mark = high_ticks_sum;
+      // A cut shortens the present or the next pulse of its phase, so two
+      // periods after it are exempt.
       if (event_active || edge_count - last_event_edge < 2 || subcycle_now.hold ||
-          !subcycle_now.planned) begin
+          !subcycle_now.planned || edge_count - last_cut_edge < 2 * period) begin
         if (!subcycle_now.planned) unplanned_subcycles++;
+        if (edge_count - last_cut_edge < 2 * period && window_subcycles > 0) cut_windows++;
         window_restart();
       end else if (subcycle_now_valid) begin
         window_expected += subcycle_now.delivered;

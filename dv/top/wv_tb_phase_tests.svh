@@ -65,3 +65,492 @@ task automatic phase_walk(input int period);
   sb.pins_enable = 0;
   inv.enable = 0;
 endtask
+
+`ifdef TOP_GROUP_PHASE
+// PHASE MANAGER WINDOW
+localparam logic [11:0] AddrPhCtrl = 12'h600;
+localparam logic [11:0] AddrPhTiming = 12'h604;
+localparam logic [11:0] AddrPhStatus = 12'h608;
+localparam logic [11:0] AddrPhDiodeLevel = 12'h610;
+localparam logic [11:0] AddrPhAdd = 12'h620;
+localparam logic [11:0] AddrPhShed = 12'h640;
+localparam logic [11:0] AddrPhRestarts = 12'h688;
+localparam logic [11:0] AddrPhDiodeEntries = 12'h68c;
+
+import "DPI-C" function void wvm_phase_reset();
+import "DPI-C" function void wvm_phase_config(
+  input int automatic_on,
+  input int minimum,
+  input int dwell_periods,
+  input int shift,
+  input int stages
+);
+import "DPI-C" function void wvm_phase_thresholds(
+  input int index,
+  input int add,
+  input int shed
+);
+import "DPI-C" function void wvm_phase_stopped(input int count);
+import "DPI-C" function void wvm_phase_restart();
+import "DPI-C" function int wvm_phase_period(
+  input int current,
+  input int count
+);
+import "DPI-C" function int wvm_phase_level();
+import "DPI-C" function int wvm_phase_target();
+import "DPI-C" function int wvm_light_average(
+  input int i_mid,
+  input int off_tick,
+  input int falling,
+  input int plan_on,
+  input int between,
+  input int vin,
+  input int volt
+);
+
+always_comb inv.restart = dut.phase_restart;
+always_comb inv.diode_allowed = dut.phase_diode | ph_diode_late;
+
+// The output stage tri-states one tick after the off edge, so a phase that
+// was high when diode emulation ended may still go tri-state once.
+logic ph_diode_late;
+always @(posedge clk) ph_diode_late <= dut.phase_diode;
+
+// MANAGER AGAINST THE MODEL
+// The filter and the decision of every period start, with the N in force
+// and the total current of that clock. The level and the target are
+// compared at the next period start, before its update.
+bit ph_model_on = 0;
+bit ph_model_primed = 0;
+int ph_counts_seen[$];
+int ph_bank_changes;
+int ph_bank_steps;  // u steps across a bank change
+int ph_u_prev;
+int ph_bank_prev;
+
+always @(posedge clk) begin
+  if (!dut.core_rst_n || !dut.ref_switching) begin
+    wvm_phase_stopped(int'(staged.count));
+    ph_model_primed = 0;
+  end else if (ph_model_on) begin
+    if (dut.phase_restart) wvm_phase_restart();
+    if (dut.tb_period_start) begin
+      if (ph_model_primed) begin
+        compare_level(int'(dut.phase_level), wvm_phase_level());
+        compare_target(int'(dut.phase_count), wvm_phase_target());
+      end
+      void'(wvm_phase_period(int'(dut.sense_total_current), int'(dut.tb_count)));
+      ph_model_primed = 1;
+    end
+  end
+  if (dut.run && (ph_counts_seen.size() == 0 || ph_counts_seen[$] != int'(dut.tb_count)))
+    ph_counts_seen.push_back(int'(dut.tb_count));
+
+  // bumpless bank switch: the first u of a new bank equals the last of the old
+  if (dut.comp_comb_utok.valid && dut.comp_comb_utok.tag.sample_ok) begin
+    if (ph_bank_prev >= 0 && int'(dut.comp_comb_utok.tag.bank) != ph_bank_prev) begin
+      ph_bank_changes++;
+      if (int'(dut.comp_comb_utok.ontime) != ph_u_prev) ph_bank_steps++;
+    end
+    ph_bank_prev = int'(dut.comp_comb_utok.tag.bank);
+    ph_u_prev = int'(dut.comp_comb_utok.ontime);
+  end
+  if (!dut.run) ph_bank_prev = -1;
+end
+
+function automatic void compare_level(input int seen, input int expected);
+  checks++;
+  if (seen != expected) fail($sformatf("phase_level %0d, model %0d", seen, expected));
+endfunction
+
+function automatic void compare_target(input int seen, input int expected);
+  checks++;
+  if (seen != expected) fail($sformatf("phase_count %0d, model %0d", seen, expected));
+endfunction
+
+// Thresholds in amperes per phase: add above 20 A at N, shed below 14 A
+// at N - 1, so ADD[N-1] stays above SHED[N].
+task automatic phase_manager(input bit auto_on, input bit undershoot_add, input bit diode,
+                             input int dwell, input int min_count);
+  int add;
+  int shed;
+  wvm_phase_config(int'(auto_on), min_count, dwell, 2, int'(staged.populated));
+  reg_write(AddrPhTiming, {12'h0, 4'd2, 8'(dwell), 4'h0, 4'(min_count)});
+  for (int n = 1; n <= 8; n++) begin
+    add = 20 * n * 128;
+    shed = 14 * (n - 1) * 128;
+    if (n <= 7) reg_write(AddrPhAdd + 12'(4 * (n - 1)), 32'(add));
+    if (n >= 2) reg_write(AddrPhShed + 12'(4 * (n - 1)), 32'(shed));
+    wvm_phase_thresholds(n - 1, n <= 7 ? add : 32'h3ffff, n >= 2 ? shed : 0);
+  end
+  reg_write(AddrPhDiodeLevel, {16'(5 * 128), 16'(3 * 128)});
+  reg_write(AddrPhCtrl, {29'h0, diode, undershoot_add, auto_on});
+  ph_model_on = auto_on;
+endtask
+
+task automatic phase_start(input int count, input int period, input real vin, input real vstart,
+                           input bit auto_on, input bit undershoot_add, input bit diode,
+                           input int dwell);
+  setup_plant(vin, vstart);
+  reset_block();
+  stage_case(count, period, 25600, 0);
+  phase_manager(auto_on, undershoot_add, diode, dwell, 1);
+  ph_counts_seen.delete();
+  ph_bank_changes = 0;
+  ph_bank_steps = 0;
+  ph_bank_prev = -1;
+  bring_up(120000);
+endtask
+
+function automatic string counts_text();
+  string text;
+  text = "";
+  foreach (ph_counts_seen[k]) text = {text, $sformatf("%0d ", ph_counts_seen[k])};
+  return text;
+endfunction
+
+// N CHANGE DURING A LOAD STEP
+// 10 A to 90 A and back with a short dwell, so the manager adds and sheds
+// while Vout is still recovering.
+task automatic phase_during_step(input int period);
+  real peak;
+  real recovery;
+  phase_start(1, period, 12.0, 0.8, 1'b1, 1'b0, 1'b0, 2);
+  power.wvp_set_load(10.0);
+  ticks(30000);
+  invariants_on();
+  power.monitor_period = 0;
+  step_response(10.0, 90.0, 400 * period, peak, recovery);
+  $display("INFO p=%0d 10 to 90 A: %0.2f mV, %0.0f ticks, counts %s", period, peak, recovery,
+           counts_text());
+  expect_true(int'(dut.tb_count) >= 5, $sformatf("p=%0d N %0d at 90 A", period, dut.tb_count));
+  step_response(90.0, 10.0, 400 * period, peak, recovery);
+  $display("INFO p=%0d 90 to 10 A: %0.2f mV, %0.0f ticks, counts %s", period, peak, recovery,
+           counts_text());
+  expect_true(int'(dut.tb_count) <= 1, $sformatf("p=%0d N %0d at 10 A", period, dut.tb_count));
+  measure("bank_switch_u_steps", $sformatf("p=%0d over %0d bank changes", period,
+                                           ph_bank_changes), real'(ph_bank_steps), 0.0,
+          ph_bank_steps == 0 && ph_bank_changes > 0);
+  power.monitor_period = 1;
+  invariants_report($sformatf("N change in a load step p=%0d", period));
+  inv.enable = 0;
+endtask
+
+// EVERY N DOWN AND UP BY THE MANAGER
+// A slow ramp of the load from 150 A to 4 A and back walks N through every
+// value, with the model, the pin monitors and the bank check at each change.
+task automatic phase_every_count(input int period);
+  bit seen_down[9];
+  bit seen_up[9];
+  int last;
+  phase_start(8, period, 12.0, 0.8, 1'b1, 1'b0, 1'b0, 4);
+  power.wvp_set_load(150.0);
+  ticks(40000);
+  ph_counts_seen.delete();
+  invariants_on();
+  power.monitor_period = 0;
+  power.wvp_ramp_load(4.0, 3000.0 * period);
+  ticks(3200 * period);
+  power.wvp_ramp_load(150.0, 3000.0 * period);
+  ticks(3200 * period);
+  $display("INFO p=%0d N in force: %s", period, counts_text());
+  last = 8;
+  foreach (ph_counts_seen[k]) begin
+    if (k == 0) continue;
+    if (ph_counts_seen[k] < last) seen_down[ph_counts_seen[k]] = 1;
+    else seen_up[ph_counts_seen[k]] = 1;
+    expect_true(ph_counts_seen[k] - last == 1 || last - ph_counts_seen[k] == 1, $sformatf(
+                "p=%0d N moved from %0d to %0d", period, last, ph_counts_seen[k]));
+    last = ph_counts_seen[k];
+  end
+  for (int n = 1; n <= 7; n++)
+    expect_true(seen_down[n], $sformatf("p=%0d N never shed to %0d", period, n));
+  for (int n = 2; n <= 8; n++)
+    expect_true(seen_up[n], $sformatf("p=%0d N never added to %0d", period, n));
+  measure("bank_switch_u_steps", $sformatf("p=%0d every N, %0d bank changes", period,
+                                           ph_bank_changes), real'(ph_bank_steps), 0.0,
+          ph_bank_steps == 0 && ph_bank_changes >= 14);
+  power.monitor_period = 1;
+  invariants_report($sformatf("every N p=%0d", period));
+  inv.enable = 0;
+endtask
+
+// DVID ACROSS A SHED THRESHOLD
+// 30 A at N = 2. The fastest ramp up charges 2 mF at 10 mV/us, 20 A more,
+// which crosses ADD1, and the ramp down takes the same off again.
+task automatic phase_dvid();
+  int start_count;
+  phase_start(2, 64, 12.0, 0.8, 1'b1, 1'b0, 1'b0, 2);
+  power.wvp_set_load(30.0);
+  ticks(40000);
+  invariants_on();
+  power.monitor_period = 0;
+  ph_counts_seen.delete();
+  start_count = int'(dut.tb_count);
+  send_command(800, 7);  // 1.0 V
+  ticks(40000);
+  expect_true(ph_counts_seen.size() > 1, $sformatf(
+              "N stayed at %0d through the ramp up", start_count));
+  send_command(640, 7);
+  ticks(60000);
+  $display("INFO DVID 0.8 to 1.0 V and back at 30 A: N in force %s", counts_text());
+  expect_true(int'(dut.tb_count) <= start_count, $sformatf(
+              "N is %0d after the ramp down, %0d before", dut.tb_count, start_count));
+  measure("bank_switch_u_steps", $sformatf("dvid over %0d bank changes", ph_bank_changes),
+          real'(ph_bank_steps), 0.0, ph_bank_steps == 0 && ph_bank_changes > 0);
+  power.monitor_period = 1;
+  invariants_report("dvid across a threshold");
+  inv.enable = 0;
+endtask
+
+// RESTART AGAINST A RECENT ON EDGE
+// N = 2 of 8 at P = 64. The V lead moves the undershoot sample around the
+// period, so the restart lands at every offset from phase 0's on edge. A
+// phase must not turn on again within P ticks of its latest on edge, which
+// the strict check of the pin monitors holds across a restart.
+longint ph_rise0;
+int ph_restart_offsets[$];
+always @(posedge clk) begin
+  if (pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) ph_rise0 = cycles;
+  if (dut.phase_restart) ph_restart_offsets.push_back(int'(cycles - ph_rise0));
+end
+
+task automatic wait_rise(input int phase);
+  int waited;
+  waited = 0;
+  while (!(pwm[phase] === 1'b1 && nlt_pwm_seen[phase] !== 1'b1) && waited < 1024) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(waited < 1024, $sformatf("phase %0d did not turn on", phase));
+endtask
+
+task automatic phase_restart_offsets();
+  bit covered[64];
+  int first_on;
+  for (int lead = 20; lead < 52; lead++) begin
+    v_lead_ticks = lead;
+    phase_start(2, 64, 12.0, 0.8, 1'b0, 1'b1, 1'b0, 16);
+    nlt_config(10, 0, 2, 256, 256);
+    power.wvp_set_load(4.0);
+    ticks(20000);
+    invariants_on();
+    power.monitor_period = 0;
+    nlt_clear();
+    nlt_watch = 1;
+    ph_restart_offsets.delete();
+    wait_rise(0);
+    ticks(1);
+    power.wvp_ramp_load(120.0, 1.0);
+    ticks(200 * 64);
+    nlt_watch = 0;
+    expect_true(ph_restart_offsets.size() > 0, $sformatf("lead %0d: no restart", lead));
+    foreach (ph_restart_offsets[k]) begin
+      if (ph_restart_offsets[k] < 64) covered[ph_restart_offsets[k]] = 1;
+    end
+    first_on = nlt_first_rise < 0 ? -1 : int'(nlt_first_rise - nlt_event_start);
+    $display("INFO lead %0d: restarts at %0d ticks after phase 0's on edge, first on edge %0d ticks after the event",
+             lead, ph_restart_offsets.size() > 0 ? ph_restart_offsets[0] : -1, first_on);
+    expect_true(int'(dut.tb_count) == 8, $sformatf("lead %0d: N %0d after the restart", lead,
+                                                   dut.tb_count));
+    power.monitor_period = 1;
+    invariants_report($sformatf("restart lead %0d", lead));
+    inv.enable = 0;
+  end
+  v_lead_ticks = 20;
+  expect_true(covered[7], "no restart landed 7 ticks after phase 0's on edge");
+endtask
+
+// UNDERSHOOT AT N = 1 AND P = 256 WITH THE IMMEDIATE ADD
+task automatic phase_undershoot_n1();
+  int response;
+  int detect;
+  phase_start(1, 256, 12.0, 0.8, 1'b0, 1'b1, 1'b0, 16);
+  power.wvp_set_load(2.0);
+  ticks(30000);
+  nlt_config(10, 0, 2, 1024, 256);
+  ticks(40 * 256);
+  nlt_clear();
+  nlt_watch = 1;
+  invariants_on();
+  power.monitor_period = 0;
+  begin
+    int waited;
+    longint step_edge;
+    waited = 0;
+    while (!(pwm[0] === 1'b1) && waited < 1000) begin
+      ticks(1);
+      waited++;
+    end
+    while (pwm[0] === 1'b1 && waited < 2000) begin
+      ticks(1);
+      waited++;
+    end
+    step_edge = cycles;
+    power.wvp_ramp_load(40.0, 1.0);
+    waited = 0;
+    while ((nlt_event_start < 0 || nlt_first_rise < 0) && waited < 4 * 256) begin
+      ticks(1);
+      waited++;
+    end
+    expect_true(nlt_first_rise >= 0, "no on edge after the undershoot");
+    detect = int'(nlt_event_start - step_edge);
+    response = int'(nlt_first_rise - nlt_event_start);
+  end
+  ticks(100 * 256);
+  nlt_watch = 0;
+  $display("INFO undershoot n=1 p=256 with the immediate add: event %0d ticks after the step, first on edge %0d ticks after it, N %0d",
+           detect, response, dut.tb_count);
+  measure("undershoot_response_ticks", "n=1 p=256 immediate add", real'(response), 4.0,
+          response >= 0 && response <= 4);
+  power.monitor_period = 1;
+  invariants_report("undershoot n=1 p=256 immediate add");
+  inv.enable = 0;
+endtask
+
+// DIODE EMULATION ENTRY AND EXIT
+task automatic phase_diode_cycle();
+  logic [31:0] value;
+  phase_start(1, 256, 12.0, 0.8, 1'b0, 1'b0, 1'b1, 16);
+  power.wvp_set_load(8.0);
+  ticks(30000);
+  invariants_on();
+  power.monitor_period = 0;
+  expect_true(dut.phase_diode === 1'b0, "diode emulation on at 8 A");
+  power.wvp_ramp_load(1.0, 256.0);
+  ticks(100 * 256);
+  expect_true(dut.phase_diode === 1'b1, "no diode emulation at 1 A");
+  power.clear_measurements();
+  ticks(64 * 256);
+  measure("diode_reverse_current_A", "n=1 p=256 at 1 A", -power.wvp_stats_current_min(0), 0.0,
+          power.wvp_stats_current_min(0) >= 0.0);
+  expect_true(power.wvp_stats_tri_ticks(0) > 0.0, "phase 0 never tri-stated in diode emulation");
+  expect_true(inv.diode_offs > 0, "no tri-state after an off edge seen at the pins");
+  power.wvp_ramp_load(8.0, 256.0);
+  ticks(100 * 256);
+  expect_true(dut.phase_diode === 1'b0, "diode emulation still on at 8 A");
+  power.clear_measurements();
+  ticks(32 * 256);
+  expect_true(power.wvp_stats_tri_ticks(0) == 0.0, "phase 0 tri-stated after the exit");
+  reg_read(AddrPhDiodeEntries, value);
+  expect_true(value[15:0] >= 1, "PH_DIODE_ENTRIES did not count the entry");
+  power.monitor_period = 1;
+  invariants_report("diode emulation entry and exit");
+  inv.enable = 0;
+endtask
+
+// PULSE SKIPPING, CLOSED LOOP
+// A 6-tick minimum on time against about 4.3 ticks of on-time per period
+// at no load: every phase must take its turn and share the on-time.
+task automatic phase_skip(input int count);
+  real total;
+  real share;
+  real worst;
+  min_on_ticks = 6;
+  phase_start(count, 64, 12.0, 0.8, 1'b0, 1'b0, 1'b0, 16);
+  power.wvp_set_load(0.5);
+  ticks(30000);
+  invariants_on();
+  power.clear_measurements();
+  ticks(512 * 64);
+  total = 0.0;
+  for (int n = 0; n < count; n++) total += power.high_ticks_total[n] - power.high_ticks_mark[n];
+  worst = 0.0;
+  for (int n = 0; n < count; n++) begin
+    share = (power.high_ticks_total[n] - power.high_ticks_mark[n]) / (total / count) - 1.0;
+    share = share < 0.0 ? -share : share;
+    if (share > worst) worst = share;
+    expect_true(power.pulse_rises[n] > 0, $sformatf("n=%0d phase %0d never fired", count, n));
+  end
+  measure("skip_ontime_imbalance_pct", $sformatf("n=%0d p=64 closed loop", count), worst * 100.0,
+          2.0, total > 0.0 && worst <= 0.02);
+  invariants_report($sformatf("pulse skipping n=%0d", count));
+  inv.enable = 0;
+  min_on_ticks = 3;
+endtask
+
+// LIGHT-LOAD CURRENT
+// The rebuilt average of phase 0 against the plant's mean inductor current
+// over the same 16 pulses, in diode emulation at N = 1.
+localparam real AmpsPerLightLsb = 1.0 / 128.0;
+real ph_light_sum;
+int ph_light_count;
+always @(posedge clk) begin
+  if (dut.sense_light_update) begin
+    ph_light_sum += real'(dut.sense_light_current) * AmpsPerLightLsb;
+    ph_light_count++;
+  end
+end
+
+task automatic phase_light_current(input int period, input real amps);
+  real plant_mean;
+  real block_mean;
+  real bound;
+  int waited;
+  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, 1'b1, 16);
+  power.wvp_set_load(1.0);
+  ticks(40000);
+  power.wvp_ramp_load(amps, 64.0 * period);
+  ticks(40000);
+  expect_true(dut.phase_diode === 1'b1, $sformatf("no diode emulation at %0.1f A", amps));
+
+  // From one on edge of phase 0 to the 16th after it. Each update describes
+  // the pulse before its on edge and lands 20 clocks after it.
+  waited = 0;
+  while (!(pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) && waited < 20 * period) begin
+    ticks(1);
+    waited++;
+  end
+  power.clear_measurements();
+  ticks(24);
+  ph_light_sum = 0.0;
+  ph_light_count = 0;
+  waited = 0;
+  while (power.pulse_rises[0] < 16 && waited < 400 * period) begin
+    ticks(1);
+    waited++;
+  end
+  plant_mean = power.wvp_stats_phase_mean(0);
+  ticks(24);
+  block_mean = ph_light_count > 0 ? ph_light_sum / ph_light_count : 0.0;
+  bound = 0.1 * plant_mean > 32.0 * AmpsPerLightLsb ? 0.1 * plant_mean : 32.0 * AmpsPerLightLsb;
+  $display("INFO light-load current p=%0d load %0.2f A: plant %0.3f A, block %0.3f A over %0d updates",
+           period, amps, plant_mean, block_mean, ph_light_count);
+  measure("light_current_error_A", $sformatf("p=%0d load=%0.2f A", period, amps),
+          block_mean - plant_mean, bound,
+          ph_light_count == 16 && block_mean - plant_mean <= bound &&
+          plant_mean - block_mean <= bound);
+endtask
+
+// SOFT START INTO A PRE-BIAS WITH DIODE EMULATION HELD
+int ph_soft_diode_gaps;
+bit ph_soft_watch = 0;
+always @(posedge clk)
+  if (ph_soft_watch && dut.ref_soft_start && dut.ref_switching && !dut.phase_diode)
+    ph_soft_diode_gaps++;
+
+task automatic phase_prebias();
+  real prebias[2];
+  prebias = '{0.4, 0.7};
+  for (int k = 0; k < 2; k++) begin
+    setup_plant(12.0, prebias[k]);
+    reset_block();
+    stage_case(2, 100, 25600, 0);
+    phase_manager(1'b0, 1'b0, 1'b1, 16, 1);
+    power.clear_measurements();
+    ph_soft_diode_gaps = 0;
+    ph_soft_watch = 1;
+    bring_up(120000);
+    ph_soft_watch = 0;
+    measure("softstart_dip_mV", $sformatf("prebias=%0.2f diode emulation", prebias[k]),
+            (prebias[k] - power.wvp_stats_min()) * 1.0e3, 5.0,
+            power.wvp_stats_min() >= prebias[k] - 5.0e-3);
+    measure("softstart_reverse_current_A", $sformatf("prebias=%0.2f", prebias[k]),
+            -power.wvp_stats_current_min(0), 0.0,
+            power.wvp_stats_current_min(0) >= 0.0 && power.wvp_stats_current_min(1) >= 0.0);
+    expect_true(ph_soft_diode_gaps == 0, $sformatf(
+                "prebias=%0.2f diode emulation off for %0d clocks of soft start", prebias[k],
+                ph_soft_diode_gaps));
+  end
+endtask
+`endif

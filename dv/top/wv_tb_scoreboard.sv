@@ -98,6 +98,11 @@ module wv_tb_scoreboard
     output int saturated,
     output int error
   );
+  import "DPI-C" function void wvm_dist_force(
+    input int force_on,
+    input int force_off,
+    input int high[8]
+  );
   import "DPI-C" function void wvm_dither_reset();
   import "DPI-C" function int wvm_dither_step(
     input int phase,
@@ -134,12 +139,25 @@ module wv_tb_scoreboard
     bit switching;
     bit restart;
     bit configure;
+    bit force_on;
+    bit force_off;
+    logic [7:0] high;
+    int trim[8];
   } dist_entry_t;
 
   typedef struct {
     longint visible_edge;
     bit saturated;
   } saturation_t;
+
+  // UNIT INPUTS OF THE DISTRIBUTOR AND THE TRIM
+  // Driven by the tests of the units that own them, zero otherwise. They are
+  // read on the clock the distributor samples them.
+  bit force_on_now;
+  bit force_off_now;
+  logic [7:0] high_now;
+  int trim_now[8];
+  bit freeze_now;  // learning frozen on the clock a sample is trimmed
 
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
@@ -506,7 +524,7 @@ module wv_tb_scoreboard
 
     if (outcome.ok) begin
       expected_volt = wvm_vtrim_step(outcome.data, int'(sense_comp_vtok.tag.ripple_offset),
-                                     outcome.freeze ? 0 : 1);
+                                     (outcome.freeze || freeze_now) ? 0 : 1);
       compare("vtok volt", int'(sense_comp_vtok.volt), expected_volt);
     end else begin
       compare("vtok volt of a miss", int'(sense_comp_vtok.volt), 0);
@@ -591,6 +609,10 @@ module wv_tb_scoreboard
     next.restart = low_since_arrival && switching;
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply;
     low_since_arrival = !switching;
+    next.force_on = force_on_now;
+    next.force_off = force_off_now;
+    next.high = high_now;
+    for (int n = 0; n < 8; n++) next.trim[n] = trim_now[n];
     dist_queue.push_back(next);
   endfunction
 
@@ -598,6 +620,7 @@ module wv_tb_scoreboard
   function automatic void take_plan();
     dist_entry_t entry;
     int trim[8];
+    int high[8];
     int state[8];
     int off_tick[8];
     int falling[8];
@@ -626,7 +649,11 @@ module wv_tb_scoreboard
       wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),
                       int'(staged.scale), int'(staged.high_time));
     end
-    for (int n = 0; n < 8; n++) trim[n] = 0;
+    for (int n = 0; n < 8; n++) begin
+      trim[n] = entry.trim[n];
+      high[n] = int'(entry.high[n]);
+    end
+    wvm_dist_force(int'(entry.force_on), int'(entry.force_off), high);
     residue = wvm_dist_step(
         int'(entry.ctok.command),
         int'(entry.ctok.tag.count),
