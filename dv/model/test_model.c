@@ -594,28 +594,32 @@ static void test_phase(void) {
   check("phase target from count", wvm_phase_target(), 2);
 
   // f moves by a quarter of the distance each period
-  check("phase first update", wvm_phase_period(1000, 2), 2);
+  check("phase first update", wvm_phase_period(1000, 2, 1), 2);
   check("phase level quarter", wvm_phase_level(), 250);
-  wvm_phase_period(1000, 2);
+  wvm_phase_period(1000, 2, 1);
   check("phase level second", wvm_phase_level(), 437);
 
   // level 578 then 683: inside the band, no decision
-  check("phase inside band", wvm_phase_period(1000, 2), 2);
-  check("phase inside band again", wvm_phase_period(1000, 2), 2);
+  check("phase inside band", wvm_phase_period(1000, 2, 1), 2);
+  check("phase inside band again", wvm_phase_period(1000, 2, 1), 2);
 
   // above ADD1 from 801 on: the third consecutive start decides
-  for (int k = 0; k < 3; k++) wvm_phase_period(4000, 2);
+  for (int k = 0; k < 3; k++) wvm_phase_period(4000, 2, 1);
   check("phase level high", wvm_phase_level() > 800, 1);
   wvm_phase_stopped(2);
-  for (int k = 0; k < 2; k++) wvm_phase_period(4000, 2);
+  for (int k = 0; k < 2; k++) wvm_phase_period(4000, 2, 1);
   check("phase level after two", wvm_phase_level(), 1750);
   check("phase dwell not reached", wvm_phase_target(), 2);
-  check("phase add after dwell", wvm_phase_period(4000, 2), 3);
-  check("phase waits for N", wvm_phase_period(4000, 2), 3);
+  check("phase add after dwell", wvm_phase_period(4000, 2, 1), 3);
+  check("phase waits for N", wvm_phase_period(4000, 2, 1), 3);
 
   // down at N = 3 after the dwell, one step at a time
-  for (int k = 0; k < 40; k++) wvm_phase_period(0, 3);
+  for (int k = 0; k < 40; k++) wvm_phase_period(0, 3, 1);
   check("phase shed by one", wvm_phase_target(), 2);
+
+  // no decision during soft start, however long the level stays low
+  for (int k = 0; k < 40; k++) wvm_phase_period(0, 2, 0);
+  check("phase none in soft start", wvm_phase_target(), 2);
 
   // a restart takes every populated phase
   wvm_phase_restart();

@@ -62,9 +62,9 @@ void wvm_phase_config(int automatic, int minimum, int dwell_periods, int shift, 
 void wvm_phase_thresholds(int index, int add, int shed);
 void wvm_phase_stopped(int count);
 void wvm_phase_restart(void);
-// One period start with the total current and the N in force; returns the
-// target.
-int wvm_phase_period(int current, int count);
+// One period start with the total current and the N in force, decide low
+// in soft start; returns the target.
+int wvm_phase_period(int current, int count, int decide);
 int wvm_phase_level(void);
 int wvm_phase_target(void);
 int wvm_light_average(int i_mid, int off_tick, int falling, int plan_on, int between, int vin,

@@ -70,8 +70,9 @@ void wvm_phase_restart(void) {
 }
 
 // One period start. current is the total current in that clock, count the
-// N in force. Returns the target after the decision of this start.
-int wvm_phase_period(int current, int count) {
+// N in force, and decide is low during soft start, when the filter runs but
+// no comparison is made. Returns the target after this start.
+int wvm_phase_period(int current, int count, int decide) {
   int64_t i = current;
   int64_t wide = (i * 4096 - filter);
   // arithmetic shift of a signed value
@@ -90,6 +91,10 @@ int wvm_phase_period(int current, int count) {
 
   if (!auto_on) {
     target = count;
+    dwell_count = 0;
+    return target;
+  }
+  if (!decide) {
     dwell_count = 0;
     return target;
   }

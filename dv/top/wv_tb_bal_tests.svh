@@ -15,6 +15,13 @@ int bal_cut_class[3];  // cut pulses by chain position: newest Mod, chained Mod,
 longint bal_rise_edge[NumPhases];
 longint bal_sub_start_edge;
 
+// The scoreboard plans with the trims and holds the integrator as the
+// distributor and the compensator see them.
+always_comb begin
+  for (int n = 0; n < NumPhases; n++) sb.trim_now[n] = int'(dut.bal_dist_trim[n]);
+  sb.hold_now = dut.bal_comp_hold;
+end
+
 // Cuts are exempt from the conservation check, and each cut is classed by
 // the plan of the pulse it ends.
 always @(posedge clk) begin

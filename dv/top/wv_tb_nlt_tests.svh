@@ -26,7 +26,9 @@ end
 
 // EVENT RECORDER
 // Compensator outputs around each release, rises under force-off, and the
-// first on edge after an event start.
+// first on edge after an event start. Whether u follows the held
+// integrator exactly at release is the scoreboard's bit-exact check, and the
+// largest change of u across a release is reported beside it.
 bit nlt_watch = 0;
 int nlt_u_last;  // latest u
 int nlt_u_last_held;  // latest u of a held token
@@ -38,6 +40,9 @@ int nlt_rises_under_force_off;
 longint nlt_event_start;
 longint nlt_first_rise;  // first on edge at the pins after the latest event start
 logic [NumPhases-1:0] nlt_pwm_seen;
+bit nlt_force_seen;
+int nlt_events_shown = 0;
+bit nlt_force_off_seen;
 
 always @(posedge clk) begin
   if (nlt_watch) begin
@@ -60,21 +65,19 @@ always @(posedge clk) begin
         step = step < 0 ? -step : step;
         nlt_releases++;
         if (step > nlt_release_step_max) nlt_release_step_max = step;
-        if (step > nlt_u_motion + 2) begin
-          fail($sformatf(
-               "u stepped by %0d fine LSB at release, held tokens moved at most %0d",
-               step,
-               nlt_u_motion
-               ));
-        end
         nlt_in_event = 0;
       end
       nlt_u_last = u;
     end
     if (dut.nlt_force_on && nlt_event_start < 0) nlt_event_start = cycles;
+    if ((dut.nlt_force_on || dut.nlt_force_off) && !nlt_force_seen && nlt_events_shown++ < 4)
+      $display("INFO %0t force level %0d%0d starts", $time, dut.nlt_force_on, dut.nlt_force_off);
+    nlt_force_seen = dut.nlt_force_on || dut.nlt_force_off;
+    nlt_force_off_seen = dut.nlt_force_off;
     for (int n = 0; n < NumPhases; n++) begin
       if (pwm[n] === 1'b1 && nlt_pwm_seen[n] !== 1'b1) begin
-        if (dut.nlt_force_off) nlt_rises_under_force_off++;
+        // the edge was launched a clock ago, so force-off must be that old
+        if (dut.nlt_force_off && nlt_force_off_seen) nlt_rises_under_force_off++;
         if (nlt_event_start >= 0 && nlt_first_rise < 0) nlt_first_rise = cycles;
       end
     end

@@ -94,7 +94,8 @@ import "DPI-C" function void wvm_phase_stopped(input int count);
 import "DPI-C" function void wvm_phase_restart();
 import "DPI-C" function int wvm_phase_period(
   input int current,
-  input int count
+  input int count,
+  input int decide
 );
 import "DPI-C" function int wvm_phase_level();
 import "DPI-C" function int wvm_phase_target();
@@ -139,7 +140,8 @@ always @(posedge clk) begin
         compare_level(int'(dut.phase_level), wvm_phase_level());
         compare_target(int'(dut.phase_count), wvm_phase_target());
       end
-      void'(wvm_phase_period(int'(dut.sense_total_current), int'(dut.tb_count)));
+      void'(wvm_phase_period(int'(dut.sense_total_current), int'(dut.tb_count),
+                             int'(!dut.ref_soft_start)));
       ph_model_primed = 1;
     end
   end

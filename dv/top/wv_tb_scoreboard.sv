@@ -158,6 +158,8 @@ module wv_tb_scoreboard
   logic [7:0] high_now;
   int trim_now[8];
   bit freeze_now;  // learning frozen on the clock a sample is trimmed
+  bit hold_now;  // integrator hold of the balance unit's limit events
+  bit hold_history[32];
 
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
@@ -389,6 +391,7 @@ module wv_tb_scoreboard
         subcycles.push_back(next);
       end
 
+      hold_history[edge_count%32] = hold_now;
       pair_v();
       if (sense_comp_vtok.valid) take_vtok();
       if (comp_comb_utok.valid) take_utok();
@@ -567,6 +570,7 @@ module wv_tb_scoreboard
     end
     while (saturation_history.size() > 1 && saturation_history[1].visible_edge <= entry.seen_edge + 2)
     void'(saturation_history.pop_front());
+    if (hold_history[(entry.seen_edge+2)%32]) saturated = 1;
 
     expected_u = wvm_comp_step(
         entry.ref_value,
