@@ -1975,7 +1975,7 @@ module tb_top;
 `ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
-    if (test_name == "top_phase_restart") begin
+    if (test_name == "top_phase_restart_sweep") begin
       phase_restart_offsets();
       finish_test();
     end
@@ -2089,7 +2089,7 @@ module tb_top;
     known.push_back("top_phase_step_p256");
     known.push_back("top_phase_every_count");
     known.push_back("top_phase_dvid");
-    known.push_back("top_phase_restart");
+    known.push_back("top_phase_restart_sweep");
     known.push_back("top_phase_undershoot_n1");
     known.push_back("top_phase_diode");
     known.push_back("top_phase_skip");

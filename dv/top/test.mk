@@ -96,7 +96,7 @@ $(BUILD)/top_phase/tb: $(TOP_DEPS)
 
 TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
 TOP_NLT_TESTS := top_nlt_steps top_nlt_undershoot_n1 top_nlt_overshoot
-TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias
+TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart_sweep top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias
 
 test-top_bal_share_p64: $(BUILD)/top_bal/tb
 	$(call TOP_RUN,top_bal_share_p64,1800,70,bal)
@@ -143,8 +143,8 @@ test-top_phase_every_count: $(BUILD)/top_phase/tb
 test-top_phase_dvid: $(BUILD)/top_phase/tb
 	$(call TOP_RUN,top_phase_dvid,1800,84,phase)
 
-test-top_phase_restart: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_restart,1800,85,phase)
+test-top_phase_restart_sweep: $(BUILD)/top_phase/tb
+	$(call TOP_RUN,top_phase_restart_sweep,1800,85,phase)
 
 test-top_phase_undershoot_n1: $(BUILD)/top_phase/tb
 	$(call TOP_RUN,top_phase_undershoot_n1,1800,86,phase)

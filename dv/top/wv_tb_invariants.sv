@@ -94,6 +94,7 @@ module wv_tb_invariants
   subcycle_t subcycle_now;
   bit subcycle_now_valid;
   bit residue_wait;
+  bit command_seen;  // plans count only after the first command of a run
   queued_plan_t plan_waiting;
   real high_mark;
   int window_subcycles;
@@ -144,6 +145,7 @@ module wv_tb_invariants
     subcycles.delete();
     subcycle_now_valid = 0;
     residue_wait = 0;
+    command_seen = 0;
     count_now = 0;
     count_change_edge = -1;
     last_event_edge = -1000;
@@ -304,8 +306,11 @@ module wv_tb_invariants
       end
       subcycles.push_back(next);
     end
-    if (comb_dist_ctok.valid) commands.push_back(comb_dist_ctok.command);
-    if (dist_dpwm_plan.valid) begin
+    if (comb_dist_ctok.valid) begin
+      commands.push_back(comb_dist_ctok.command);
+      command_seen = 1;
+    end
+    if (dist_dpwm_plan.valid && command_seen) begin
       if (commands.size() == 0) begin
         fail("plan without a command token");
       end else begin

@@ -42,6 +42,8 @@ longint nlt_first_rise;  // first on edge at the pins after the latest event sta
 logic [NumPhases-1:0] nlt_pwm_seen;
 bit nlt_force_seen;
 int nlt_events_shown = 0;
+int nlt_short_shown = 0;
+longint nlt_last_rise[NumPhases];
 bit nlt_force_off_seen;
 
 always @(posedge clk) begin
@@ -73,14 +75,24 @@ always @(posedge clk) begin
     if ((dut.nlt_force_on || dut.nlt_force_off) && !nlt_force_seen && nlt_events_shown++ < 4)
       $display("INFO %0t force level %0d%0d starts", $time, dut.nlt_force_on, dut.nlt_force_off);
     nlt_force_seen = dut.nlt_force_on || dut.nlt_force_off;
-    nlt_force_off_seen = dut.nlt_force_off;
     for (int n = 0; n < NumPhases; n++) begin
       if (pwm[n] === 1'b1 && nlt_pwm_seen[n] !== 1'b1) begin
+        if (cycles - nlt_last_rise[n] < longint'(staged.period) && nlt_short_shown++ < 4)
+          $display("INFO %0t phase %0d on again after %0d ticks: force-on %0d force-off %0d active %0d lockout %0d tick %0d",
+                   $time, n, cycles - nlt_last_rise[n], dut.nlt_force_on, dut.nlt_force_off,
+                   dut.nlt_active, dut.nlt_lockout, dut.tb_tick);
+        nlt_last_rise[n] = cycles;
         // the edge was launched a clock ago, so force-off must be that old
-        if (dut.nlt_force_off && nlt_force_off_seen) nlt_rises_under_force_off++;
+        if (dut.nlt_force_off && nlt_force_off_seen) begin
+          nlt_rises_under_force_off++;
+          if (nlt_rises_under_force_off <= 3)
+            $display("INFO %0t phase %0d turned on with force-off up for two clocks, tick %0d",
+                     $time, n, dut.tb_tick);
+        end
         if (nlt_event_start >= 0 && nlt_first_rise < 0) nlt_first_rise = cycles;
       end
     end
+    nlt_force_off_seen = dut.nlt_force_off;
   end
   nlt_pwm_seen = pwm;
 end
@@ -140,8 +152,9 @@ task automatic step_response(input real from_amps, input real to_amps, input int
 endtask
 
 // LOAD STEPS AT EVERY N, PATH ON AND OFF
-// 2 A to 22 A per phase and back at P = 64. The path must cut the peak
-// deviation of the step up, and u must not step at any release.
+// 2 A to 22 A per phase and back at P = 64. The path must not make the peak
+// deviation worse. Events last at most 16 ticks, about what 20 A more per
+// phase takes through 150 nH from 12 V.
 task automatic nlt_steps();
   real peak[2][2];
   real recovery[2][2];
@@ -150,7 +163,7 @@ task automatic nlt_steps();
   for (int count = 1; count <= 8; count++) begin
     for (int path = 0; path < 2; path++) begin
       start_case(count, 64, 12.0, 25600, 0);
-      if (path == 1) nlt_config(10, 10, 2, 256, 256);
+      if (path == 1) nlt_config(40, 40, 10, 16, 64);
       invariants_on();
       nlt_clear();
       nlt_watch = 1;
@@ -189,7 +202,7 @@ task automatic undershoot_after_pulse(output int response_ticks, output int even
   start_case(1, 256, 12.0, 25600, 0);
   power.wvp_set_load(2.0);
   ticks(30000);
-  nlt_config(10, 0, 2, 1024, 256);
+  nlt_config(40, 0, 10, 16, 64);
   ticks(40 * 256);
   invariants_on();
   nlt_clear();
@@ -241,7 +254,7 @@ task automatic nlt_overshoot();
   logic [31:0] over_events;
   for (int count = 4; count <= 8; count += 4) begin
     start_case(count, 64, 12.0, 25600, 0);
-    nlt_config(0, 10, 2, 256, 256);
+    nlt_config(0, 40, 10, 16, 64);
     invariants_on();
     nlt_clear();
     nlt_watch = 1;

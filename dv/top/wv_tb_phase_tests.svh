@@ -333,7 +333,7 @@ task automatic phase_restart_offsets();
   for (int lead = 20; lead < 52; lead++) begin
     v_lead_ticks = lead;
     phase_start(2, 64, 12.0, 0.8, 1'b0, 1'b1, 1'b0, 16);
-    nlt_config(10, 0, 2, 256, 256);
+    nlt_config(40, 0, 10, 16, 64);
     power.wvp_set_load(4.0);
     ticks(20000);
     invariants_on();
@@ -370,7 +370,7 @@ task automatic phase_undershoot_n1();
   phase_start(1, 256, 12.0, 0.8, 1'b0, 1'b1, 1'b0, 16);
   power.wvp_set_load(2.0);
   ticks(30000);
-  nlt_config(10, 0, 2, 1024, 256);
+  nlt_config(40, 0, 10, 16, 64);
   ticks(40 * 256);
   nlt_clear();
   nlt_watch = 1;
