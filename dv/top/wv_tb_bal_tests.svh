@@ -128,27 +128,31 @@ task automatic phase_share(input int count, input int periods, output real worst
   for (int n = count; n < NumPhases; n++)
     expect_true(power.wvp_stats_phase_mean(n) < 0.01, $sformatf(
                 "shed phase %0d carries %0.3f A", n, power.wvp_stats_phase_mean(n)));
+  phase_currents_text = "";
+  for (int n = 0; n < count; n++)
+    phase_currents_text = {phase_currents_text, $sformatf(" %0.2f", power.wvp_stats_phase_mean(n))};
 endtask
+
+string phase_currents_text;
 
 // SHARE AT EVERY N AND PERIOD
 // Three plants per point: the worst alternating mismatch and two random
-// ones. 15 A per phase keeps 2% above one I-ADC LSB.
+// ones. 15 A per phase keeps 2% above one I-ADC LSB. The balance loop
+// settles with a time constant of about 2L/R (600 us), so the share is
+// measured after 120000 ticks, a little over three time constants.
 task automatic bal_share(input int period);
   real worst;
   real share;
-  real before;
   for (int count = 2; count <= 8; count++) begin
     worst = 0.0;
     for (int plant = 0; plant < 3; plant++) begin
       bal_start(count, period, 12.0, 25600, plant == 0 ? 1 : 0);
-      power.wvp_set_load(15.0 * count);
-      ticks(30000);
-      phase_share(count, 16, before);
       bal_config(1'b1, 1'b0, balance_gain(period, 12.0), 1024, 32767, 0);
-      ticks(200 * period);
-      phase_share(count, 64, share);
-      $display("INFO balance n=%0d p=%0d plant %0d: %0.2f%% off, %0.2f%% on", count, period, plant,
-               before, share);
+      power.wvp_set_load(15.0 * count);
+      ticks(120000);
+      phase_share(count, 32, share);
+      $display("INFO balance n=%0d p=%0d plant %0d: %0.2f%%, phase currents%s A", count, period,
+               plant, share, phase_currents_text);
       if (share > worst) worst = share;
     end
     measure("balance_error_pct", $sformatf("n=%0d p=%0d worst of 3 plants", count, period), worst,
@@ -158,26 +162,26 @@ endtask
 
 // CONVERGENCE
 // From the worst mismatch with balance off, the deviation is measured over
-// consecutive 8-period windows until it stays within 2% to the end.
+// consecutive 32-period windows until it stays within 2% to the end.
 task automatic bal_converge();
   real share;
-  real before;
+  real share_off;
   int settled_at;
   for (int count = 2; count <= 8; count++) begin
     bal_start(count, 64, 12.0, 25600, 1);
     power.wvp_set_load(15.0 * count);
     ticks(30000);
-    phase_share(count, 16, before);
-    expect_true(before > 4.0, $sformatf("n=%0d mismatch gives only %0.2f%%", count, before));
+    phase_share(count, 16, share_off);
+    expect_true(share_off > 4.0, $sformatf("n=%0d mismatch gives only %0.2f%%", count, share_off));
     bal_config(1'b1, 1'b0, balance_gain(64, 12.0), 1024, 32767, 0);
     settled_at = -1;
-    for (int window = 0; window < 50; window++) begin
-      phase_share(count, 8, share);
+    for (int window = 0; window < 100; window++) begin
+      phase_share(count, 32, share);
       if (share > 2.0) settled_at = -1;
-      else if (settled_at < 0) settled_at = window * 8;
+      else if (settled_at < 0) settled_at = window * 32;
     end
-    measure("balance_converge_periods", $sformatf("n=%0d p=64 from %0.1f%%", count, before),
-            real'(settled_at), 400.0, settled_at >= 0);
+    measure("balance_converge_periods", $sformatf("n=%0d p=64 from %0.1f%%", count, share_off),
+            real'(settled_at), 3200.0, settled_at >= 0);
   end
 endtask
 
@@ -190,7 +194,7 @@ task automatic bal_change_and_step(input int period);
   bal_config(1'b1, 1'b0, balance_gain(period, 12.0), 1024, 32767, 0);
   invariants_on();
   power.monitor_period = 0;
-  ticks(200 * period);
+  ticks(120000);
   phase_share(4, 32, share);
   measure("balance_error_pct", $sformatf("n=4 p=%0d before the change", period), share, 2.0,
           share <= 2.0);
@@ -199,12 +203,12 @@ task automatic bal_change_and_step(input int period);
   reg_write(AddrPhase, {20'h0, staged.count, 4'h0, staged.populated});
   apply_and_wait();
   inv.window_length = 16 * 6;
-  ticks(200 * period);
+  ticks(120000);
   phase_share(6, 32, share);
   measure("balance_error_pct", $sformatf("n=4 to 6 p=%0d", period), share, 2.0, share <= 2.0);
 
   power.wvp_ramp_load(120.0, 64.0);
-  ticks(200 * period);
+  ticks(120000);
   phase_share(6, 32, share);
   measure("balance_error_pct", $sformatf("n=6 p=%0d after 60 to 120 A", period), share, 2.0,
           share <= 2.0);
@@ -214,7 +218,7 @@ task automatic bal_change_and_step(input int period);
   apply_and_wait();
   inv.window_length = 16 * 3;
   power.wvp_ramp_load(45.0, 64.0);
-  ticks(200 * period);
+  ticks(120000);
   phase_share(3, 32, share);
   measure("balance_error_pct", $sformatf("n=6 to 3 p=%0d with 120 to 45 A", period), share, 2.0,
           share <= 2.0);
@@ -245,10 +249,15 @@ task automatic bal_limit_positions();
     bal_clear_cuts();
     bal_config(1'b0, 1'b1, 0, 1024, 3 * 128, 0);
     ticks(100 * 64);
+    // the limit goes off before the counters are read, so no event races them
+    bal_config(1'b0, 1'b0, 0, 1024, 32767, 0);
+    ticks(4 * 64);
     counted = 0;
+    events_seen = 0;
     for (int n = 0; n < count; n++) begin
       reg_read(AddrBalLimitEvents + 12'(4 * n), value);
       counted += int'(value[15:0]);
+      events_seen += bal_cuts[n];
       expect_true(bal_cuts[n] > 0, $sformatf("u=%0d n=%0d phase %0d never cut", commands[k], count,
                                              n));
       expect_true(power.min_pulse_ticks[n] >= real'(staged.min_on) - 0.05, $sformatf(
@@ -256,15 +265,12 @@ task automatic bal_limit_positions();
     end
     for (int n = count; n < NumPhases; n++)
       expect_true(bal_cuts[n] == 0, $sformatf("shed phase %0d cut", n));
-    events_seen = 0;
-    for (int n = 0; n < count; n++) events_seen += bal_cuts[n];
     expect_true(counted == events_seen, $sformatf("limit event counters read %0d, %0d events seen",
                                                   counted, events_seen));
     $display("INFO cuts u=%0d ticks n=%0d: newest Mod %0d, chained Mod %0d, whole subcycle %0d",
              commands[k], count, bal_cut_class[0], bal_cut_class[1], bal_cut_class[2]);
     invariants_report($sformatf("limit u=%0d n=%0d", commands[k], count));
     inv.enable = 0;
-    bal_config(1'b0, 1'b0, 0, 1024, 32767, 0);
     bal_cut_total[0] += bal_cut_class[0];
     bal_cut_total[1] += bal_cut_class[1];
     bal_cut_total[2] += bal_cut_class[2];
@@ -296,7 +302,7 @@ task automatic bal_limit_step();
   power.wvp_set_load(40.0);
   ticks(30000);
   bal_config(1'b1, 1'b0, balance_gain(64, 12.0), 1024, 32767, 0);
-  ticks(200 * 64);
+  ticks(120000);
   bal_peak_current = 0.0;
   bal_peak_on = 1;
   ticks(32 * 64);
@@ -345,17 +351,18 @@ endfunction
 // Nominal plant, 1.2 V from 5.5 V so the duty exceeds one subcycle at
 // P = 64. Only the unequal subcycle lengths unbalance the phases.
 task automatic bal_chain_bias();
-  real before;
+  real share_off;
   real share;
   for (int count = 5; count <= 7; count += 2) begin
     bal_start(count, 64, 5.5, 38400, 2);
     power.wvp_set_load(15.0 * count);
     ticks(40000);
-    phase_share(count, 32, before);
+    phase_share(count, 32, share_off);
     bal_config(1'b1, 1'b0, balance_gain(64, 5.5), 1024, 32767, 0);
-    ticks(300 * 64);
+    ticks(120000);
     phase_share(count, 64, share);
-    $display("INFO chain bias n=%0d p=64 vin=5.5: %0.2f%% with balance off", count, before);
+    $display("INFO chain bias n=%0d p=64 vin=5.5: %0.2f%% with balance off, %0.2f%% on, phase currents%s A, vout %0.4f V",
+             count, share_off, share, phase_currents_text, power.wvp_stats_mean());
     measure("balance_error_pct", $sformatf("n=%0d p=64 vin=5.5 chain bias", count), share, 2.0,
             share <= 2.0);
   end

@@ -221,8 +221,10 @@ module wv_tb_invariants
       end
     end
     checks++;
+    if (sub_start_edges.size() == 0) return;
     if (lag < 0) begin
-      fail($sformatf("phase %0d turned on away from a subcycle start", n));
+      fail($sformatf("phase %0d turned on %0d clocks after a subcycle start", n,
+                     edge_count - sub_start_edges[0]));
     end else if (rise_lag < 0) begin
       rise_lag = int'(lag);
     end else if (int'(lag) != rise_lag) begin

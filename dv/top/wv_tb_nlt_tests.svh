@@ -45,6 +45,7 @@ int nlt_events_shown = 0;
 int nlt_short_shown = 0;
 longint nlt_last_rise[NumPhases];
 bit nlt_force_off_seen;
+bit nlt_force_off_seen2;
 
 always @(posedge clk) begin
   if (nlt_watch) begin
@@ -82,16 +83,19 @@ always @(posedge clk) begin
                    $time, n, cycles - nlt_last_rise[n], dut.nlt_force_on, dut.nlt_force_off,
                    dut.nlt_active, dut.nlt_lockout, dut.tb_tick);
         nlt_last_rise[n] = cycles;
-        // the edge was launched a clock ago, so force-off must be that old
-        if (dut.nlt_force_off && nlt_force_off_seen) begin
+        // The edge was launched a clock ago. Force-off must have been up for
+        // the clock before that too, its first clock, in which the stage
+        // decides.
+        if (dut.nlt_force_off && nlt_force_off_seen && nlt_force_off_seen2) begin
           nlt_rises_under_force_off++;
           if (nlt_rises_under_force_off <= 3)
-            $display("INFO %0t phase %0d turned on with force-off up for two clocks, tick %0d",
+            $display("INFO %0t phase %0d turned on with force-off up for three clocks, tick %0d",
                      $time, n, dut.tb_tick);
         end
         if (nlt_event_start >= 0 && nlt_first_rise < 0) nlt_first_rise = cycles;
       end
     end
+    nlt_force_off_seen2 = nlt_force_off_seen;
     nlt_force_off_seen = dut.nlt_force_off;
   end
   nlt_pwm_seen = pwm;
