@@ -85,6 +85,8 @@ test-top_phase_walk: $(BUILD)/top_plant/tb
 
 # BALANCE, TRANSIENT PATH AND PHASE MANAGER
 # One binary per unit. A group joins TESTS once its unit is in the build.
+# The transient path is. The balance group needs the balance unit and the
+# phase group the phase manager.
 $(BUILD)/top_bal/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,bal,TOP_GROUP_BAL)
 
@@ -96,6 +98,7 @@ $(BUILD)/top_phase/tb: $(TOP_DEPS)
 
 TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
 TOP_NLT_TESTS := top_nlt_steps top_nlt_undershoot_n1 top_nlt_overshoot
+TESTS += $(addprefix test-,$(TOP_NLT_TESTS))
 TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart_sweep top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias
 
 test-top_bal_share_p64: $(BUILD)/top_bal/tb

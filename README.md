@@ -97,6 +97,8 @@ customer's.
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | planted faults caught | every row | 30 of 30 | `make mutants` |
+| on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.41 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
+| two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
 
 Current balance within 2% is a target of the active balance unit, which is
 not in this release, so it is not measured.
@@ -125,6 +127,14 @@ Failing tests stay in the suite and are listed, with their reasons, in
   scheduling path (about -7.6 ns after placement without repair). The sense
   unit has since registered its edge map, and the design has not been timed
   again. `make synth` and `make pnr` were not run on this version.
+- The transient-path tests (`test-top_nlt_steps`, `test-top_nlt_undershoot_n1`,
+  `test-top_nlt_overshoot`) stop at the first forced plan, because the
+  distributor's bound checker still applies its chain and residue rules
+  to forced plans. Run past that, a phase that an event turned on turns on
+  again at its own slot less than P ticks later at N = 3 to 8.
+- The balance and phase-manager top-level tests (`TOP_BAL_TESTS`,
+  `TOP_PHASE_TESTS` in dv/top/test.mk) are built from the specification
+  and stay out of `make test` until their units are in this build.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
 - Not built: nonlinear transient path, active balance, phase manager,
