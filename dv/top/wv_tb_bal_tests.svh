@@ -5,6 +5,7 @@ localparam logic [11:0] AddrBalGain = 12'h704;
 localparam logic [11:0] AddrBalClip = 12'h708;
 localparam logic [11:0] AddrBalLimit = 12'h70c;
 localparam logic [11:0] AddrBalTrim = 12'h720;
+localparam logic [11:0] AddrBalCorr = 12'h740;
 localparam logic [11:0] AddrBalLimitEvents = 12'h760;
 localparam real AmpsPerCurrentLsb = 1.0 / 128.0;  // trimmed current, 1/16 I-ADC LSB
 
@@ -151,13 +152,30 @@ task automatic bal_share(input int period);
       power.wvp_set_load(15.0 * count);
       ticks(120000);
       phase_share(count, 32, share);
-      $display("INFO balance n=%0d p=%0d plant %0d: %0.2f%%, phase currents%s A", count, period,
-               plant, share, phase_currents_text);
+      balance_state($sformatf("n=%0d p=%0d plant %0d", count, period, plant), count, share);
       if (share > worst) worst = share;
     end
     measure("balance_error_pct", $sformatf("n=%0d p=%0d worst of 3 plants", count, period), worst,
             2.0, worst <= 2.0);
   end
+endtask
+
+// Integrators, trims and phase currents, for the log
+task automatic balance_state(input string where, input int count, input real share);
+  logic [31:0] value;
+  string text;
+  text = "";
+  for (int n = 0; n < count; n++) begin
+    reg_read(AddrBalCorr + 12'(4 * n), value);
+    text = {text, $sformatf(" %0d", int'(value))};
+  end
+  text = {text, ", trims"};
+  for (int n = 0; n < count; n++) begin
+    reg_read(AddrBalTrim + 12'(4 * n), value);
+    text = {text, $sformatf(" %0d", int'(value))};
+  end
+  $display("INFO balance %s: %0.2f%%, currents%s A, integrators%s", where, share,
+           phase_currents_text, text);
 endtask
 
 // CONVERGENCE
@@ -179,6 +197,8 @@ task automatic bal_converge();
       phase_share(count, 32, share);
       if (share > 2.0) settled_at = -1;
       else if (settled_at < 0) settled_at = window * 32;
+      if (window % 25 == 24) balance_state($sformatf("n=%0d after %0d periods", count,
+                                                     (window + 1) * 32), count, share);
     end
     measure("balance_converge_periods", $sformatf("n=%0d p=64 from %0.1f%%", count, share_off),
             real'(settled_at), 3200.0, settled_at >= 0);
@@ -361,8 +381,8 @@ task automatic bal_chain_bias();
     bal_config(1'b1, 1'b0, balance_gain(64, 5.5), 1024, 32767, 0);
     ticks(120000);
     phase_share(count, 64, share);
-    $display("INFO chain bias n=%0d p=64 vin=5.5: %0.2f%% with balance off, %0.2f%% on, phase currents%s A, vout %0.4f V",
-             count, share_off, share, phase_currents_text, power.wvp_stats_mean());
+    $display("INFO chain bias n=%0d p=64 vin=5.5: %0.2f%% with balance off", count, share_off);
+    balance_state($sformatf("chain bias n=%0d", count), count, share);
     measure("balance_error_pct", $sformatf("n=%0d p=64 vin=5.5 chain bias", count), share, 2.0,
             share <= 2.0);
   end

@@ -373,9 +373,10 @@ module wv_tb_invariants
     end else if (subcycles.size() > 0 && subcycles[0].boundary_edge <= edge_count) begin
       seen = (high_ticks_sum - high_mark) * 512.0;
       high_mark = high_ticks_sum;
-      // A cut shortens the present or the next pulse of its phase, so two
-      // periods after it are exempt.
-      if (event_active || edge_count - last_event_edge < 2 || subcycle_now.hold ||
+      // A cut shortens the present or the next pulse of its phase, and a
+      // forced on edge makes its phase pass over slots for a period, so two
+      // periods after either are exempt.
+      if (event_active || edge_count - last_event_edge < 2 * period || subcycle_now.hold ||
           !subcycle_now.planned || edge_count - last_cut_edge < 2 * period) begin
         if (!subcycle_now.planned) unplanned_subcycles++;
         if (edge_count - last_cut_edge < 2 * period && window_subcycles > 0) cut_windows++;

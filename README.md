@@ -99,6 +99,9 @@ customer's.
 | planted faults caught | every row | 30 of 30 | `make mutants` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.41 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
+| undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
+| overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
+| u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
 
 Current balance within 2% is a target of the active balance unit, which is
 not in this release, so it is not measured.
@@ -127,11 +130,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   scheduling path (about -7.6 ns after placement without repair). The sense
   unit has since registered its edge map, and the design has not been timed
   again. `make synth` and `make pnr` were not run on this version.
-- The transient-path tests (`test-top_nlt_steps`, `test-top_nlt_undershoot_n1`,
-  `test-top_nlt_overshoot`) stop at the first forced plan, because the
-  distributor's bound checker still applies its chain and residue rules
-  to forced plans. Run past that, a phase that an event turned on turns on
-  again at its own slot less than P ticks later at N = 3 to 8.
+- At N = 3, P = 64 a phase that turned on at a subcycle start during an
+  undershoot event turns on again at its own slot 21 ticks later, after
+  the event, which breaks the two-edge rule (`test-top_nlt_steps`). At
+  N = 1 the transient path makes the peak deviation of a 2 A to 22 A step
+  worse, 98 mV against 45 mV without it.
 - The balance and phase-manager top-level tests (`TOP_BAL_TESTS`,
   `TOP_PHASE_TESTS` in dv/top/test.mk) are built from the specification
   and stay out of `make test` until their units are in this build.
