@@ -94,7 +94,7 @@ $(BUILD)/top_nlt/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,nlt,TOP_GROUP_NLT)
 
 $(BUILD)/top_phase/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,phase,TOP_GROUP_PHASE)
+	$(call TOP_BUILD,phase,TOP_GROUP_PHASE+WV_TB_NLT)
 
 TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
 TOP_NLT_TESTS := top_nlt_steps top_nlt_undershoot_n1 top_nlt_overshoot

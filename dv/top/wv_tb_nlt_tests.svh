@@ -1,9 +1,44 @@
 `ifdef TOP_GROUP_NLT
 `define WV_TB_NLT
 `endif
-`ifdef TOP_GROUP_PHASE
-`define WV_TB_NLT
-`endif
+
+// PIN EDGES AND STEP RESPONSE
+// Shared with the phase-manager tests.
+logic [NumPhases-1:0] nlt_pwm_seen;
+always @(posedge clk) nlt_pwm_seen <= pwm;
+
+// Vout after a load step, every tick. Recovery is the last tick at which
+// Vout lies outside 2 mV of its mean over the final 32 periods.
+real nlt_trace[$];
+bit nlt_trace_on = 0;
+always @(posedge clk) if (nlt_trace_on) nlt_trace.push_back(power.vout);
+
+task automatic step_response(input real from_amps, input real to_amps, input int record_ticks,
+                             output real peak_mv, output real recovery_ticks);
+  real final_mean;
+  real deviation;
+  int last_out;
+  power.wvp_set_load(from_amps);
+  ticks(30000);
+  nlt_trace.delete();
+  nlt_trace_on = 1;
+  power.wvp_ramp_load(to_amps, 1.0);
+  ticks(record_ticks);
+  nlt_trace_on = 0;
+  final_mean = 0.0;
+  for (int k = nlt_trace.size() - 32 * int'(staged.period); k < nlt_trace.size(); k++)
+    final_mean += nlt_trace[k];
+  final_mean /= real'(32 * int'(staged.period));
+  peak_mv = 0.0;
+  last_out = 0;
+  foreach (nlt_trace[k]) begin
+    deviation = (nlt_trace[k] - final_mean) * 1.0e3;
+    deviation = deviation < 0.0 ? -deviation : deviation;
+    if (deviation > peak_mv) peak_mv = deviation;
+    if (deviation > 2.0) last_out = k;
+  end
+  recovery_ticks = real'(last_out);
+endtask
 
 `ifdef WV_TB_NLT
 // TRANSIENT PATH WINDOW
@@ -39,7 +74,6 @@ bit nlt_in_event;
 int nlt_rises_under_force_off;
 longint nlt_event_start;
 longint nlt_first_rise;  // first on edge at the pins after the latest event start
-logic [NumPhases-1:0] nlt_pwm_seen;
 bit nlt_force_seen;
 int nlt_events_shown = 0;
 int nlt_short_shown = 0;
@@ -98,7 +132,6 @@ always @(posedge clk) begin
     nlt_force_off_seen2 = nlt_force_off_seen;
     nlt_force_off_seen = dut.nlt_force_off;
   end
-  nlt_pwm_seen = pwm;
 end
 
 function automatic void nlt_clear();
@@ -121,39 +154,6 @@ task automatic nlt_config(input int under_threshold, input int over_threshold,
   apply_and_wait();
 endtask
 
-// STEP RESPONSE FROM THE PLANT
-// Vout after a load step, every tick. Recovery is the last tick at which
-// Vout lies outside 2 mV of its mean over the final 32 periods.
-real nlt_trace[$];
-bit nlt_trace_on = 0;
-always @(posedge clk) if (nlt_trace_on) nlt_trace.push_back(power.vout);
-
-task automatic step_response(input real from_amps, input real to_amps, input int record_ticks,
-                             output real peak_mv, output real recovery_ticks);
-  real final_mean;
-  real deviation;
-  int last_out;
-  power.wvp_set_load(from_amps);
-  ticks(30000);
-  nlt_trace.delete();
-  nlt_trace_on = 1;
-  power.wvp_ramp_load(to_amps, 1.0);
-  ticks(record_ticks);
-  nlt_trace_on = 0;
-  final_mean = 0.0;
-  for (int k = nlt_trace.size() - 32 * int'(staged.period); k < nlt_trace.size(); k++)
-    final_mean += nlt_trace[k];
-  final_mean /= real'(32 * int'(staged.period));
-  peak_mv = 0.0;
-  last_out = 0;
-  foreach (nlt_trace[k]) begin
-    deviation = (nlt_trace[k] - final_mean) * 1.0e3;
-    deviation = deviation < 0.0 ? -deviation : deviation;
-    if (deviation > peak_mv) peak_mv = deviation;
-    if (deviation > 2.0) last_out = k;
-  end
-  recovery_ticks = real'(last_out);
-endtask
 
 // LOAD STEPS AT EVERY N, PATH ON AND OFF
 // 2 A to 22 A per phase and back at P = 64. The path must not make the peak

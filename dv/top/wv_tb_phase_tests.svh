@@ -305,6 +305,7 @@ task automatic phase_dvid();
   inv.enable = 0;
 endtask
 
+`ifdef WV_TB_NLT
 // RESTART AGAINST A RECENT ON EDGE
 // N = 2 of 8 at P = 64. The V lead moves the undershoot sample around the
 // period, so the restart lands at every offset from phase 0's on edge. A
@@ -409,6 +410,17 @@ task automatic phase_undershoot_n1();
   invariants_report("undershoot n=1 p=256 immediate add");
   inv.enable = 0;
 endtask
+
+`else
+// Both need undershoot events from the transient path
+task automatic phase_restart_offsets();
+  fail("the restart sweep needs the transient path in the build");
+endtask
+
+task automatic phase_undershoot_n1();
+  fail("the undershoot test needs the transient path in the build");
+endtask
+`endif
 
 // DIODE EMULATION ENTRY AND EXIT
 task automatic phase_diode_cycle();

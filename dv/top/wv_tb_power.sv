@@ -46,6 +46,7 @@ module wv_tb_power
   import "DPI-C" function real wvp_stats_max();
   import "DPI-C" function real wvp_stats_phase_mean(input int phase);
   import "DPI-C" function real wvp_stats_high_ticks(input int phase);
+  import "DPI-C" function real wvp_stats_current_min(input int phase);
   import "DPI-C" function real wvp_stats_total_mean();
   import "DPI-C" function real wvp_stats_load_mean();
   import "DPI-C" function real wvp_stats_tri_ticks(input int phase);
