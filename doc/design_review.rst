@@ -80,32 +80,32 @@ First review
        for up to 7.7 us.
      - high
      - An undershoot restarts the grid at once with every populated phase.
-     - top_nlt_undershoot_n1 (transient path alone), top_phase_undershoot_n1 (with the immediate add)
+     - top_nlt_undershoot_n1 (transient path alone), top_phase_undershoot_n1 (with the immediate add, outside make test until the phase manager is in the build)
    * - Pulse skipping at even N skips the same phases forever.
      - high
      - Slot ownership rotates by one on each skipped newest pulse.
-     - top_review_11, dist_random, top_phase_skip (closed loop)
+     - top_review_11, dist_random, top_phase_skip (closed loop, outside make test until the phase manager is in the build)
    * - Current reconstruction at light load reads the turn-on edge or the
        midpoint instead of the average.
      - medium
      - Newest Mod pulses are sampled at half their planned length. The
        diode-emulation average is rebuilt from the midpoint.
-     - sense_current (midpoint sampling), top_phase_light_current (diode-emulation average against the plant's mean current)
+     - sense_current (midpoint sampling), top_phase_light_current (diode-emulation average against the plant's mean current, outside make test until the phase manager is in the build)
    * - The comb held forced samples at event release, and an N change
        refilled it with the compensator output.
      - medium
      - The comb is held during events and refilled with its own last output
        at an N change.
-     - comb_random (refill at an N change), top_nlt_steps (u at every release, against the model), top_phase_step_p64, top_phase_step_p256 and top_phase_every_count (u across every bank change)
+     - comb_random (refill at an N change), top_nlt_steps (u at every release, against the model), top_phase_step_p64, top_phase_step_p256 and top_phase_every_count (u across every bank change, outside make test until the phase manager is in the build)
    * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
        plus the difference of two lengths.
      - low
      - None in the distributor. The balance loop absorbs it.
-     - dist_random at N = 5 and 7 (plan and residue), top_bal_chain_bias (absorption by the balance loop)
+     - dist_random at N = 5 and 7 (plan and residue), top_bal_chain_bias (absorption by the balance loop, outside make test until the balance unit is in the build)
    * - A trim taken back through the residue lands on the next phase.
      - low
      - None. The balance loop closes around it.
-     - top_bal_share_p64, top_bal_share_p100, top_bal_share_p256, top_bal_converge
+     - top_bal_share_p64, top_bal_share_p100, top_bal_share_p256, top_bal_converge (outside make test until the balance unit is in the build)
 
 Second review
 -------------
@@ -144,7 +144,7 @@ Second review
      - At a restart the shed phases turn on at once, and a phase that turned
        on less than P ticks ago passes over its new slots until P ticks have
        elapsed.
-     - top_phase_restart_sweep (restart at every offset from an on edge of phase 0, 7 ticks included, at N = 2 and P = 64)
+     - top_phase_restart_sweep (restart at every offset from an on edge of phase 0, 7 ticks included, at N = 2 and P = 64, outside make test until the phase manager is in the build)
    * - Asynchronous reset changes the inputs of the output stage while it
        still times a pulse, which can give a runt pulse.
      - high
