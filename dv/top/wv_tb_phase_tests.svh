@@ -484,14 +484,24 @@ task automatic phase_skip(input int count);
 endtask
 
 // LIGHT-LOAD CURRENT
-// The rebuilt average of phase 0 against the plant's mean inductor current
-// over the same 16 pulses, in diode emulation at N = 1.
+// The rebuilt average of phase 0, each value weighted by its T, against the
+// plant's mean inductor current over the same 16 pulses, in diode emulation
+// at N = 1.
 localparam real AmpsPerLightLsb = 1.0 / 128.0;
-real ph_light_sum;
+real ph_light_sum;  // rebuilt averages weighted by their T, A times ticks
+real ph_light_ticks;
 int ph_light_count;
+longint ph_light_rise;
+longint ph_light_rise_before;
 always @(posedge clk) begin
+  if (pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) begin
+    ph_light_rise_before = ph_light_rise;
+    ph_light_rise = cycles;
+  end
   if (dut.sense_light_update) begin
-    ph_light_sum += real'(dut.sense_light_current) * AmpsPerLightLsb;
+    ph_light_sum += real'(dut.sense_light_current) * AmpsPerLightLsb *
+        real'(ph_light_rise - ph_light_rise_before);
+    ph_light_ticks += real'(ph_light_rise - ph_light_rise_before);
     ph_light_count++;
   end
 end
@@ -518,6 +528,7 @@ task automatic phase_light_current(input int period, input real amps);
   power.clear_measurements();
   ticks(24);
   ph_light_sum = 0.0;
+  ph_light_ticks = 0.0;
   ph_light_count = 0;
   waited = 0;
   while (power.pulse_rises[0] < 16 && waited < 400 * period) begin
@@ -526,7 +537,7 @@ task automatic phase_light_current(input int period, input real amps);
   end
   plant_mean = power.wvp_stats_phase_mean(0);
   ticks(24);
-  block_mean = ph_light_count > 0 ? ph_light_sum / ph_light_count : 0.0;
+  block_mean = ph_light_ticks > 0.0 ? ph_light_sum / ph_light_ticks : 0.0;
   bound = 0.1 * plant_mean > 32.0 * AmpsPerLightLsb ? 0.1 * plant_mean : 32.0 * AmpsPerLightLsb;
   $display("INFO light-load current p=%0d load %0.2f A: plant %0.3f A, block %0.3f A over %0d updates",
            period, amps, plant_mean, block_mean, ph_light_count);
