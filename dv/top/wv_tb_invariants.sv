@@ -390,7 +390,9 @@ module wv_tb_invariants
         if (window_subcycles >= window_length) begin
           error = window_seen - real'(window_expected);
           error = error < 0 ? -error : error;
-          bound = real'(window_mod_edges) + tap_fine;
+          // Every phase keeps its own dither accumulator, so each may hold
+          // back up to one tap across the window ends.
+          bound = real'(window_mod_edges) + tap_fine * real'(count_now > 0 ? count_now : 1);
           checks++;
           windows_checked++;
           if (window_across_change) windows_across_change++;

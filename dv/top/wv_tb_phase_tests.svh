@@ -433,6 +433,8 @@ task automatic phase_diode_cycle();
   expect_true(dut.phase_diode === 1'b0, "diode emulation on at 8 A");
   power.wvp_ramp_load(1.0, 256.0);
   ticks(100 * 256);
+  reg_read(AddrPhStatus, value);
+  $display("INFO at 1 A: level %0d, PH_STATUS 0x%08h", dut.phase_level, value);
   expect_true(dut.phase_diode === 1'b1, "no diode emulation at 1 A");
   power.clear_measurements();
   ticks(64 * 256);
@@ -516,7 +518,8 @@ task automatic phase_light_current(input int period, input real amps);
   ticks(40000);
   power.wvp_ramp_load(amps, 64.0 * period);
   ticks(40000);
-  expect_true(dut.phase_diode === 1'b1, $sformatf("no diode emulation at %0.1f A", amps));
+  expect_true(dut.phase_diode === 1'b1, $sformatf("no diode emulation at %0.1f A, level %0d", amps,
+                                                  dut.phase_level));
 
   // From one on edge of phase 0 to the 16th after it. Each update describes
   // the pulse before its on edge and lands 20 clocks after it.
@@ -536,7 +539,7 @@ task automatic phase_light_current(input int period, input real amps);
     waited++;
   end
   plant_mean = power.wvp_stats_phase_mean(0);
-  ticks(24);
+  ticks(40);
   block_mean = ph_light_ticks > 0.0 ? ph_light_sum / ph_light_ticks : 0.0;
   bound = 0.1 * plant_mean > 32.0 * AmpsPerLightLsb ? 0.1 * plant_mean : 32.0 * AmpsPerLightLsb;
   $display("INFO light-load current p=%0d load %0.2f A: plant %0.3f A, block %0.3f A over %0d updates",
