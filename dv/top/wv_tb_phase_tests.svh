@@ -201,11 +201,11 @@ task automatic phase_start(input int count, input int period, input real vin, in
   ph_bank_changes = 0;
   ph_bank_steps = 0;
   ph_bank_prev = -1;
-  // With AUTO on, the first period may run under the reset COUNT before the
-  // target reaches the grid, which shortens that period like any N change.
+  // With AUTO on the manager may change N as soon as soft start ends, and
+  // the power monitor's check of P between on edges does not allow for the
+  // shorter period at a change. The pin invariants check it instead.
   power.monitor_period = !auto_on;
   bring_up(120000);
-  power.monitor_period = 1;
 endtask
 
 function automatic string counts_text();
