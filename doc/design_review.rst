@@ -85,18 +85,20 @@ First review
      - nlt_random (undershoot pulse to the phase manager), top_transient
        (force-on on the present grid at N = 2, 4, 8), top_phase_restart
        (grid restart from a forced undershoot pulse at N = 2 seven ticks
-       after an on edge, at N = 1 after the pulse and at N = 4)
+       after an on edge, at N = 1 after the pulse and at N = 4),
+       top_nlt_undershoot_n1 (transient path alone), top_phase_undershoot_n1
+       (with the immediate add)
    * - Pulse skipping at even N skips the same phases forever.
      - high
      - Slot ownership rotates by one on each skipped newest pulse.
-     - top_review_11, dist_random
+     - top_review_11, dist_random, top_phase_skip (closed loop)
    * - Current reconstruction at light load reads the turn-on edge or the
        midpoint instead of the average.
      - medium
      - Newest Mod pulses are sampled at half their planned length. The
        diode-emulation average is rebuilt from the midpoint.
      - sense_current (midpoint sampling), top_phase (diode-emulation average
-       against the plant at P = 64 and 256)
+       against the plant at P = 64 and 256), top_phase_light_current
    * - The comb held forced samples at event release, and an N change
        refilled it with the compensator output.
      - medium
@@ -104,22 +106,24 @@ First review
        at an N change.
      - comb_random (refill at an N change, hold against the model),
        top_transient (residue unchanged and no Mod phase in every forced
-       plan, u step at release reported).
+       plan), top_nlt_steps (u at every release, against the model),
+       top_phase_step_p64, top_phase_step_p256 and top_phase_every_count (u
+       across every bank change)
    * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
        plus the difference of two lengths.
      - low
      - None in the distributor. The balance integrators absorb it as a fixed
        per-phase offset, which needs a clip of at least 512 fine LSB.
-     - dist_random at N = 5 and 7 (plan and residue). Absorption by the
-       balance loop is planned for top_balance and has not been run.
+     - dist_random at N = 5 and 7 (plan and residue), top_bal_chain_bias
+       (absorption by the balance loop)
    * - A trim taken back through the residue lands on the next phase.
      - low
      - The balance unit hands the distributor the running sum of its
        integrators less their mean, so the difference between neighbouring
        trims is each phase's own correction.
-     - bal_random (trims against the integrators, bit for bit). The
-       closed-loop balance target is planned for top_balance and has not
-       been run.
+     - bal_random (trims against the integrators, bit for bit),
+       top_bal_share_p64, top_bal_share_p100, top_bal_share_p256,
+       top_bal_converge
 
 Second review
 -------------
@@ -159,7 +163,9 @@ Second review
        on less than P ticks ago passes over its new slots until P ticks have
        elapsed.
      - top_phase_restart (pin monitor of the two-edge rule against P at each
-       restart, one of them 7 ticks after an on edge at N = 2, P = 64)
+       restart, one of them 7 ticks after an on edge at N = 2, P = 64),
+       top_phase_restart_sweep (every offset from an on edge of phase 0 at
+       N = 2, P = 64)
    * - Asynchronous reset changes the inputs of the output stage while it
        still times a pulse, which can give a runt pulse.
      - high

@@ -639,8 +639,78 @@ static void test_dist_random(void) {
   check("dist rotation no short pulse", short_pulses, 0);
 }
 
+// PHASE MANAGER
+static void test_phase(void) {
+  wvm_phase_reset();
+  wvm_phase_config(1, 1, 3, 2, 8);
+  wvm_phase_thresholds(1, 800, 300);  // N = 2
+  wvm_phase_thresholds(2, 2000, 600);  // N = 3
+  wvm_phase_stopped(2);
+  check("phase target from count", wvm_phase_target(), 2);
+
+  // f moves by a quarter of the distance each period
+  check("phase first update", wvm_phase_period(1000, 2, 1), 2);
+  check("phase level quarter", wvm_phase_level(), 250);
+  wvm_phase_period(1000, 2, 1);
+  check("phase level second", wvm_phase_level(), 437);
+
+  // level 578 then 683: inside the band, no decision
+  check("phase inside band", wvm_phase_period(1000, 2, 1), 2);
+  check("phase inside band again", wvm_phase_period(1000, 2, 1), 2);
+
+  // above ADD1 from 801 on: the third consecutive start decides
+  for (int k = 0; k < 3; k++) wvm_phase_period(4000, 2, 1);
+  check("phase level high", wvm_phase_level() > 800, 1);
+  wvm_phase_stopped(2);
+  for (int k = 0; k < 2; k++) wvm_phase_period(4000, 2, 1);
+  check("phase level after two", wvm_phase_level(), 1750);
+  check("phase dwell not reached", wvm_phase_target(), 2);
+  check("phase add after dwell", wvm_phase_period(4000, 2, 1), 3);
+  check("phase waits for N", wvm_phase_period(4000, 2, 1), 3);
+
+  // down at N = 3 after the dwell, one step at a time
+  for (int k = 0; k < 40; k++) wvm_phase_period(0, 3, 1);
+  check("phase shed by one", wvm_phase_target(), 2);
+
+  // no decision during soft start, however long the level stays low
+  for (int k = 0; k < 40; k++) wvm_phase_period(0, 2, 0);
+  check("phase none in soft start", wvm_phase_target(), 2);
+
+  // a restart takes every populated phase
+  wvm_phase_restart();
+  check("phase restart", wvm_phase_target(), 8);
+
+  // forced plans keep the residue and move the pointer
+  {
+    int trim[8] = {0}, high[8] = {0, 0, 1, 0, 0, 0, 0, 0};
+    int st[8], tick[8], fall[8], taps[8], sat, err;
+    wvm_dist_reset();
+    wvm_dist_config(3, 3, 64, 43008, 256);
+    int r0 = wvm_dist_step(3000, 4, 16, 1, 1, trim, st, tick, fall, taps, &sat, &err);
+    int fp = wvm_dist_firing_pointer();
+    wvm_dist_force(1, 0, high);
+    int r1 = wvm_dist_step(99999, 4, 16, 1, 0, trim, st, tick, fall, taps, &sat, &err);
+    check("forced residue kept", r1, r0);
+    check("forced pointer moves", wvm_dist_firing_pointer(), (fp + 1) % 4);
+    check("forced newest on", st[fp], 1);
+    check("forced high on", st[2], 1);
+    check("forced other off", st[(fp + 1) % 4 == 2 ? 3 : (fp + 1) % 4], 0);
+    wvm_dist_force(0, 1, high);
+    wvm_dist_step(99999, 4, 16, 1, 0, trim, st, tick, fall, taps, &sat, &err);
+    check("force-off all off", st[0] + st[1] + st[2] + st[3], 0);
+    check("force-off shed tri", st[5], 3);
+  }
+
+  // light-load average: 10 ticks at 12 V and 0.8 V over 256 ticks
+  check("light average", wvm_light_average(320, 10, 0, 0, 256, 3000, 25600), 188);
+  check("light average on", wvm_light_average(320, 0, 0, 1, 256, 3000, 25600), 320);
+  check("light average negative", wvm_light_average(-5, 10, 1, 0, 256, 3000, 25600), 0);
+  check("light average ratio one", wvm_light_average(320, 200, 0, 0, 10, 3000, 25600), 320);
+}
+
 int main(void) {
   test_vtrim();
+  test_phase();
   test_itrim();
   test_comp();
   test_comp_settled();

@@ -42,6 +42,8 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
                   const int *trim, int *state, int *off_tick, int *falling, int *taps,
                   int *saturated, int *error);
 int wvm_dist_residue(void);
+// Force levels and the stage's high phases for the next plan only
+void wvm_dist_force(int force_on, int force_off, const int *high);
 int wvm_dist_firing_pointer(void);
 // Residue errors counted since reset, and one phase's on-time in the latest
 // plan in fine LSB after trim.
@@ -52,6 +54,21 @@ int wvm_dist_ontime(int phase);
 void wvm_dither_reset(void);
 // Steps phase's accumulator with a Mod plan's taps and returns the tap code.
 int wvm_dither_step(int phase, int taps);
+
+// Phase manager: current filter, N decision and light-load average
+void wvm_phase_reset(void);
+void wvm_phase_config(int automatic, int minimum, int dwell_periods, int shift, int stages);
+// Thresholds of N = index + 1
+void wvm_phase_thresholds(int index, int add, int shed);
+void wvm_phase_stopped(int count);
+void wvm_phase_restart(void);
+// One period start with the total current and the N in force, decide low
+// in soft start; returns the target.
+int wvm_phase_period(int current, int count, int decide);
+int wvm_phase_level(void);
+int wvm_phase_target(void);
+int wvm_light_average(int i_mid, int off_tick, int falling, int plan_on, int between, int vin,
+                      int volt);
 
 #ifdef __cplusplus
 }

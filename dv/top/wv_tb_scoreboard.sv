@@ -99,6 +99,11 @@ module wv_tb_scoreboard
     output int saturated,
     output int error
   );
+  import "DPI-C" function void wvm_dist_force(
+    input int force_on,
+    input int force_off,
+    input int high[8]
+  );
   import "DPI-C" function void wvm_dither_reset();
   import "DPI-C" function int wvm_dither_step(
     input int phase,
@@ -137,12 +142,27 @@ module wv_tb_scoreboard
     bit configure;
     int scale;
     int high_time;
+    bit force_on;
+    bit force_off;
+    logic [7:0] high;
+    int trim[8];
   } dist_entry_t;
 
   typedef struct {
     longint visible_edge;
     bit saturated;
   } saturation_t;
+
+  // UNIT INPUTS OF THE DISTRIBUTOR AND THE TRIM
+  // Driven by the tests of the units that own them, zero otherwise. They are
+  // read on the clock the distributor samples them.
+  bit force_on_now;
+  bit force_off_now;
+  logic [7:0] high_now;
+  int trim_now[8];
+  bit freeze_now;  // learning frozen on the clock a sample is trimmed
+  bit hold_now;  // integrator hold of the balance unit's limit events
+  bit hold_history[32];
 
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
@@ -403,6 +423,7 @@ module wv_tb_scoreboard
         subcycles.push_back(next);
       end
 
+      hold_history[edge_count%32] = hold_now;
       pair_v();
       if (sense_comp_vtok.valid) take_vtok();
       if (comp_comb_utok.valid) take_utok();
@@ -539,7 +560,7 @@ module wv_tb_scoreboard
 
     if (outcome.ok) begin
       expected_volt = wvm_vtrim_step(outcome.data, int'(sense_comp_vtok.tag.ripple_offset),
-                                     outcome.freeze ? 0 : 1);
+                                     (outcome.freeze || freeze_now) ? 0 : 1);
       compare("vtok volt", int'(sense_comp_vtok.volt), expected_volt);
     end else begin
       compare("vtok volt of a miss", int'(sense_comp_vtok.volt), 0);
@@ -582,6 +603,7 @@ module wv_tb_scoreboard
     end
     while (saturation_history.size() > 1 && saturation_history[1].visible_edge <= entry.seen_edge + 2)
     void'(saturation_history.pop_front());
+    if (hold_history[(entry.seen_edge+2)%32]) saturated = 1;
 
     expected_u = wvm_comp_step(
         entry.ref_value,
@@ -632,6 +654,10 @@ module wv_tb_scoreboard
     next.scale = follow_cal ? cal_scale : int'(staged.scale);
     next.high_time = follow_cal ? cal_high_time : int'(staged.high_time);
     low_since_arrival = !switching;
+    next.force_on = force_on_now;
+    next.force_off = force_off_now;
+    next.high = high_now;
+    for (int n = 0; n < 8; n++) next.trim[n] = trim_now[n];
     dist_queue.push_back(next);
   endfunction
 
@@ -639,6 +665,7 @@ module wv_tb_scoreboard
   function automatic void take_plan();
     dist_entry_t entry;
     int trim[8];
+    int high[8];
     int state[8];
     int off_tick[8];
     int falling[8];
@@ -669,7 +696,11 @@ module wv_tb_scoreboard
       wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),
                       entry.scale, entry.high_time);
     end
-    for (int n = 0; n < 8; n++) trim[n] = 0;
+    for (int n = 0; n < 8; n++) begin
+      trim[n] = entry.trim[n];
+      high[n] = int'(entry.high[n]);
+    end
+    wvm_dist_force(int'(entry.force_on), int'(entry.force_off), high);
     residue = wvm_dist_step(
         int'(entry.ctok.command),
         int'(entry.ctok.tag.count),
