@@ -25,16 +25,26 @@ neighbour, and at N = 8 that coupling costs 67 degrees of the loop's phase
 margin.
 
 We therefore keep one integrator x[n] per phase, which is the on-time shift
-that phase n should get, and hand the distributor its running sum::
+that phase n should get, and hand the distributor its running sum less the
+matching part of the sum over all active phases::
 
-   t[n] = (xi[0] - xbar) + (xi[1] - xbar) + ... + (xi[n] - xbar)
+   S[n] = xd[0] + xd[1] + ... + xd[n]
+   t[n] = S[n] - round((n + 1) * S[N-1] / N)
 
-with xi the integer part of x (dithered, as below) and xbar the mean of xi
-over the active phases. Then t[n] - t[n-1] = xi[n] - xbar for every n (the
-ring closes because the terms sum to zero), and each phase's loop is a plain
-integrator around its own inductor. The same holds along a chain, because the Mod phase of
-consecutive subcycles also follows firing order, and after a skip, because
-slot rotation keeps the order.
+with xd the integer part of x (dithered, as below). Then t[N-1] = 0, so
+phase 0 gets t[0] and the ring closes for every set of integrators. Phase n
+moves by xd[n] less its share of the sum, and the shares are the mean of xd
+rounded down or up, adding up to exactly S[N-1]. Each phase's loop is
+therefore a plain integrator around its own inductor. The same holds along
+a chain, because the Mod phase of consecutive subcycles also follows firing
+order, and after a skip, because slot rotation keeps the order.
+
+The mean must not be rounded once and taken from every term. The last
+trim would then be S[N-1] less N times the rounded mean, up to N/2 away
+from zero, and the residue would hand that remainder to phase 0 in every
+period. Phase 0
+would then move by a shift set by the other phases alone, and its own
+integrator would have no effect on it.
 
 The trim a phase gets is still clipped by the distributor to the subcycle and
 the minimum times. A clipped trim is taken back only in part, which the
@@ -58,8 +68,9 @@ A current result of phase n (``iadc_strobe`` and ``iadc_valid`` with
 ``iadc_phase`` = n) arrives two clocks after its strobe, which is the clock
 in which the sense unit's trimmed current of that phase takes the new value.
 
-The update works in exact integers. ``>>>`` is an arithmetic shift (floor)
-and recip(n) is the shared constant round(2^20/n)::
+The update works in exact integers. ``>>>`` is an arithmetic shift (floor),
+recip(n) is the shared constant round(2^20/n), and round(a) is
+floor(a + 1/2) taken on the exact quotient::
 
    for every active n with n >= N_prev:   x[n] = 0           (phase added)
 
@@ -74,15 +85,23 @@ and recip(n) is the shared constant round(2^20/n)::
      s[n]   = d[n] + ((x[n] >>> 12) & 255)
      xd[n]  = xi[n] + (s[n] >> 8)
      d[n]   = s[n] & 255
-   xbar = ((xd[0] + ... + xd[N-1]) * recip(N) + 2^19) >>> 20
    for n < N:
-     t[n] = t[n-1] + xd[n] - xbar         (t[-1] = 0)
+     S[n] = S[n-1] + xd[n]                (S[-1] = 0)
+     t[n] = S[n] - round((n + 1) * S[N-1] / N)
 
 GAIN and CLIP are the values in force at the boundary. N_prev is the N of
 the previous update, or 0 after a stop, so the first update after a start
 clears every active integrator. The clear of an added phase also clears its
 dither accumulator d[n]. The products with recip are sums of shifted copies,
 as in the comb, and use no multiplier.
+
+The trims need no divider. With xbar = (S[N-1] * recip(N) + 2^19) >>> 20 and
+the remainder r = S[N-1] - N * xbar, which lies within plus or minus 4 for
+every reachable sum, t[n] = S[n] - (n + 1) * xbar - round((n + 1) * r / N),
+and the last term comes from a small table.
+
+For example, at N = 7 with xd = [3, -3, 1, -3, 1, -3, 1] the trims are
+[3, 1, 2, 0, 1, -1, 0], and the phases move by [3, -2, 1, -2, 1, -2, 1].
 
 One fine LSB of on-time moves a phase current by 0.73 A at P = 64 in the
 plant of the tests, several percent of a phase current. The trims therefore
@@ -295,8 +314,9 @@ Verification
 The checker ``wv_bal_chk`` is bound to the unit and asserts:
 
 * trims are zero while balance is off or the regulator is stopped,
-* every trim difference equals its dithered integrator xd minus their mean,
-  and every xd is the integer part of its integrator or one more,
+* every trim equals the rule above applied to the dithered integrators, the
+  last active trim is zero, and every xd is the integer part of its
+  integrator or one more,
 * trims change only within 40 clocks of a period boundary,
 * a limit event only for an active phase, one clock after its sample
   arrives, and never while the limit is off,
@@ -309,7 +329,8 @@ the equations above written in the testbench. It covers every N from 1 to 8,
 stale and invalid samples, samples of shed phases, holds, N changes up and
 down, clip at both bounds, applies, stops, limit events with and without
 slope, and reset in the middle of an update. It fails if any of these cases
-is never reached.
+is never reached. It begins with the N = 7 example above, reached through
+one clamped update, and checks that the trims close there.
 
 The unit test ``bal_cut`` drives ``wv_dpwm`` with plans from the reference
 distributor and one-clock cuts, and measures every cut pulse at the pins: a

@@ -107,8 +107,9 @@ First review
    * - A trim taken back through the residue lands on the next phase.
      - low
      - The balance unit hands the distributor the running sum of its
-       integrators less their mean, so the difference between neighbouring
-       trims is each phase's own correction.
+       integrators less their mean, with the rounding remainder of the mean
+       spread over the phases so the last trim is zero. The difference
+       between neighbouring trims is then each phase's own correction.
      - bal_random (trims against the integrators, bit for bit). The
        closed-loop balance target is planned for top_balance and has not
        been run.
