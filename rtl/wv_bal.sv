@@ -225,6 +225,7 @@ module wv_bal
     UpdTrimTotal,
     UpdTrimMean,
     UpdTrimMeanWait,
+    UpdRemainder,
     UpdPrefix
   } update_state_e;
 
@@ -265,7 +266,8 @@ module wv_bal
         UpdTrimSum: state_q <= UpdTrimTotal;
         UpdTrimTotal: state_q <= UpdTrimMean;
         UpdTrimMean: state_q <= UpdTrimMeanWait;
-        UpdTrimMeanWait: begin
+        UpdTrimMeanWait: state_q <= UpdRemainder;
+        UpdRemainder: begin
           state_q <= UpdPrefix;
           index_q <= '0;
         end
@@ -501,22 +503,106 @@ module wv_bal
   end
 
   // TRIMS
-  // Each trim is the running sum of the integer parts less their mean, so the
-  // residue that hands a trim to the next phase leaves each phase its own.
+  // Each trim is the running sum of the integer parts less the same share of
+  // their sum, so the last active trim is zero and the residue that hands a
+  // trim to the next phase leaves each phase its own. The remainder of the
+  // rounded mean is at most 4 in magnitude for any sum, so its spread over
+  // the phases comes from a table indexed by count and multiple.
+  localparam int unsigned RemW = 5;
+  localparam int unsigned MultipleW = 7;  // up to 8 times the remainder
+  localparam int unsigned ShareW = 5;
+
+  typedef logic signed [RemW-1:0] rem_t;
+  typedef logic signed [MultipleW-1:0] multiple_t;
+  typedef logic signed [ShareW-1:0] share_t;
+  typedef share_t [2**MultipleW-1:0] share_row_t;
+  typedef share_row_t [NumPhases:0] share_table_t;
+
+  // round(m / n) as floor((2m + n) / 2n), on constants only
+  function automatic share_table_t share_table();
+    share_table_t rows;
+    rows = '0;
+    for (int n = 1; n <= NumPhases; n++) begin
+      for (int code = 0; code < 2 ** MultipleW; code++) begin
+        int multiple;
+        int numerator;
+        int quotient;
+        multiple  = int'(multiple_t'(code));
+        numerator = 2 * multiple + n;
+        quotient  = numerator / (2 * n);
+        if (numerator < 0 && quotient * 2 * n != numerator) quotient = quotient - 1;
+        rows[n][code] = share_t'(quotient);
+      end
+    end
+    return rows;
+  endfunction
+
+  localparam share_table_t ShareTable = share_table();
+
+  rem_t mean_times_count;
+  rem_t remainder_q;
+
+  // Only the low bits are kept, which is exact because the remainder is small
+  always_comb begin
+    mean_times_count = '0;
+    for (int k = 0; k < CountW; k++) begin
+      if (count_q[k]) mean_times_count = mean_times_count + (rem_t'(mean_value) <<< k);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remainder_q <= '0;
+    end else if (state_q == UpdRemainder) begin
+      remainder_q <= rem_t'(total_q) - mean_times_count;
+    end
+  end
+
   trim_t run_q;
   trim_t run_next;
-  logic  prefix_write;
+  multiple_t multiple_q;
+  multiple_t multiple_next;
+  logic [MultipleW-1:0] share_code;  // table row entry of the signed multiple
+  share_t share_next;
+  share_t share_q;
+  logic prefix_write;
+  logic trim_write_q;
+  phase_t trim_index_q;
 
   assign run_next = run_q + trim_t'(dithered_q[index_q]) - trim_t'(mean_value);
+  assign multiple_next = multiple_q + multiple_t'(remainder_q);
+  assign share_code = multiple_next;
+  assign share_next = (count_q > count_t'(NumPhases)) ? '0 : ShareTable[count_q][share_code];
   assign prefix_write = state_q == UpdPrefix && count_t'(index_q) < count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q <= '0;
-    end else if (state_q == UpdTrimMeanWait) begin
-      run_q <= '0;
+      run_q      <= '0;
+      multiple_q <= '0;
+      share_q    <= '0;
+    end else if (state_q == UpdRemainder) begin
+      run_q      <= '0;
+      multiple_q <= '0;
     end else if (prefix_write) begin
-      run_q <= run_next;
+      run_q      <= run_next;
+      multiple_q <= multiple_next;
+      share_q    <= share_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_write_q <= 1'b0;
+    end else begin
+      trim_write_q <= running && prefix_write;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trim_index_q <= '0;
+    end else if (prefix_write) begin
+      trim_index_q <= index_q;
     end
   end
 
@@ -525,8 +611,8 @@ module wv_bal
       trim_q <= '0;
     end else if (!running) begin
       trim_q <= '0;
-    end else if (prefix_write) begin
-      trim_q[index_q] <= run_next;
+    end else if (trim_write_q) begin
+      trim_q[trim_index_q] <= run_q - trim_t'(share_q);
     end
   end
 

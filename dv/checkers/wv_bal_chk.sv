@@ -43,28 +43,35 @@ module wv_bal_chk
   end
 
   // TRIMS AGAINST THE INTEGRATORS
-  // With the update idle, t[0] = xd[0] - xbar and t[n] - t[n-1] = xd[n] - xbar
-  // for every active phase, xbar taken with a plain product here, and every
-  // dithered xd is xi or xi + 1.
+  // With the update idle, t[n] = S[n] - round((n + 1) S[N-1] / N) for every
+  // active phase, with S the running sum of the dithered xd and the rounding
+  // taken here on the exact quotient, and every xd is xi or xi + 1.
+  function automatic longint floor_quotient(input longint numerator, input longint denominator);
+    longint quotient;
+    quotient = numerator / denominator;
+    if (numerator < 0 && quotient * denominator != numerator) quotient = quotient - 1;
+    return quotient;
+  endfunction
+
   function automatic logic trims_consistent(input count_t count,
                                             input logic [NumPhases-1:0][BalClipW+1:0] corr,
                                             input trim_t [NumPhases-1:0] trim);
-    longint sum;
-    longint mean;
+    longint total;
     longint running_sum;
-    sum = 0;
+    longint share;
+    total = 0;
     for (int n = 0; n < NumPhases; n++) begin
-      if (n < int'(count)) sum += longint'($signed(corr[n]));
+      if (n < int'(count)) total += longint'($signed(corr[n]));
     end
-    mean = (sum * longint'(recip(count)) + (longint'(1) << 19)) >>> 20;
     running_sum = 0;
     for (int n = 0; n < NumPhases; n++) begin
       if (n < int'(count)) begin
-        running_sum += longint'($signed(corr[n])) - mean;
-        if (running_sum != longint'(trim[n])) return 1'b0;
+        running_sum += longint'($signed(corr[n]));
+        share = floor_quotient(2 * longint'(n + 1) * total + longint'(count), 2 * longint'(count));
+        if (running_sum - share != longint'(trim[n])) return 1'b0;
       end
     end
-    return 1'b1;
+    return count == '0 || trim[count-1] == '0;
   endfunction
 
   trims_zero_when_off :
@@ -141,7 +148,7 @@ bind wv_bal wv_bal_chk u_bal_chk (
     .iadc_strobe    (iadc_strobe),
     .iadc_valid     (iadc_valid),
     .iadc_phase     (iadc_phase),
-    .update_idle    (state_q == UpdIdle),
+    .update_idle    (state_q == UpdIdle && !trim_write_q),
     .update_count   (count_q),
     .correction     (correction),
     .dithered       (dithered_q),

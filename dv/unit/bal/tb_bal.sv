@@ -111,6 +111,7 @@ module tb_bal;
   int clip_irqs;
   int window_checks;
   int clip_irqs_expected;
+  int uneven_updates;  // sum of xd not a multiple of N
 
   function automatic config_t config_default();
     config_t c;
@@ -156,11 +157,20 @@ module tb_bal;
     return (sum * recip_of(n) + (longint'(1) << 19)) >>> 20;
   endfunction
 
+  // floor(a / b + 1/2) on the exact quotient, b > 0
+  function automatic longint round_quotient(input longint a, input longint b);
+    longint numerator;
+    longint quotient;
+    numerator = 2 * a + b;
+    quotient  = numerator / (2 * b);
+    if (numerator < 0 && quotient * 2 * b != numerator) quotient--;
+    return quotient;
+  endfunction
+
   function automatic void model_update(input int count, input bit fresh[Phases]);
     longint bound;
     longint sum;
     longint mean;
-    longint xbar;
     longint run;
     int fresh_count;
     bit clamped;
@@ -210,12 +220,13 @@ module tb_bal;
       acc[n] = s & 255;
       sum += xd[n];
     end
-    xbar = mean_of(sum, count);
-    run  = 0;
+    if (sum % longint'(count) != 0) uneven_updates++;
+    run = 0;
     for (int n = 0; n < count; n++) begin
-      run += xd[n] - xbar;
-      t[n] = run;
+      run += xd[n];
+      t[n] = run - round_quotient(longint'(n + 1) * sum, longint'(count));
     end
+    if (t[count-1] != 0) fail("model trims do not close");
     clip_expected = clamped;
     clip_seen = 0;
     if (clamped) clip_irqs_expected++;
@@ -437,6 +448,53 @@ module tb_bal;
     endcase
   endfunction
 
+  // DIRECTED CASE: REMAINDER OF THE MEAN
+  // One update at N = 7 from cleared integrators, with GAIN = 2^14 and
+  // CLIP = 3, sets xd to [3, -3, 1, -3, 1, -3, 1]. Their sum is not a
+  // multiple of 7, and the trims must still close at the last phase.
+  task automatic directed_remainder();
+    int pattern[7];
+    longint expected_xd[7];
+    pattern = '{2616, 3192, 2936, 3192, 2936, 3192, 2936};
+    expected_xd = '{3, -3, 1, -3, 1, -3, 1};
+    write_word(0, 32'h1);
+    tick();
+    write_word(1, 32'd16384);
+    tick();
+    write_word(2, 32'd3);
+    tick();
+    bus.write = 1'b0;
+    tick();
+    tb_count = 4'd7;
+    for (int n = 0; n < 7; n++) current[n] = cur_t'(pattern[n]);
+    switching = 1'b1;
+    for (int c = 0; c < 2 * 80 + 50; c++) begin
+      int k;
+      k = c % 80;
+      tb_period_start = (k == 0) && c < 2 * 80;
+      iadc_strobe = (c < 80) && k >= 4 && k < 4 + 3 * 7 && (k - 4) % 3 == 0;
+      iadc_valid = iadc_strobe;
+      iadc_phase = phase_t'((k - 4) / 3);
+      tick();
+    end
+    tb_period_start = 1'b0;
+    iadc_strobe = 1'b0;
+    iadc_valid = 1'b0;
+    for (int n = 0; n < 7; n++) begin
+      compare($sformatf("directed xd %0d", n), xd[n], expected_xd[n]);
+      compare($sformatf("directed trim %0d", n), longint'(trim[n]), t[n]);
+    end
+    compare("directed last trim", longint'(trim[6]), 0);
+    $display("directed trims %0d %0d %0d %0d %0d %0d %0d", longint'(trim[0]), longint'(trim[1]),
+             longint'(trim[2]), longint'(trim[3]), longint'(trim[4]), longint'(trim[5]),
+             longint'(trim[6]));
+    switching = 1'b0;
+    tb_count  = 4'd4;
+    write_word(2, 32'd1024);
+    tick();
+    bus.write = 1'b0;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("periods=%d", periods)) periods = 2000;
@@ -457,6 +515,7 @@ module tb_bal;
     clip_irqs = 0;
     window_checks = 0;
     clip_irqs_expected = 0;
+    uneven_updates = 0;
 
     rst_n = 1'b0;
     switching = 1'b0;
@@ -472,6 +531,8 @@ module tb_bal;
     model_reset();
     repeat (3) tick();
     rst_n = 1'b1;
+
+    directed_remainder();
 
     // enabled with a moderate gain at first, so the integrators move
     write_word(0, 32'h3);
@@ -605,9 +666,10 @@ module tb_bal;
              limit_events, count_changes);
     $display("stops %0d, resets %0d, applies %0d, clip interrupts %0d of %0d", stops, resets,
              applies, clip_irqs, clip_irqs_expected);
+    $display("updates with a remainder of the mean %0d", uneven_updates);
     if (updates == 0 || held_updates == 0 || stale_phases == 0 || added_phases == 0
         || clamps == 0 || limit_events == 0 || count_changes == 0 || stops == 0 || resets == 0
-        || applies == 0) begin
+        || applies == 0 || uneven_updates == 0) begin
       fail("a special case was never reached");
     end
     if (clip_irqs == 0) fail("no clip interrupt was seen");
