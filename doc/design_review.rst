@@ -119,11 +119,12 @@ First review
    * - A trim taken back through the residue lands on the next phase.
      - low
      - The balance unit hands the distributor the running sum of its
-       integrators less their mean, so the difference between neighbouring
-       trims is each phase's own correction.
-     - bal_random (trims against the integrators, bit for bit),
-       top_bal_share_p64, top_bal_share_p100, top_bal_share_p256,
-       top_bal_converge
+       integrators less their mean, with the rounding remainder of the mean
+       spread over the phases so the last trim is zero. The difference
+       between neighbouring trims is then each phase's own correction.
+     - bal_random (trims against the integrators, bit for bit, and the
+       closing case at N = 7), top_bal_share_p64, top_bal_share_p100,
+       top_bal_share_p256, top_bal_converge
 
 Second review
 -------------
