@@ -191,3 +191,8 @@ target stays between ``lo`` and ``hi``, moves by one per decision and only
 after the dwell, that a restart is one clock after an undershoot pulse and
 only with UNDERSHOOT_ADD set, and that diode emulation is never on at N
 above 1 outside soft start.
+
+The unit test (``test-phase_random``) runs the manager against a cycle model
+of these notes. It also steps the total current between full scale of either
+sign at filter shifts 0, 1, 2 and 4, and expects the level to move toward the
+new current every period without passing it and to settle within one LSB.

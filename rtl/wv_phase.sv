@@ -69,12 +69,16 @@ module wv_phase
                      : (start_legal < limit_low) ? limit_low : start_legal;
 
   // CURRENT FILTER
+  filter_t filter_input;
   filter_t filter_q;
   filter_diff_t filter_step;
   logic evaluate_q;  // clock after a filter update
 
-  assign filter_step = (filter_diff_t'({sense_total_current, FilterFracW'(0)})
-                        - filter_diff_t'(filter_q)) >>> cfg_phase.filter_shift;
+  // Give the scaled current a signed type of its own width before widening it,
+  // because the concatenation is unsigned and would be zero-extended.
+  assign filter_input = {sense_total_current, FilterFracW'(0)};
+  assign filter_step = (filter_diff_t'(filter_input) - filter_diff_t'(filter_q))
+                       >>> cfg_phase.filter_shift;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -285,6 +285,7 @@ module tb_phase;
 
   // STIMULUS
   int level_seen[NumPhases+1];
+  int step_shifts[4] = '{0, 1, 2, 4};
 
   // Stimulus moves on falling edges only, away from the flops
   task automatic wait_periods(input int count);
@@ -334,6 +335,28 @@ module tb_phase;
       wait_periods(1);
       level_seen[int'(tb_count)]++;
     end
+  endtask
+
+  // Hold a current until the filter settles. The level must move toward it
+  // every period without passing it, and end within one LSB below it.
+  task automatic hold_current(input int value, input int shift);
+    int previous;
+    int level;
+    bit rising;
+    bit toward;
+    current  = cur_total_t'(value);
+    previous = int'(phase_level);
+    rising   = value >= previous;
+    repeat ((24 << shift) + 8) begin
+      wait_periods(1);
+      level  = int'(phase_level);
+      toward = rising ? level >= previous && level <= value : level <= previous && level >= value;
+      check(toward, $sformatf(
+            "level %0d after %0d toward %0d at shift %0d", level, previous, value, shift));
+      previous = level;
+    end
+    check(previous >= value - 1, $sformatf(
+          "level %0d after holding %0d at shift %0d", previous, value, shift));
   endtask
 
   initial begin
@@ -439,6 +462,29 @@ module tb_phase;
     check(phase_diode, "diode emulation held through soft start");
     soft_start = 1'b0;
     wait_periods(4);
+
+    // Large steps and sign changes at one phase, with diode emulation only
+    reg_write(0, 32'h4);
+    switching = 1'b0;
+    cfg_count = count_t'(1);
+    repeat (4) @(negedge clk);
+    switching = 1'b1;
+    foreach (step_shifts[k]) begin
+      int shift;
+      shift = step_shifts[k];
+      reg_write(1, {12'd0, 4'(shift), 8'd1, 4'd0, 4'd1});
+      hold_current(1440 * 16, shift);
+      check(!phase_diode, "diode emulation off at heavy load");
+      hold_current(-100 * 16, shift);
+      check(phase_diode, "diode emulation on after a step to a negative current");
+      hold_current(1440 * 16, shift);
+      hold_current(160, shift);
+      check(phase_diode, "diode emulation on after a step down to a light load");
+      hold_current(-(1 << (CurTotW - 1)), shift);
+      hold_current((1 << (CurTotW - 1)) - 1, shift);
+      hold_current(-(1 << (CurTotW - 1)), shift);
+      hold_current(0, shift);
+    end
 
     // Random traffic with every setting moving
     adds_before = int'(status.adds);
