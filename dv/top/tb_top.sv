@@ -7,7 +7,9 @@ module tb_top;
   localparam real TickPs = 15625.0;
   localparam real VoltsPerLsb = 0.5e-3;
   localparam longint CycleLimit = 4_000_000;
-  localparam int FaultMissing = 2;  // strobe fault codes of the ADC model
+  localparam int FaultLate = 1;  // strobe fault codes of the ADC model
+  localparam int FaultMissing = 2;
+  localparam int FaultInvalid = 4;
 
   // REGISTER MAP
   localparam logic [11:0] AddrId = 12'h000;
@@ -317,6 +319,7 @@ module tb_top;
     cfg.v_blank = 3'd1;
     cfg.v_timeout = 3'd6;
     cfg.v_miss_limit = 8'd8;
+    cfg.v_latency = 3'd6;
     cfg.v_gain = 16'd16384;
     cfg.ripple_shift = 4'd4;
     cfg.i_blank = 3'd1;
@@ -351,7 +354,15 @@ module tb_top;
     reg_write(AddrOntimeMax, 32'(staged.ontime_max));
     reg_write(
         AddrVTiming, {
-        8'h0, staged.v_miss_limit, 1'b0, staged.v_timeout, 1'b0, staged.v_blank, 1'b0, staged.v_lead
+        5'h0,
+        staged.v_latency,
+        staged.v_miss_limit,
+        1'b0,
+        staged.v_timeout,
+        1'b0,
+        staged.v_blank,
+        1'b0,
+        staged.v_lead
         });
     reg_write(AddrVOffset, 32'(unsigned'(staged.v_offset)));
     reg_write(AddrVGain, 32'(staged.v_gain));
@@ -372,6 +383,9 @@ module tb_top;
     for (int b = 0; b < NumPhases; b++) write_bank(b);
     sb.staged = staged;
     sb.v_timeout = int'(staged.v_timeout);
+    sb.v_latency = int'(staged.v_latency);
+    adc.v_timeout = int'(staged.v_timeout);
+    adc.v_latency_setting = int'(staged.v_latency);
   endtask
 
   task automatic write_ctrl(input bit enable, input bit apply);
@@ -1260,7 +1274,8 @@ module tb_top;
     send_command(660, 3);  // 0.825 V
     ticks(30000);
     reg_write(AddrVTiming, {
-              8'h0, 8'd9, 1'b0, staged.v_timeout, 1'b0, staged.v_blank, 1'b0, staged.v_lead});
+              5'h0, staged.v_latency, 8'd9, 1'b0, staged.v_timeout, 1'b0, staged.v_blank, 1'b0,
+              staged.v_lead});
     staged.v_miss_limit = 8'd9;
     apply_and_wait();
     ticks(20000);
@@ -1387,6 +1402,111 @@ module tb_top;
     apb.read(AddrStatus, value, error);
     expect_true(value[3], "no sense fault after more misses than V_MISS_LIMIT");
     sb.pins_enable = 0;
+  endtask
+
+  // The token after a missed, late and invalid strobe, with V_LATENCY equal
+  // to the ADC latency. Within the V_TIMEOUT bound a late strobe comes at its
+  // time-out or in the clock before the next request, whichever is first,
+  // and no token may wait. Beyond the bound it comes at its time-out, and a
+  // token waits at most 3 clocks, or 4 - L after a miss at an ADC latency L.
+  // A stale strobe comes in the clock after the next request and pairs with
+  // it, which the V_TIMEOUT bound does not cover.
+  localparam int CaseInBound = 0;
+  localparam int CaseBeyond = 1;
+  localparam int CaseStale = 2;
+
+  task automatic strobe_latency_case(input int count, input int period, input int steps,
+                                     input int latency, input int timeout, input int mode);
+    int kinds[3];
+    string names[3];
+    string where;
+    int misses_base;
+    int unexpected_base;
+    int spacing;
+    int late_edge;
+    int limit;
+    logic [31:0] value;
+    bit error;
+    kinds = '{FaultMissing, FaultLate, FaultInvalid};
+    names = '{"missed", "late", "invalid"};
+    if (mode == CaseStale) names[1] = "stale";
+
+    // shortest request spacing, taken at the bound for M of 2 or more
+    spacing = (steps == 0) ? period / count : timeout + 4;
+    late_edge = latency + timeout;
+    if (mode == CaseInBound && late_edge > spacing - 1) late_edge = spacing - 1;
+    if (mode == CaseStale) late_edge = spacing + 1;
+
+    setup_plant(12.0, 0.8);
+    reset_block();
+    misses_base = sb.misses_expected;
+    unexpected_base = sb.unexpected_expected;
+
+    // The lead leaves room for the late strobe and a wait, so no plan is late
+    v_lead_ticks = late_edge + 15;
+    if (v_lead_ticks < 20) v_lead_ticks = 20;
+    stage_case(count, period, 25600, steps);
+    v_lead_ticks = 20;
+    staged.v_latency = 3'(latency);
+    staged.v_timeout = 3'(timeout);
+    adc.v_latency = latency;
+    adc.v_late_extra = late_edge - latency - timeout;
+    sb.latency_limit = (mode == CaseBeyond) ? 14 : 12;
+    bring_up(20000);
+    ticks(20 * period);
+
+    for (int k = 0; k < 3; k++) begin
+      sb.clear_measurements();
+      for (int r = 0; r < 4; r++) begin
+        adc.fault_next = kinds[k];
+        ticks(3 * (period / count) + 24);
+      end
+      where = $sformatf(
+          "after %s n=%0d p=%0d m=%0d adc=%0d timeout=%0d",
+          names[k],
+          count,
+          period,
+          1 << steps,
+          latency,
+          timeout
+      );
+      $display("INFO latency %s min=%0d max=%0d held=%0d", where, sb.latency_min, sb.latency_max,
+               sb.latency_held);
+      if (mode != CaseBeyond) limit = 12;
+      else if (kinds[k] == FaultLate) limit = 14;
+      else if (latency >= 4) limit = 11;
+      else limit = 15 - latency;
+      measure("latency_clocks", where, real'(sb.latency_max), real'(limit),
+              sb.latency_max <= limit && sb.latency_max > 0);
+      if (mode == CaseInBound)
+        expect_true(sb.latency_held == 0, $sformatf("a token waited %s", where));
+    end
+
+    ticks(200);
+    apb.read(AddrVMissed, value, error);
+    compare_count("V_MISSED", value, sb.misses_expected - misses_base);
+    apb.read(AddrVUnexpected, value, error);
+    compare_count("V_UNEXPECTED", value, sb.unexpected_expected - unexpected_base);
+    expect_true(sb.misses_expected - misses_base >= 8, "fewer misses than injected");
+    adc.v_latency = 3;
+    adc.v_late_extra = 7;
+    sb.latency_limit = 12;
+  endtask
+
+  task automatic test_strobe_latency(input bit stale);
+    int latencies[4];
+    latencies = '{1, 2, 3, 6};
+    if (stale) begin
+      foreach (latencies[l]) strobe_latency_case(8, 64, 0, latencies[l], 4, CaseStale);
+    end else begin
+      foreach (latencies[l]) begin
+        strobe_latency_case(8, 64, 0, latencies[l], 4, CaseInBound);
+        strobe_latency_case(4, 100, 0, latencies[l], 7, CaseInBound);
+      end
+      strobe_latency_case(8, 64, 2, 2, 2, CaseInBound);
+      strobe_latency_case(8, 64, 3, 2, 3, CaseInBound);
+      foreach (latencies[l]) strobe_latency_case(8, 64, 0, latencies[l], 7, CaseBeyond);
+    end
   endtask
 
   function automatic void compare_count(input string what, input logic [31:0] seen,
@@ -1740,6 +1860,26 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_CONTROL
+  initial begin
+    wait (started);
+    if (test_name == "top_strobe_latency") begin
+      test_strobe_latency(0);
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_CONTROL
+  initial begin
+    wait (started);
+    if (test_name == "top_strobe_stale") begin
+      test_strobe_latency(1);
+      finish_test();
+    end
+  end
+`endif
+
 `ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
@@ -1817,6 +1957,8 @@ module tb_top;
     known.push_back("top_reset");
     known.push_back("top_apb");
     known.push_back("top_review_5");
+    known.push_back("top_strobe_latency");
+    known.push_back("top_strobe_stale");
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");

@@ -68,6 +68,14 @@ TESTS += test-top_apb
 test-top_apb: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_apb,900,36,control)
 
+TESTS += test-top_strobe_latency
+test-top_strobe_latency: $(BUILD)/top_control/tb
+	$(call TOP_RUN,top_strobe_latency,900,37,control)
+
+TESTS += test-top_strobe_stale
+test-top_strobe_stale: $(BUILD)/top_control/tb
+	$(call TOP_RUN,top_strobe_stale,900,38,control)
+
 TOP_REVIEWS_LOOP := 1 2 3
 TOP_REVIEWS_PLANT := 4 6 11
 TOP_REVIEWS_CONTROL := 5 7 8 9

@@ -44,6 +44,7 @@ module wv_tb_adc
   int v_latency = 3;  // clocks from the request edge to the strobe edge
   int v_late_extra = 7;  // a late strobe comes this much after the time-out
   int v_timeout = 6;  // programmed V_TIMEOUT, for the expected pairing
+  int v_latency_setting = 6;  // programmed V_LATENCY, 0 and 7 act as 6
   int fault_next = FaultNone;  // one-shot fault on the next request
   int fault_rate = 0;  // random faults per 1024 requests
   int i_latency = 4;
@@ -105,6 +106,13 @@ module wv_tb_adc
     return code;
   endfunction
 
+  // Ticks from the request to its time-out, less the one of a latency of one
+  function automatic int late_after();
+    int setting;
+    setting = (v_latency_setting == 0 || v_latency_setting == 7) ? 6 : v_latency_setting;
+    return setting + v_timeout - 1;
+  endfunction
+
   // A strobe that would share its clock with another moves one clock later.
   function automatic void v_schedule(input longint due, input bit valid, input int data);
     longint when;
@@ -154,7 +162,7 @@ module wv_tb_adc
       requests++;
       // A latency of one puts the strobe in the clock after the request.
       case (fault)
-        FaultLate: v_schedule(now_tick + longint'(5 + v_timeout + v_late_extra), 1, code);
+        FaultLate: v_schedule(now_tick + longint'(late_after() + v_late_extra), 1, code);
         FaultMissing: ;
         FaultDoubled: begin
           v_schedule(now_tick + longint'(v_latency - 1), 1, code);

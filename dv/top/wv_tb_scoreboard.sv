@@ -110,6 +110,7 @@ module wv_tb_scoreboard
     bit ok;
     int data;
     longint close_edge;
+    longint start_edge;  // clock 0 of the token, after any hold
     bit freeze;
   } outcome_t;
 
@@ -119,6 +120,7 @@ module wv_tb_scoreboard
     vtok_t vtok;
     int ref_value;
     longint close_edge;
+    longint start_edge;
     longint seen_edge;
     bit stopped;  // outputs stopped when the token entered the compensator
   } comp_entry_t;
@@ -126,11 +128,13 @@ module wv_tb_scoreboard
   typedef struct {
     utok_t  utok;
     longint close_edge;
+    longint start_edge;
   } comb_entry_t;
 
   typedef struct {
     ctok_t ctok;
     longint close_edge;
+    longint start_edge;
     bit switching;
     bit restart;
     bit configure;
@@ -144,6 +148,8 @@ module wv_tb_scoreboard
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
   int v_timeout;  // sense copy of V_TIMEOUT
+  int v_latency;  // sense copy of V_LATENCY
+  int latency_limit;  // clocks, the target unless a test is outside the V_TIMEOUT bound
 
   // COUNTS AND RESULTS
   int checks;
@@ -154,6 +160,7 @@ module wv_tb_scoreboard
   int latency_max;
   int latency_min;
   int latency_other;  // tokens whose latency was not 11
+  int latency_held;  // tokens that waited in the hold
   bit enable_checks;
   int u_min;
   int u_max;
@@ -193,6 +200,7 @@ module wv_tb_scoreboard
   longint edge_count;
   bit outstanding;
   longint request_edge;
+  longint token_start_last;
   outcome_t outcomes[$];
   comp_entry_t comp_queue[$];
   comb_entry_t comb_queue[$];
@@ -249,6 +257,7 @@ module wv_tb_scoreboard
     wvm_dist_config(3, 3, 64, 43008, 256);
     wvm_dither_reset();
     outstanding = 0;
+    token_start_last = -100;
     outcomes.delete();
     comp_queue.delete();
     comb_queue.delete();
@@ -281,6 +290,7 @@ module wv_tb_scoreboard
     latency_max = 0;
     latency_min = 1000;
     latency_other = 0;
+    latency_held = 0;
     u_min = 1 << 30;
     u_max = -1;
     residue_abs_max = 0;
@@ -312,6 +322,8 @@ module wv_tb_scoreboard
     edge_count = 0;
     enable_checks = 1;
     v_timeout = 6;
+    v_latency = 6;
+    latency_limit = 12;
     residue_errors = 0;
     pins_enable = 0;
     window_length = 16;
@@ -438,6 +450,19 @@ module wv_tb_scoreboard
 
   // V PAIRING
   // The pairing rules of the sense front end, rebuilt from the pins.
+  function automatic int latency_setting();
+    return (v_latency == 0 || v_latency == 7) ? 6 : v_latency;
+  endfunction
+
+  // A close less than 4 clocks after the previous token's clock 0 is held
+  // until 4 clocks have passed, because of the residue recurrence.
+  function automatic void close_request(input outcome_t outcome);
+    outcome.start_edge = outcome.close_edge;
+    if (outcome.start_edge < token_start_last + 4) outcome.start_edge = token_start_last + 4;
+    token_start_last = outcome.start_edge;
+    outcomes.push_back(outcome);
+  endfunction
+
   function automatic void pair_v();
     outcome_t outcome;
     outcome.freeze = learn_freeze;
@@ -447,13 +472,14 @@ module wv_tb_scoreboard
       outcome.ok   = vadc_valid;
       outcome.data = int'(vadc_data);
       if (!vadc_valid) misses_expected++;
-      outcomes.push_back(outcome);
-    end else if (outstanding && edge_count == request_edge + longint'(6 + v_timeout)) begin
+      close_request(outcome);
+    end else if (outstanding &&
+                 edge_count == request_edge + longint'(latency_setting() + v_timeout)) begin
       outstanding  = 0;
       outcome.ok   = 0;
       outcome.data = 0;
       misses_expected++;
-      outcomes.push_back(outcome);
+      close_request(outcome);
     end else if (!outstanding && vadc_strobe) begin
       unexpected_expected++;
     end
@@ -462,7 +488,7 @@ module wv_tb_scoreboard
         outcome.ok   = 0;
         outcome.data = 0;
         misses_expected++;
-        outcomes.push_back(outcome);
+        close_request(outcome);
       end
       outstanding  = 1;
       request_edge = edge_count;
@@ -515,6 +541,7 @@ module wv_tb_scoreboard
     entry.vtok = sense_comp_vtok;
     entry.ref_value = int'(ref_comp_reference);
     entry.close_edge = outcome.close_edge;
+    entry.start_edge = outcome.start_edge;
     entry.seen_edge = edge_count;
     entry.stopped = !switching;
     last_vtok_edge = edge_count;
@@ -564,6 +591,7 @@ module wv_tb_scoreboard
     if (u_last > u_max) u_max = u_last;
     next.utok = comp_comb_utok;
     next.close_edge = entry.close_edge;
+    next.start_edge = entry.start_edge;
     comb_queue.push_back(next);
   endfunction
 
@@ -587,6 +615,7 @@ module wv_tb_scoreboard
     // the distributor takes a pending restart and its configuration here
     next.ctok = comb_dist_ctok;
     next.close_edge = entry.close_edge;
+    next.start_edge = entry.start_edge;
     next.switching = switching;
     next.restart = low_since_arrival && switching;
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply;
@@ -619,8 +648,11 @@ module wv_tb_scoreboard
     if (latency > latency_max) latency_max = latency;
     if (latency < latency_min) latency_min = latency;
     if (latency != 11) latency_other++;
+    if (entry.start_edge != entry.close_edge) latency_held++;
+    compare("token latency", latency, 11 + int'(entry.start_edge - entry.close_edge));
     checks++;
-    if (latency > 12) fail($sformatf("token latency %0d clocks, limit 12", latency));
+    if (latency > latency_limit)
+      fail($sformatf("token latency %0d clocks, limit %0d", latency, latency_limit));
 
     if (entry.configure) begin
       wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),

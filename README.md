@@ -93,7 +93,10 @@ customer's.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
-| latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
+| latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3, `V_LATENCY` at its reset value 6 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
+| token after a missed, late or invalid strobe, ADC latency 1, 2, 3 and 6 with `V_LATENCY` equal, `V_TIMEOUT` within its bound, N = 8 at P = 64 (M = 1, 4, 8) and N = 4 at P = 100 | 12 clocks or less | 11 clocks, no token waits | `test-top_strobe_latency` |
+| the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 15 - L clocks after a miss at ADC latency L below 4, 14 at most (interface notes) | 11, 12, 12 and 11 clocks after a miss at ADC latency 1, 2, 3 and 6, 14 after a late strobe | `test-top_strobe_latency` |
+| token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 11, 13 and 14 clocks (unmet at 3 and 6) | `test-top_strobe_stale` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
@@ -146,15 +149,20 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - Mean Vout after a load step at N = 2 (2.8 mV) and after a restart at N = 1
   (3.4 mV) is outside 0.5 mV in the window the tests allow
   (`test-top_extremes`, `test-top_reset`, `test-top_review_8`).
-- Tokens are 4 clocks apart at least, because of the residue recurrence. A
-  miss closed by the next request therefore holds the token after it for
-  4 - L clocks at an ADC latency L. At L of 3 or more its latency is 12 clocks
-  at most, but at L = 2 and 1 it is 13 and 14 clocks. The top-level tests run
-  at L = 3.
+- Tokens are 4 clocks apart at least, because of the residue recurrence.
+  With `V_LATENCY` equal to the ADC latency and `V_TIMEOUT` within the bound
+  of the interface notes, no token waits after a missed, late or invalid
+  strobe (`test-top_strobe_latency`). A strobe that comes after the next
+  request pairs with it, and its token waits behind the previous close. At
+  N = 8 and P = 64 it takes 13 and 14 clocks at ADC latencies of 3 and 6
+  (`test-top_strobe_stale`). Beyond the `V_TIMEOUT` bound the token after a
+  miss can take 15 - L clocks at an ADC latency L below 4. The
+  other top-level tests keep `V_LATENCY` at its reset value 6 with the ADC at
+  a latency of 3.
 - The DPWM pending queue tells a late plan apart only by its subcycle index.
   At N of 3 or more a late plan is dropped and the on-time plan behind it is
   taken, but at N = 1 and 2 a late plan is used one subcycle or one period
-  late. Only the 14-clock case above, with `v_lead` at its minimum, makes a
+  late. Only a token that waits, with `v_lead` at its minimum, makes a
   plan late.
 - Timing was checked before placement only. `make pnr` was not run on this
   version, so routed timing at the slow and fast corners, hold slack and the
