@@ -1442,8 +1442,10 @@ module tb_top;
     misses_base = sb.misses_expected;
     unexpected_base = sb.unexpected_expected;
 
-    // The lead leaves room for the late strobe and a wait, so no plan is late
-    v_lead_ticks = late_edge + 15;
+    // Within the bound the lead leaves room for the late strobe, so no plan
+    // is late. Otherwise only the token after a late close can wait, and a
+    // lead of 20 keeps every request at N = 8 and P = 64 clear of blanking.
+    v_lead_ticks = (mode == CaseInBound) ? late_edge + 15 : 20;
     if (v_lead_ticks < 20) v_lead_ticks = 20;
     stage_case(count, period, 25600, steps);
     v_lead_ticks = 20;

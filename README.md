@@ -95,8 +95,8 @@ customer's.
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
 | latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3, `V_LATENCY` at its reset value 6 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
 | token after a missed, late or invalid strobe, ADC latency 1, 2, 3 and 6 with `V_LATENCY` equal, `V_TIMEOUT` within its bound, N = 8 at P = 64 (M = 1, 4, 8) and N = 4 at P = 100 | 12 clocks or less | 11 clocks, no token waits | `test-top_strobe_latency` |
-| the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 15 - L clocks after a miss at ADC latency L below 4, 14 at most (interface notes) | 11, 12, 12 and 11 clocks after a miss at ADC latency 1, 2, 3 and 6, 14 after a late strobe | `test-top_strobe_latency` |
-| token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 11, 13 and 14 clocks (unmet at 3 and 6) | `test-top_strobe_stale` |
+| the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 15 - L clocks after a miss at ADC latency L below 4, 14 at most (interface notes) | 12, 12, 12 and 11 clocks after a miss at ADC latency 1, 2, 3 and 6, 14 after a late strobe | `test-top_strobe_latency` |
+| token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 13 and 14 clocks (unmet at 3 and 6) | `test-top_strobe_stale` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.29 mV worst of 20 regulation points, N = 1 to 8 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step at N = 2, after a restart at N = 1 | within 0.5 mV | 2.8 mV and 3.4 mV (unmet) | `test-top_extremes`, `test-top_reset` |
