@@ -77,6 +77,14 @@ TESTS += test-top_apb
 test-top_apb: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_apb,900,36,control)
 
+TESTS += test-top_strobe_latency
+test-top_strobe_latency: $(BUILD)/top_control/tb
+	$(call TOP_RUN,top_strobe_latency,900,37,control)
+
+TESTS += test-top_strobe_stale
+test-top_strobe_stale: $(BUILD)/top_control/tb
+	$(call TOP_RUN,top_strobe_stale,900,38,control)
+
 TOP_REVIEWS_LOOP := 1 2 3
 TOP_REVIEWS_PLANT := 4 6 11
 TOP_REVIEWS_CONTROL := 5 7 8 9
@@ -92,9 +100,9 @@ TESTS += test-top_loadline
 test-top_loadline: $(BUILD)/top_loadline/tb
 	$(call TOP_RUN,top_loadline,1800,51,loadline)
 
-TESTS += test-top_strobe_latency
-test-top_strobe_latency: $(BUILD)/top_loadline/tb
-	$(call TOP_RUN,top_strobe_latency,900,52,loadline)
+TESTS += test-top_strobe_timeout
+test-top_strobe_timeout: $(BUILD)/top_loadline/tb
+	$(call TOP_RUN,top_strobe_timeout,900,52,loadline)
 
 TESTS += test-top_short_reset
 test-top_short_reset: $(BUILD)/top_reset/tb

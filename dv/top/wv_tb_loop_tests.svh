@@ -134,7 +134,7 @@
     end
   endtask
 
-  task automatic test_strobe_latency();
+  task automatic test_strobe_timeout();
     strobe_fault_latency(8, 64);
     strobe_fault_latency(3, 100);
     strobe_fault_latency(1, 256);

@@ -119,7 +119,11 @@ customer's.
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
 | latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3 | 12 clocks or less | 11 clocks (the scoreboard fails any token above 12) | `test-top_review_5` |
 | latency of the token after a missed, late or invalid strobe, from its wait in the sense unit, ADC latency 1 to 6 with `V_LATENCY` equal to it and `V_TIMEOUT` at its bound, N = 8, P = 64 and random N and P | 12 clocks or less | no wait, so 11 clocks (731 tokens after a miss, 335 of them at latency 1 and 2) | `test-sense_latency` |
-| latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1 | 12 clocks or less | 12 clocks | `test-top_strobe_latency` |
+| latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1, default V_TIMING | 12 clocks or less | 12 clocks | `test-top_strobe_timeout` |
+| latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3, `V_LATENCY` at its reset value 6 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
+| token after a missed, late or invalid strobe, ADC latency 1, 2, 3 and 6 with `V_LATENCY` equal, `V_TIMEOUT` within its bound, N = 8 at P = 64 (M = 1, 4, 8) and N = 4 at P = 100 | 12 clocks or less | 11 clocks, no token waits | `test-top_strobe_latency` |
+| the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 15 - L clocks after a miss at ADC latency L below 4, 14 at most (interface notes) | 12, 12, 12 and 11 clocks after a miss at ADC latency 1, 2, 3 and 6, 14 after a late strobe | `test-top_strobe_latency` |
+| token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 13 and 14 clocks (unmet at 3 and 6) | `test-top_strobe_stale` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.67 mV and 0.54 mV at N = 2, P = 64, Vin 10.8 and 13.2 V, without the ripple table (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
@@ -219,7 +223,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
   2.6 mV high (`test-top_loadline`).
 - A token closed by its strobe time-out has its plan written after its own
   subcycle has started at N = 3, P = 100 and N = 1, P = 256 with the default
-  lead, so that subcycle gets no pulse (`test-top_strobe_latency`).
+  lead, so that subcycle gets no pulse (`test-top_strobe_timeout`).
 - After calibration at P = 256, the macro at 1.25 and a 55% clock, one
   falling-edge command is 1.03 LSB off over 16 periods, where the high-time
   rounding, the tap rounding and the scale error line up
@@ -291,3 +295,27 @@ Failing tests stay in the suite and are listed, with their reasons, in
   the event, which breaks the two-edge rule (`test-top_nlt_steps`). At
   N = 1 the transient path makes the peak deviation of a 2 A to 22 A step
   worse, 98 mV against 45 mV without it.
+- Tokens are 4 clocks apart at least, because of the residue recurrence.
+  With `V_LATENCY` equal to the ADC latency and `V_TIMEOUT` within the bound
+  of the interface notes, no token waits after a missed, late or invalid
+  strobe (`test-top_strobe_latency`). A strobe that comes after the next
+  request pairs with it, and its token waits behind the previous close. At
+  N = 8 and P = 64 it takes 13 and 14 clocks at ADC latencies of 3 and 6
+  (`test-top_strobe_stale`). Beyond the `V_TIMEOUT` bound the token after a
+  miss can take 15 - L clocks at an ADC latency L below 4. The
+  other top-level tests keep `V_LATENCY` at its reset value 6 with the ADC at
+  a latency of 3.
+- The DPWM pending queue tells a late plan apart only by its subcycle index.
+  At N of 3 or more a late plan is dropped and the on-time plan behind it is
+  taken, but at N = 1 and 2 a late plan is used one subcycle or one period
+  late. Only a token that waits, with `v_lead` at its minimum, makes a
+  plan late.
+- Timing was checked before placement only. `make pnr` was not run on this
+  version, so routed timing at the slow and fast corners, hold slack and the
+  gate-level test are not measured. The distributor alone is 40,239 cells,
+  just above the 40,000 cells that one layout run is sized for.
+- Formal proofs and the coverage target are not set up yet. They join CI
+  once every unit runs at the top level.
+- Not built: nonlinear transient path, active balance, phase manager,
+  protection, full telemetry, background delay-line calibration, and the
+  diode-emulation current average. Their ports are held inactive.
