@@ -1697,6 +1697,11 @@ module tb_top;
   endtask
 
   task automatic test_transient();
+    int count;
+    real low_amps;
+    real high_amps;
+    low_amps = 2.0;
+    high_amps = 40.0;
     sb.plan_model_checks = 0;
     nlt_forced_tokens = 0;
     nlt_residue_moves = 0;
@@ -1704,9 +1709,16 @@ module tb_top;
     nlt_releases = 0;
     nlt_release_step_max = 0;
     nlt_event_step_max = 0;
-    transient_case(4, 4.0, 60.0);
-    transient_case(8, 8.0, 120.0);
-    transient_case(2, 2.0, 40.0);
+    // single case from the command line
+    if ($value$plusargs("nlt_count=%d", count)) begin
+      void'($value$plusargs("nlt_low_amps=%f", low_amps));
+      void'($value$plusargs("nlt_high_amps=%f", high_amps));
+      transient_case(count, low_amps, high_amps);
+    end else begin
+      transient_case(4, 4.0, 60.0);
+      transient_case(8, 8.0, 120.0);
+      transient_case(2, 2.0, 40.0);
+    end
     $display("INFO transient forced tokens %0d, releases %0d, u step at release max %0d, in events max %0d",
              nlt_forced_tokens, nlt_releases, nlt_release_step_max, nlt_event_step_max);
     expect_true(nlt_forced_tokens > 0 && nlt_releases > 0, "no forced token or no release seen");
