@@ -449,6 +449,10 @@ name. They are part of the specification and keep their names.
      - logic per phase
      - output stage of the phase is high, sampled by the distributor with
        each token
+   * - dist_dpwm_forced
+     - logic
+     - the plan on ``dist_dpwm_plan`` comes from a forced token, kept with
+       it in the pending queue
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its

@@ -324,6 +324,10 @@ Ports
      - out
      - plan_t
      - plan, valid one clock at the end of clock 10
+   * - dist_dpwm_forced
+     - out
+     - logic
+     - the plan comes from a forced token, with dist_dpwm_plan
    * - dist_comb_residue
      - out
      - residue_t

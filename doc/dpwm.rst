@@ -301,6 +301,9 @@ Ports
    * - dist_dpwm_plan
      - in
      - plan per subcycle, before dither
+   * - dist_dpwm_forced
+     - in
+     - the plan comes from a forced token
    * - dpwm_sense_pending, dpwm_sense_active
      - out
      - edge registers after dither

@@ -82,10 +82,15 @@ Under force-on:
 Under force-off every phase that is high turns off as soon as its minimum on
 time has passed, and no phase turns on.
 
-A forced on edge opens a period of its own. Until P ticks after it, the
-phase passes over its slots, with or without a force level, so its next on
-edge is at least P ticks later. The delivered on-time then differs from the
-plan, which the residue does not see. The minimum on and off times hold
+A forced on edge opens a period of its own, and the plans made during an
+event no longer match the pins. From the first clock of a force level until
+its next on edge, a phase therefore passes over every planned on edge that
+comes less than P ticks after its latest on edge. Taking a forced plan at a
+subcycle start marks every phase in the same way. This matters when the
+event ends before all its forced plans are used, because a phase can turn on
+at its own slot in between, and a forced plan behind that slot would still
+hold it On from a stage state sampled during the event. The delivered
+on-time then differs from the plan, which the residue does not see. The minimum on and off times hold
 through the event and its end. On the
 present grid, a phase that turned on at its slot and has already turned off
 waits for its next slot. Only a phase that has not switched for a whole
@@ -208,3 +213,14 @@ marks exactly the start of an undershoot event.
        and no Mod phase in every forced plan, the step of u at release. The
        sense tokens are compared with the model, u, c and the plans are not,
        because the model has no forced plans yet
+
+The top_transient settings can be changed on the command line. The plusargs
+``+nlt_threshold``, ``+nlt_release``, ``+nlt_under_max``, ``+nlt_over_max``
+and ``+nlt_lockout`` set the path, and ``+nlt_count`` with
+``+nlt_low_amps`` and ``+nlt_high_amps`` runs one load step at that N in
+place of the three default cases. We ran N = 3 and 4 with 2 A to 22 A per
+phase, a 40 LSB threshold, release 10, an 8-tick undershoot limit and a
+128-tick lockout (seed 70), and the two-edge assertion of the output stage
+stayed quiet. No run so far has taken a forced plan after the phase's own
+slot, so the part of the pass-over rule that acts on queued forced plans is
+covered by review only.

@@ -15,6 +15,7 @@ module wv_dist
     input  logic     [   ScaleW-1:0] cal_dist_scale,
     input  logic     [FineFracW-1:0] cal_dist_high_time,
     output plan_t                    dist_dpwm_plan,
+    output logic                     dist_dpwm_forced,     // plan from a forced token
     output residue_t                 dist_comb_residue,
     output logic                     dist_comp_saturated,
     output logic                     dist_residue_error,
@@ -358,6 +359,7 @@ module wv_dist
   end
 
   assign dist_dpwm_plan.phase = phase_plan_s10;
+  assign dist_dpwm_forced = forced_s10;
 
   logic                     valid_s10;
   cmd_t                     command_s10;

@@ -14,6 +14,7 @@ module wv_dpwm
     input  count_t                           tb_count,
     input  logic                             tb_apply_done,
     input  plan_t                            dist_dpwm_plan,
+    input  logic                             dist_dpwm_forced,
     input  logic                             nlt_dpwm_force_on,
     input  logic                             nlt_dpwm_force_off,
     output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
@@ -87,6 +88,7 @@ module wv_dpwm
   edge_t [Depth-1:0][NumPhases-1:0] pending_q;
   phase_t [Depth-1:0] pending_subcycle_q;
   logic [Depth-1:0] pending_valid_q;
+  logic [Depth-1:0] pending_forced_q;  // planned from a forced token
   logic pending_take;
   logic pending_stale;
   logic pending_pop;
@@ -150,12 +152,14 @@ module wv_dpwm
       pending_q          <= '0;
       pending_valid_q    <= '0;
       pending_subcycle_q <= '0;
+      pending_forced_q   <= '0;
     end else begin
       // The head keeps its fields after a take with nothing behind it, so
       // the sense unit still sees the last plan.
       if (pending_pop && pending_valid_q[1]) begin
         pending_q[0]          <= pending_q[1];
         pending_subcycle_q[0] <= pending_subcycle_q[1];
+        pending_forced_q[0]   <= pending_forced_q[1];
         pending_valid_q[1]    <= 1'b0;
       end else if (pending_pop) begin
         pending_valid_q[0] <= 1'b0;
@@ -164,6 +168,7 @@ module wv_dpwm
         pending_q[write_slot]          <= plan_edges;
         pending_valid_q[write_slot]    <= switching;
         pending_subcycle_q[write_slot] <= dist_dpwm_plan.tag.subcycle;
+        pending_forced_q[write_slot]   <= dist_dpwm_forced;
       end
       if (!switching) begin
         pending_valid_q <= '0;
@@ -175,8 +180,11 @@ module wv_dpwm
   // A subcycle start with no plan for it runs every phase as Off.
   edge_t [NumPhases-1:0] active_q;
   edge_t [NumPhases-1:0] plan_now;
+  logic plan_forced;  // the plan taken at this subcycle start is a forced one
   tick_t sub_tick_q;
   tick_t sub_tick;
+
+  assign plan_forced = pending_take && pending_forced_q[0];
 
   always_comb begin
     if (!tb_sub_start) begin
@@ -237,7 +245,7 @@ module wv_dpwm
     logic mod_due;
     logic mod_cut;
     logic force_catch;
-    logic forced_q;  // a force level acted since the latest planned on edge
+    logic forced_q;  // a force level or a forced plan since the latest on edge
     logic forced_young;
     logic want_low;
     logic planned;
@@ -266,13 +274,15 @@ module wv_dpwm
     // After a force level the plans no longer match the pins. A forced on
     // edge opens a period of its own, and a chained phase that force-off cut
     // would turn on again mid-period, so every planned on edge less than P
-    // ticks after the latest one is passed over.
-    assign forced_young = forced_q && (since_on_q < period_now);
+    // ticks after the latest one is passed over. Forced plans still in the
+    // queue at the end of the event set the flag again when they are taken,
+    // because a phase can have had its own slot in between.
+    assign forced_young = (forced_q || plan_forced) && (since_on_q < period_now);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         forced_q <= 1'b0;
-      end else if (nlt_dpwm_force_on || nlt_dpwm_force_off) begin
+      end else if (nlt_dpwm_force_on || nlt_dpwm_force_off || plan_forced) begin
         forced_q <= 1'b1;
       end else if (on_event) begin
         forced_q <= 1'b0;

@@ -329,6 +329,7 @@ module wv_top
   // Balance trims stay zero until the active balance unit drives them.
   trim_t [NumPhases-1:0] bal_dist_trim;
   plan_t dist_dpwm_plan;
+  logic dist_dpwm_forced;
   logic [NumPhases-1:0] dpwm_dist_high;
 
   assign bal_dist_trim = '0;
@@ -347,6 +348,7 @@ module wv_top
       .cal_dist_scale     (regs_cfg.scale),
       .cal_dist_high_time (regs_cfg.high_time),
       .dist_dpwm_plan     (dist_dpwm_plan),
+      .dist_dpwm_forced   (dist_dpwm_forced),
       .dist_comb_residue  (dist_comb_residue),
       .dist_comp_saturated(dist_comp_saturated),
       .dist_residue_error (status.residue_error),
@@ -369,6 +371,7 @@ module wv_top
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan),
+      .dist_dpwm_forced      (dist_dpwm_forced),
       .nlt_dpwm_force_on     (nlt_force_on),
       .nlt_dpwm_force_off    (nlt_force_off),
       .dpwm_sense_pending    (dpwm_sense_pending),

@@ -61,6 +61,7 @@ module tb_dist;
       .cal_dist_scale     (scale),
       .cal_dist_high_time (high_time),
       .dist_dpwm_plan     (plan),
+      .dist_dpwm_forced   (),
       .dist_comb_residue  (residue),
       .dist_comp_saturated(saturated),
       .dist_residue_error (residue_error),

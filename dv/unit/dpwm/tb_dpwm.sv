@@ -75,6 +75,7 @@ module tb_dpwm;
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (plan),
+      .dist_dpwm_forced      (1'b0),
       .nlt_dpwm_force_on     (1'b0),
       .nlt_dpwm_force_off    (1'b0),
       .dpwm_sense_pending    (dpwm_sense_pending),
