@@ -611,6 +611,10 @@ name. They are part of the specification and keep their names.
    * - sense_light_current, sense_light_update
      - cur_t, logic
      - light-load average of phase 0 and its one-clock update strobe
+   * - dist_dpwm_forced
+     - logic
+     - the plan on ``dist_dpwm_plan`` comes from a forced token, kept with
+       it in the pending queue
 
 Every token, including one whose sample is missing, produces exactly one
 pending edge write, 11 clocks after its strobe is captured (or after its

@@ -484,6 +484,7 @@ module wv_top
   // DISTRIBUTOR
   plan_t dist_dpwm_plan;
   plan_t dist_dpwm_plan_kept;
+  logic dist_dpwm_forced;
   logic [NumPhases-1:0] dpwm_dist_high;
 
   // The first token of a restarted grid restarts the distributor. It is
@@ -523,6 +524,7 @@ module wv_top
       .cal_dist_high_time (cal_dist_high_time),
       .cal_dist_track     (cal_dist_track),
       .dist_dpwm_plan     (dist_dpwm_plan),
+      .dist_dpwm_forced   (dist_dpwm_forced),
       .dist_comb_residue  (dist_comb_residue),
       .dist_comp_saturated(dist_comp_saturated),
       .dist_residue_error (status.residue_error),
@@ -545,6 +547,7 @@ module wv_top
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan_kept),
+      .dist_dpwm_forced      (dist_dpwm_forced),
       .bal_dpwm_cut          (bal_dpwm_cut),
       .nlt_dpwm_force_on     (nlt_force_on),
       .nlt_dpwm_force_off    (nlt_force_off),
