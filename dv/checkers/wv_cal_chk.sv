@@ -19,41 +19,45 @@ module wv_cal_chk
 );
 
   // POWER-UP
+  // Checks start one clock after the first reset ends, because a flop reset
+  // on a clock edge from a random power-up value leaves a random $past.
   logic reset_seen = 1'b0;
+  logic checking = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) checking <= reset_seen && rst_n;
 
   // RING CONTROL
   // The code never moves inside a window, and it is the one of its phase.
   window_code_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) counting && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) counting && $past(
       counting
   ) |-> $stable(
       ring_code
   ));
 
   window_code :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
     counting |-> ring_en && ring_code == (phase_lo ? code_lo : code_hi));
 
   ring_off_when_disabled :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) !$past(
       cfg.enable
   ) |-> !ring_en && !counting);
 
   ring_off_after_stop :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) $past(
       cal_stop_event
   ) |-> !ring_en);
 
   // DIVIDER HANDSHAKE
   divider_idle_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) div_start |-> !div_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) div_start |-> !div_busy);
 
   // RESULTS
   // A published value always lies inside the limits in force when it moved.
   scale_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) $changed(
       cal_status.scale
   ) |-> cal_status.scale >= $past(
       cfg.scale_min
@@ -62,7 +66,7 @@ module wv_cal_chk
   ));
 
   high_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) $changed(
       cal_status.high_time
   ) |-> cal_status.high_time >= $past(
       cfg.high_min
@@ -71,34 +75,34 @@ module wv_cal_chk
   ));
 
   valid_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) $past(
       cal_status.valid
   ) |-> cal_status.valid);
 
   // EVENTS AND COUNTERS
   fault_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
     cal_reject_event || cal_stop_event |=> cal_status.fault);
 
   ring_stopped_flag :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
     cal_stop_event |=> cal_status.ring_stopped);
 
   rejected_counts_events :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
     (cal_reject_event || cal_stop_event) && cal_status.rejected != '1
     |=> cal_status.rejected > $past(
       cal_status.rejected
   ));
 
   rejected_only_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
     !cal_reject_event && !cal_stop_event |=> $stable(
       cal_status.rejected
   ));
 
   accepted_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cal_status.accepted == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !checking) cal_status.accepted == $past(
       cal_status.accepted
   ) || cal_status.accepted == $past(
       cal_status.accepted
