@@ -212,10 +212,8 @@ loop latency can reach 15 - L clocks, above the 12-clock target at L of 1
 and 2.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
-phase, at most one per clock. The current ADC samples on the rising edge that
-ends the clock of its request, and for a newest pulse that edge falls within
-half a tick of the midpoint of the pulse at ``pwm`` (see the sense notes,
-Current sampling). Results return in request order, each with its phase. The slow channel alternates Vin and temperature requests and averages
+phase, at most one per clock. Results return in request order, each with its
+phase. The slow channel alternates Vin and temperature requests and averages
 each over ``2^SLOW_AVG_LOG2`` results.
 
 Fast command port

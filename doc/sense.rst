@@ -349,37 +349,16 @@ Current sampling
 ----------------
 
 Each active phase (n below ``tb_count``) is sampled once per pulse, at the
-midpoint of its on-time at the ``pwm`` pin. Call c0 the clock where
-``tb_sub_start`` is high. A phase starts a pulse in c0 when its plan for the
-new subcycle (``dpwm_sense_pending``) is On or Mod and its previous plan
-(``dpwm_sense_active``) is not On.
-
-The sampling instant is placed from two fixed offsets:
-
-* The on edge reaches ``pwm`` on the rising clock edge at the end of clock
-  c0 + 1, two ticks after the start of c0. The output stage decides the edge
-  in c0, registers its state, and the edge cell registers it again.
-* The current ADC samples on the rising edge that ends the clock in which
-  ``iadc_req`` is high.
-
-The request is therefore issued in clock c0 + 1 + m, and the sample falls
-exactly m ticks after the on edge at the pin:
+midpoint of its on-time. In the clock where ``tb_sub_start`` is high, a phase
+starts a pulse when its plan for the new subcycle (``dpwm_sense_pending``) is
+On or Mod and its previous plan (``dpwm_sense_active``) is not On. The
+request goes ``m`` ticks after the subcycle start:
 
 * For a Mod plan (the newest pulse, whose length is planned),
   m = (off_tick + 1) >> 1.
 * For an On plan (a chained pulse, whose end is not yet planned),
   m = (``dpwm_sense_last_ontime[n]`` + 1) >> 1.
 * A value of 0 is raised to 1.
-
-The off edge reaches the pin through the same two registers, off_tick ticks
-after the on edge plus a fine part below one tick, and
-``dpwm_sense_last_ontime`` counts whole ticks between the two decisions in
-the same way. So m is the on-time midpoint rounded half up to whole ticks,
-and the sample is within half a tick of the true midpoint of a Mod pulse. For
-the 3.7-tick pulse (off_tick 3) the request goes in c0 + 3 and the sample is
-taken 2 ticks after the on edge, against a midpoint of 1.85 ticks. An on edge
-that the output stage holds back for the minimum off time is not followed,
-and its sample comes early by the delay.
 
 The current ADC accepts one request per clock. Requests that fall due in the
 same clock wait in a pending set and go out one per clock, lowest phase
