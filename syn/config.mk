@@ -18,3 +18,9 @@ export PLACE_DENSITY    = 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT  = 100
 export USE_FILL = 1
+
+# Two constant tables of the balance unit (the 1/N shift table and the
+# remainder shares) are indexed by N, and Yosys maps them to read-only
+# memories of up to 10,240 bits. They become logic, as no RAM macro is used,
+# so the limit on inferred memory is raised above them.
+export SYNTH_MEMORY_MAX_BITS = 16384
