@@ -1322,7 +1322,7 @@ module tb_top;
     table_entries.push_back('{AddrPeriod, 32'd64, 32'h0, 0});
     table_entries.push_back('{AddrMinTime, 32'h0303, 32'h1f1f, 0});
     table_entries.push_back('{AddrOntimeMax, 32'h3ffff, 32'h3ffff, 0});
-    table_entries.push_back('{AddrVTiming, 32'h0008_6114, 32'h00ff_777f, 0});
+    table_entries.push_back('{AddrVTiming, 32'h0608_6114, 32'h07ff_777f, 0});
     table_entries.push_back('{AddrVOffset, 32'h0, 32'hffff, 0});
     table_entries.push_back('{AddrVGain, 32'd16384, 32'hffff, 0});
     table_entries.push_back('{AddrRipple, 32'h40, 32'h1f3, 0});

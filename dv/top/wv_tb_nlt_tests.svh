@@ -41,13 +41,7 @@ task automatic step_response(input real from_amps, input real to_amps, input int
 endtask
 
 `ifdef WV_TB_NLT
-// TRANSIENT PATH WINDOW
-localparam logic [11:0] AddrNltCtrl = 12'h500;
-localparam logic [11:0] AddrNltUnder = 12'h504;
-localparam logic [11:0] AddrNltOver = 12'h508;
-localparam logic [11:0] AddrNltTime = 12'h50c;
-localparam logic [11:0] AddrNltUnderEvents = 12'h544;
-localparam logic [11:0] AddrNltOverEvents = 12'h548;
+// The window addresses of the transient path are declared in tb_top.
 
 // The pin monitors skip alignment and conservation while a force level is
 // up, and the scoreboard plans forced tokens and freezes ripple learning.
@@ -68,8 +62,8 @@ bit nlt_watch = 0;
 int nlt_u_last;  // latest u
 int nlt_u_last_held;  // latest u of a held token
 int nlt_u_motion;  // largest step between held tokens of the latest event
-int nlt_release_step_max;  // largest step of u from the last held token to the first free one
-int nlt_releases;
+int nlt_watch_step_max;  // largest step of u from the last held token to the first free one
+int nlt_watch_releases;
 bit nlt_in_event;
 int nlt_rises_under_force_off;
 longint nlt_event_start;
@@ -100,8 +94,8 @@ always @(posedge clk) begin
       end else if (nlt_in_event) begin
         step = u - nlt_u_last_held;
         step = step < 0 ? -step : step;
-        nlt_releases++;
-        if (step > nlt_release_step_max) nlt_release_step_max = step;
+        nlt_watch_releases++;
+        if (step > nlt_watch_step_max) nlt_watch_step_max = step;
         nlt_in_event = 0;
       end
       nlt_u_last = u;
@@ -135,8 +129,8 @@ always @(posedge clk) begin
 end
 
 function automatic void nlt_clear();
-  nlt_releases = 0;
-  nlt_release_step_max = 0;
+  nlt_watch_releases = 0;
+  nlt_watch_step_max = 0;
   nlt_in_event = 0;
   nlt_u_motion = 0;
   nlt_rises_under_force_off = 0;
@@ -178,7 +172,7 @@ task automatic nlt_steps();
       nlt_watch = 0;
       $display("INFO load step n=%0d p=64 path %s: up %0.2f mV, %0.0f ticks; down %0.2f mV, %0.0f ticks; releases %0d, largest u step at release %0d",
                count, path ? "on" : "off", peak[path][0], recovery[path][0], peak[path][1],
-               recovery[path][1], nlt_releases, nlt_release_step_max);
+               recovery[path][1], nlt_watch_releases, nlt_watch_step_max);
       expect_true(nlt_rises_under_force_off == 0, $sformatf(
                   "n=%0d %0d on edges under force-off", count, nlt_rises_under_force_off));
       if (path == 1) begin
@@ -187,7 +181,7 @@ task automatic nlt_steps();
         expect_true(under_events[15:0] > 0 && over_events[15:0] > 0, $sformatf(
                     "n=%0d %0d undershoot and %0d overshoot events", count, under_events[15:0],
                     over_events[15:0]));
-        expect_true(nlt_releases > 0, $sformatf("n=%0d no release seen", count));
+        expect_true(nlt_watch_releases > 0, $sformatf("n=%0d no release seen", count));
       end
       invariants_report($sformatf("load steps n=%0d path %s", count, path ? "on" : "off"));
       inv.enable = 0;
@@ -275,7 +269,7 @@ task automatic nlt_overshoot();
     measure("overshoot_min_pulse_ticks", $sformatf("n=%0d p=64", count), power.min_pulse_ticks[0],
             real'(staged.min_on), power.min_pulse_ticks[0] >= real'(staged.min_on) - 0.05);
     $display("INFO overshoot n=%0d p=64: %0.2f mV, recovery %0.0f ticks, largest u step at release %0d",
-             count, peak, recovery, nlt_release_step_max);
+             count, peak, recovery, nlt_watch_step_max);
     invariants_report($sformatf("overshoot n=%0d", count));
     inv.enable = 0;
   end
