@@ -622,16 +622,78 @@ time-out expires), or later by the wait of a token held behind a miss (see
 the sense notes). The only exception is a token requested before a grid
 restart, whose plan is dropped.
 
-Rules for units not yet built
------------------------------
+Protection and telemetry
+------------------------
 
-The protection unit is not part of this release. Its rules that other
-units and the tests must already respect are fixed here.
+Protection (``wv_prot``) and telemetry (``wv_telem``) sit beside the loop.
+Each is one instance in ``wv_top`` that holds its own register blocks, so
+the top level only routes the signals below. Protection owns the ``fault``
+and ``alert_n`` pins and reads ``stage_fault_n``. Telemetry owns
+``power_good``. Their register windows are 0x800 (protection), 0x900 (fault
+log) and 0xA00 (telemetry), and their interrupt sources are ``IRQ_STATUS``
+bits 23 to 16 and 31 to 24.
+
+Protection stops the loop through the path a cleared enable takes. Its stop
+request gates the switching enable, so the reference drops
+``ref_switching`` and the DPWM ends every pulse at the earliest point its
+minimum on time allows. A hiccup releases the request after its wait, and
+the reference then runs a soft start into the present output as it does
+after any enable. The output stage is gated in the DPWM, which reports when
+every phase is low or tri-stated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - signal
+     - type
+     - meaning
+   * - prot_stop
+     - logic
+     - protection holds switching off (fault sequence, latched fault, UVLO,
+       hiccup wait)
+   * - prot_dpwm_stop
+     - logic
+     - end every pulse at its minimum on time and start none
+   * - prot_dpwm_low
+     - logic
+     - OVP has acted, every phase drives low (``pwm_oe`` and ``stage_en``
+       high, ``pwm`` low) until OVP is cleared
+   * - prot_dpwm_block
+     - logic
+     - latched fault or UVLO, ``pwm`` is held low whatever the loop asks
+   * - dpwm_prot_safe
+     - logic
+     - every phase is low or tri-stated and no pulse is in progress
+   * - ref_prot_ramp_down
+     - logic
+     - a downward reference ramp is in progress (UVP is masked)
+   * - prot_fault_kind, prot_fault_phase
+     - prot_fault_e, phase_t
+     - first fault of the present sequence, for the log and telemetry
+   * - prot_telem_fault
+     - logic
+     - a fault is in its sequence or latched, power-good drops at once
+   * - prot_telem_warning
+     - logic
+     - a warning level is exceeded
+
+Protection takes the trimmed V token and the reference (OVP, UVP), the
+phase currents with their update strobe and the total current
+(overcurrent), the balance unit's limit events (``bal_prot_limit``), the
+averaged Vin and temperature (UVLO, OTP), the sense fault, the residue error
+and the calibration fault. Telemetry takes the trimmed V token, the total
+current with its update strobe, the reference, ``ref_switching``,
+``ref_soft_start`` and ``prot_telem_fault``.
+
+The rules that other units and the tests must respect are these.
 
 * OVP has priority over the output state. Once OVP has acted and every phase
   drives low, the outputs stay low until OVP itself is cleared, whatever
   other fault follows (UVLO, UVP, a stage-fault pin). Every other fault
   drives tri-state only while no OVP is latched.
+* No ``pwm`` is high while a latched fault or UVLO is active, and every
+  pulse cut by a fault, by UVLO or by ``rst_n`` keeps its minimum on time.
 * At an immediate restart for an undershoot, the shed phases turn on at
   once. A phase that turned on less than P ticks earlier passes over its new
   slots until P ticks have passed since its last on edge, so no phase has
@@ -641,6 +703,9 @@ The test plan for them holds these cases:
 
 * OVP on a shorted stage, followed by UVLO, by that stage's fault pin and by
   UVP. Every phase stays low until OVP is cleared.
+* UVLO, each fault class and ``rst_n`` asserted one tick after an on edge.
+  Every pulse keeps its minimum on time and no ``pwm`` is high after the
+  latch.
 * An undershoot at N = 2, P = 64 one tick after phase 0 turns off. Phase 0
   has no second on edge within P ticks of its first, and the shed phases
   turn on within a few ticks.

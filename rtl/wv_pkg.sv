@@ -292,6 +292,40 @@ package wv_pkg;
     logic [NltTimeW-1:0] lockout;
   } nlt_cfg_t;
 
+  // PROTECTION
+  localparam int unsigned ProtLogDepth = 16;
+  localparam int unsigned ProtLogW = 4;  // log index
+  localparam int unsigned ProtValueW = 16;  // logged measurement
+  localparam int unsigned StampW = 32;  // free-running tick count
+
+  typedef enum logic [1:0] {
+    ActNone     = 2'd0,
+    ActShutdown = 2'd1,
+    ActHiccup   = 2'd2,
+    ActLatch    = 2'd3
+  } prot_action_e;
+
+  typedef enum logic [3:0] {
+    FaultPhaseOc  = 4'd0,
+    FaultTotalOc  = 4'd1,
+    FaultOvp      = 4'd2,
+    FaultUvp      = 4'd3,
+    FaultOtp      = 4'd4,
+    FaultUvlo     = 4'd5,
+    FaultStage    = 4'd6,
+    FaultSense    = 4'd7,
+    FaultResidue  = 4'd8,
+    FaultCal      = 4'd9,
+    FaultBalLimit = 4'd10
+  } prot_fault_e;
+
+  typedef struct packed {
+    prot_fault_e kind;
+    phase_t phase;
+    logic [ProtValueW-1:0] value;
+    logic [StampW-1:0] stamp;
+  } prot_log_t;
+
   // REGISTER WINDOWS OF THE UNITS
   // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
   // of 64 words. Each window belongs to one unit's register block, which
