@@ -4,7 +4,8 @@ Active balance
 The balance unit (``wv_bal``) evens out the phase currents and limits each
 phase's current pulse by pulse. Once per switching period it compares every
 active phase's midpoint current with the mean of the active phases and moves
-a per-phase integrator against the error. The integrators become trims that
+a per-phase integrator against the error and against its change, which makes
+a proportional-integral loop. The integrators become trims that
 the distributor adds to the Mod edge, and the residue takes each trim back,
 so the total on-time delivered is unchanged. Independently of the trims,
 every current sample is compared with a programmed limit, and a sample above
@@ -72,13 +73,15 @@ The update works in exact integers. ``>>>`` is an arithmetic shift (floor),
 recip(n) is the shared constant round(2^20/n), and round(a) is
 floor(a + 1/2) taken on the exact quotient::
 
-   for every active n with n >= N_prev:   x[n] = 0           (phase added)
+   for every active n with n >= N_prev:   x[n] = 0, ep[n] = 0  (phase added)
 
    if F is not empty:
      mean = ((sum of i[n] over F) * recip(|F|) + 2^19) >>> 20
      for n in F:
-       e[n] = i[n] - mean
-       x[n] = clamp(x[n] - e[n] * GAIN, -(CLIP << 20), CLIP << 20)
+       e[n]  = i[n] - mean
+       x[n]  = clamp(x[n] - e[n] * GAIN - (e[n] - ep[n]) * PROP * 16,
+                     -(CLIP << 20), CLIP << 20)
+       ep[n] = e[n]
 
    for n < N:
      xi[n]  = x[n] >>> 20
@@ -89,10 +92,14 @@ floor(a + 1/2) taken on the exact quotient::
      S[n] = S[n-1] + xd[n]                (S[-1] = 0)
      t[n] = S[n] - round((n + 1) * S[N-1] / N)
 
-GAIN and CLIP are the values in force at the boundary. N_prev is the N of
-the previous update, or 0 after a stop, so the first update after a start
-clears every active integrator. The clear of an added phase also clears its
-dither accumulator d[n]. The products with recip are sums of shifted copies,
+GAIN, PROP and CLIP are the values in force at the boundary. N_prev is the
+N of the previous update, or 0 after a stop, so the first update after a
+start clears every active integrator. The clear of an added phase also
+clears its dither accumulator d[n] and its previous error ep[n]. A phase
+that is not fresh keeps x[n] and ep[n], so its trim holds while its sample is
+stale, during a transient event and while it is shed. The proportional path
+acts through the change of the error, so x[n] carries both paths and the
+clamp bounds the whole trim without winding up. The products with recip are sums of shifted copies,
 as in the comb, and use no multiplier.
 
 The trims need no divider. With xbar = (S[N-1] * recip(N) + 2^19) >>> 20 and
@@ -109,7 +116,7 @@ carry the top eight fraction bits of x through a first-order sigma-delta
 (d[n]), so a phase's on-time shift averages to x[n] over 256 periods, and
 the inductor filters the one-LSB steps.
 
-Shed phases (n >= N) keep x[n], d[n] and t[n] frozen. Their trims are not used by
+Shed phases (n >= N) keep x[n], ep[n], d[n] and t[n] frozen. Their trims are not used by
 the distributor, which plans a shed phase as Tri.
 
 While ``ENABLE`` is not in force, or the regulator is not switching, every
@@ -122,26 +129,33 @@ lies outside the bounds) sets ``IRQ_STATUS.BAL_CLIP``.
 ``BAL_STATUS.AT_CLIP`` shows the phases whose x is at a bound after the
 latest update.
 
-Choosing the gain
-~~~~~~~~~~~~~~~~~
+Choosing the gains
+~~~~~~~~~~~~~~~~~~
 
-The gain is in fine LSB of on-time per 1/16 I-ADC LSB of error per period,
-with 20 fraction bits. For a phase with inductance L and total series
-resistance R, at input voltage Vin, period P ticks of T = 15.625 ns and A
-amperes per 1/16 I-ADC LSB, a loop gain of one half per time constant L/R
-(a damping of about 0.7) is reached with::
+A load step or the soft start leaves a difference between the phase currents
+that the plant itself removes only with the time constant L/R of each phase
+(0.3 ms in the tests, where a step of 15 A per phase at N = 8 leaves 35 A
+between the first and the last phase). An integral path alone cannot settle
+much faster than 2L/R without ringing. The proportional path puts a zero on
+the inductor pole, so the loop becomes a plain integrator of loop gain g per
+period and settles in about 1/g periods at every P.
 
-   GAIN = 2^19 * 512 * A * R^2 * P^2 * T / (Vin * L)
+``BAL_GAIN`` is in fine LSB of on-time per 1/16 I-ADC LSB of error per
+period, with 20 fraction bits. ``BAL_PROP`` is in fine LSB per 1/16 I-ADC
+LSB of change of the error, with 16 fraction bits. For a phase with
+inductance L and total series resistance R, at input voltage Vin, period P
+ticks of T = 15.625 ns and A amperes per 1/16 I-ADC LSB::
 
-For the plant of the top-level tests (L = 150 nH, R = 0.5 mOhm, Vin = 12 V,
-A = 1/128 A) that is 18.6 at P = 64 and 298 at P = 256. The error then
-settles with a time constant of about 2L/R (0.6 ms). Note that the phase
-currents also settle from the soft start with L/R, and an integrator enabled
-before that follows the start transient and overshoots. Enabling balance
-about 5 L/R after power good, or allowing about 10 L/R for the first
-convergence, avoids a wrong reading. ``CLIP`` must cover the largest
-on-time shift needed. A 10% resistance mismatch needs a few fine LSB, but
-the chain bias at N = 5 and 7 (below) needs up to 512.
+   GAIN = 2^20 * g * 512 * A * P * R / Vin
+   PROP = 2^16 * g * 512 * A * L / (Vin * T)
+
+The tests use g = 1/16. For their plant (L = 150 nH, R = 0.5 mOhm,
+Vin = 12 V, A = 1/128 A) that is GAIN = 699 at P = 64 and 2796 at P = 256,
+and PROP = 13107 at every P. A mismatch of L/R between the phases moves the
+zero off the pole and leaves a tail of the same relative size, which decays
+with L/R. ``CLIP`` must cover the largest on-time shift needed. A 10%
+resistance mismatch needs a few fine LSB, but the chain bias at N = 5 and 7
+(below) needs up to 512.
 
 The loop equalizes the midpoint samples, not the mean currents. What the
 samples miss stays in the result: the I-ADC quantization (one code, 0.125 A
@@ -327,7 +341,7 @@ samples and register writes, and compares every trim, integrator, clip
 flag, event, compensator hold, interrupt and register read with a model of
 the equations above written in the testbench. It covers every N from 1 to 8,
 stale and invalid samples, samples of shed phases, holds, N changes up and
-down, clip at both bounds, applies, stops, limit events with and without
+down, clip at both bounds, applies of random GAIN and PROP, stops, limit events with and without
 slope, and reset in the middle of an update. It fails if any of these cases
 is never reached. It begins with the N = 7 example above, reached through
 one clamped update, and checks that the trims close there.

@@ -1311,6 +1311,14 @@ is not switching. Their use is described in the balance unit's note.
      - 0
      - 
      - Phases whose integrator is at a bound after the latest update.
+   * - 0x714
+     - BAL_PROP
+     - [15:0]
+     - RW
+     - 0
+     - staging
+     - Proportional gain, fine LSB per 1/16 I-ADC LSB of error change,
+       16 fraction bits.
    * - 0x720 + 4n
      - BAL_TRIMn (n = 0 to 7)
      - [31:0]

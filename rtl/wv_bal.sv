@@ -25,7 +25,9 @@ module wv_bal
   localparam int unsigned CorrW = BalClipW + 1;  // integer part of an integrator
   localparam int unsigned BalErrW = CurW + 2;  // current minus mean
   localparam int unsigned ProductW = BalErrW + BalGainW + 1;
-  localparam int unsigned NextW = BalIntW + 2;
+  localparam int unsigned PropProductW = BalErrW + BalPropW + 1;
+  localparam int unsigned StepW = BalIntW + 3;  // both products, aligned
+  localparam int unsigned NextW = BalIntW + 4;
   localparam int unsigned EstimateW = BalLimitW;  // unsigned, saturated
   localparam int unsigned HalfW = OnTimeW - FineFracW - 1;  // half on-time in ticks
   localparam int unsigned QuadW = CurW + 2;
@@ -34,6 +36,8 @@ module wv_bal
   typedef logic signed [BalIntW-1:0] integ_t;
   typedef logic signed [BalErrW-1:0] err_t;
   typedef logic signed [ProductW-1:0] product_t;
+  typedef logic signed [PropProductW-1:0] prop_product_t;
+  typedef logic signed [StepW-1:0] step_t;
   typedef logic signed [NextW-1:0] next_t;
   typedef logic signed [QuadW-1:0] quad_t;
 
@@ -260,7 +264,7 @@ module wv_bal
         end
         UpdDrain: begin
           index_q <= index_q + phase_t'(1);
-          if (index_q == phase_t'(1)) state_q <= UpdDither;
+          if (index_q == phase_t'(3)) state_q <= UpdDither;
         end
         UpdDither: state_q <= UpdTrimSum;
         UpdTrimSum: state_q <= UpdTrimTotal;
@@ -284,6 +288,7 @@ module wv_bal
   cur_t [NumPhases-1:0] current_q;
   logic [NumPhases-1:0] fresh_q;
   logic [BalGainW-1:0] gain_q;  // values in force at the boundary
+  logic [BalPropW-1:0] prop_q;
   logic [BalClipW-1:0] clip_q;
   count_t count_q;
   count_t count_before_q;  // N of the previous update, 0 after a stop
@@ -300,6 +305,7 @@ module wv_bal
       current_q      <= '0;
       fresh_q        <= '0;
       gain_q         <= '0;
+      prop_q         <= '0;
       clip_q         <= '0;
       count_q        <= '0;
       count_before_q <= '0;
@@ -309,6 +315,7 @@ module wv_bal
       current_q      <= sense_bal_current;
       fresh_q        <= fresh;
       gain_q         <= cfg.gain;
+      prop_q         <= cfg.prop;
       clip_q         <= cfg.clip;
       count_q        <= tb_count;
       count_before_q <= tb_count;
@@ -421,42 +428,111 @@ module wv_bal
   );
 
   // INTEGRATORS
-  // Three stages per phase: error, product, clamped sum. One phase enters per
-  // clock, so the single multiplier serves all eight.
+  // Five stages per phase: error and its change, integral product,
+  // proportional product, step, clamped sum. One phase enters per clock, so
+  // each multiplier serves all eight. The proportional path acts through the
+  // change of the error, so the integrator holds the whole trim and its clamp
+  // bounds both paths.
   logic err_valid_q;
   phase_t err_phase_q;
   err_t err_q;
+  err_t change_q;
+  err_t [NumPhases-1:0] err_before_q;  // error of the latest fresh update
+  err_t err_now;
   logic product_valid_q;
   phase_t product_phase_q;
   product_t product_q;
+  err_t product_change_q;
+  logic prop_valid_q;
+  phase_t prop_phase_q;
+  product_t prop_gain_product_q;
+  prop_product_t prop_product_q;
+  logic step_valid_q;
+  phase_t step_phase_q;
+  step_t step_q;
+
+  assign err_now = err_t'(current_q[index_q]) - err_t'(mean_value);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid_q     <= 1'b0;
       product_valid_q <= 1'b0;
+      prop_valid_q    <= 1'b0;
+      step_valid_q    <= 1'b0;
     end else begin
       err_valid_q     <= running && state_q == UpdIntegrate && fresh_q[index_q];
       product_valid_q <= running && err_valid_q;
+      prop_valid_q    <= running && product_valid_q;
+      step_valid_q    <= running && prop_valid_q;
     end
   end
 
+  // Current and mean both lie within the current range, so the error needs
+  // one bit less than err_t and its change cannot wrap.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_phase_q <= '0;
       err_q       <= '0;
+      change_q    <= '0;
     end else if (state_q == UpdIntegrate) begin
       err_phase_q <= index_q;
-      err_q       <= err_t'(current_q[index_q]) - err_t'(mean_value);
+      err_q       <= err_now;
+      change_q    <= err_now - err_before_q[index_q];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      product_phase_q <= '0;
-      product_q       <= '0;
+      err_before_q <= '0;
+    end else if (!running) begin
+      err_before_q <= '0;
+    end else if (start) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (added[n]) begin
+          err_before_q[n] <= '0;
+        end
+      end
+    end else if (state_q == UpdIntegrate && fresh_q[index_q]) begin
+      err_before_q[index_q] <= err_now;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      product_phase_q  <= '0;
+      product_q        <= '0;
+      product_change_q <= '0;
     end else if (err_valid_q) begin
-      product_phase_q <= err_phase_q;
-      product_q       <= product_t'(err_q) * product_t'($signed({1'b0, gain_q}));
+      product_phase_q  <= err_phase_q;
+      product_q        <= product_t'(err_q) * product_t'($signed({1'b0, gain_q}));
+      product_change_q <= change_q;
+    end
+  end
+
+  prop_product_t prop_operand;
+
+  assign prop_operand = prop_product_t'($signed({1'b0, prop_q}));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prop_phase_q        <= '0;
+      prop_gain_product_q <= '0;
+      prop_product_q      <= '0;
+    end else if (product_valid_q) begin
+      prop_phase_q        <= product_phase_q;
+      prop_gain_product_q <= product_q;
+      prop_product_q      <= prop_product_t'(product_change_q) * prop_operand;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_phase_q <= '0;
+      step_q       <= '0;
+    end else if (prop_valid_q) begin
+      step_phase_q <= prop_phase_q;
+      step_q       <= step_t'(prop_gain_product_q)
+                    + (step_t'(prop_product_q) <<< (BalIntFracW - BalPropFracW));
     end
   end
 
@@ -466,7 +542,7 @@ module wv_bal
   logic  clamp_low;
   logic  clip_seen_q;
 
-  assign integ_next = next_t'(integ_q[product_phase_q]) - next_t'(product_q);
+  assign integ_next = next_t'(integ_q[step_phase_q]) - next_t'(step_q);
   assign bound = next_t'({1'b0, clip_q, BalIntFracW'(0)});
   assign clamp_high = integ_next > bound;
   assign clamp_low = integ_next < -bound;
@@ -485,10 +561,10 @@ module wv_bal
           at_clip_q[n] <= 1'b0;
         end
       end
-    end else if (product_valid_q) begin
-      integ_q[product_phase_q] <= clamp_high ? integ_t'(bound) : clamp_low ? integ_t'(-bound)
-                                : integ_t'(integ_next);
-      at_clip_q[product_phase_q] <= integ_next >= bound || integ_next <= -bound;
+    end else if (step_valid_q) begin
+      integ_q[step_phase_q] <= clamp_high ? integ_t'(bound) : clamp_low ? integ_t'(-bound)
+                             : integ_t'(integ_next);
+      at_clip_q[step_phase_q] <= integ_next >= bound || integ_next <= -bound;
     end
   end
 
@@ -497,7 +573,7 @@ module wv_bal
       clip_seen_q <= 1'b0;
     end else if (!running || start) begin
       clip_seen_q <= 1'b0;
-    end else if (product_valid_q && (clamp_high || clamp_low)) begin
+    end else if (step_valid_q && (clamp_high || clamp_low)) begin
       clip_seen_q <= 1'b1;
     end
   end

@@ -258,6 +258,8 @@ package wv_pkg;
 
   // ACTIVE BALANCE
   localparam int unsigned BalGainW = 16;  // integrator gain, 20 fraction bits
+  localparam int unsigned BalPropW = 16;  // proportional gain, 16 fraction bits
+  localparam int unsigned BalPropFracW = 16;
   localparam int unsigned BalClipW = 14;  // integrator bound, fine LSB
   localparam int unsigned BalLimitW = 15;  // current limit, 1/16 I-ADC LSB
   localparam int unsigned BalSlopeW = 12;  // current rise per tick of on-time
@@ -268,6 +270,7 @@ package wv_pkg;
     logic enable;
     logic limit_enable;
     logic [BalGainW-1:0] gain;
+    logic [BalPropW-1:0] prop;
     logic [BalClipW-1:0] clip;
     logic [BalLimitW-1:0] limit;
     logic [BalSlopeW-1:0] slope;

@@ -22,6 +22,7 @@ module wv_regs_bal
   localparam word_t WordClip = 6'h02;
   localparam word_t WordLimit = 6'h03;
   localparam word_t WordStatus = 6'h04;
+  localparam word_t WordProp = 6'h05;
   localparam word_t WordTrim = 6'h08;  // eight words
   localparam word_t WordCorrection = 6'h10;  // eight words
   localparam word_t WordEvents = 6'h18;  // eight words
@@ -55,6 +56,7 @@ module wv_regs_bal
           staging_q.limit_enable <= regs_bal_bus.wdata[1];
         end
         WordGain: staging_q.gain <= regs_bal_bus.wdata[BalGainW-1:0];
+        WordProp: staging_q.prop <= regs_bal_bus.wdata[BalPropW-1:0];
         WordClip: staging_q.clip <= regs_bal_bus.wdata[BalClipW-1:0];
         WordLimit: begin
           staging_q.limit <= regs_bal_bus.wdata[BalLimitW-1:0];
@@ -86,7 +88,7 @@ module wv_regs_bal
     bal_regs_rsp = '0;
     if (hit) begin
       unique case (word) inside
-        WordCtrl, WordGain, WordClip, WordLimit: begin
+        WordCtrl, WordGain, WordProp, WordClip, WordLimit: begin
           bal_regs_rsp.mapped  = 1'b1;
           bal_regs_rsp.staging = 1'b1;
         end
@@ -101,6 +103,7 @@ module wv_regs_bal
       unique case (word) inside
         WordCtrl: bal_regs_rsp.rdata[1:0] = {staging_q.limit_enable, staging_q.enable};
         WordGain: bal_regs_rsp.rdata[BalGainW-1:0] = staging_q.gain;
+        WordProp: bal_regs_rsp.rdata[BalPropW-1:0] = staging_q.prop;
         WordClip: bal_regs_rsp.rdata[BalClipW-1:0] = staging_q.clip;
         WordLimit: begin
           bal_regs_rsp.rdata[BalLimitW-1:0]       = staging_q.limit;

@@ -259,7 +259,7 @@
 #define WV_CAL_REJECTED                0x424u
 #define WV_CAL_READ_RESET              0x00000000u
 
-/* ACTIVE BALANCE, window 0x700; BAL_CTRL to BAL_LIMIT are staged */
+/* ACTIVE BALANCE, window 0x700; BAL_CTRL to BAL_LIMIT and BAL_PROP are staged */
 #define WV_BAL_CTRL                    0x700u
 #define WV_BAL_CTRL_RESET              0x00000000u
 #define WV_BAL_CTRL_ENABLE_SHIFT       0u
@@ -286,6 +286,10 @@
 #define WV_BAL_STATUS_RESET            0x00000000u
 #define WV_BAL_STATUS_AT_CLIP_SHIFT    0u
 #define WV_BAL_STATUS_AT_CLIP_MASK     0xFFu
+
+#define WV_BAL_PROP                    0x714u
+#define WV_BAL_PROP_RESET              0x00000000u
+#define WV_BAL_PROP_MASK               0xFFFFu
 
 /* read only, signed fine LSB, sign-extended */
 #define WV_BAL_TRIM(n)                 (0x720u + 4u * (unsigned)(n))

@@ -3,6 +3,7 @@
 localparam logic [11:0] AddrBalCtrl = 12'h700;
 localparam logic [11:0] AddrBalGain = 12'h704;
 localparam logic [11:0] AddrBalClip = 12'h708;
+localparam logic [11:0] AddrBalProp = 12'h714;
 localparam logic [11:0] AddrBalLimit = 12'h70c;
 localparam logic [11:0] AddrBalTrim = 12'h720;
 localparam logic [11:0] AddrBalCorr = 12'h740;
@@ -80,13 +81,20 @@ function automatic void nominal_plant();
   for (int n = 0; n < NumPhases; n++) power.wvp_phase(n, 150e-9, 0.5e-3);
 endfunction
 
-// Integrator gain for a loop gain of one half per L/R, as the balance
-// notes give it, for the nominal plant
+// Gains for the nominal plant as the balance notes give them, with the
+// proportional zero on the inductor pole and a loop gain of 1/16 per period
+localparam real BalanceLoopGain = 1.0 / 16.0;
+
 function automatic int balance_gain(input int period, input real vin);
   real gain;
-  gain = 524288.0 * 512.0 * AmpsPerCurrentLsb * 0.25e-6 * real'(period * period) * 15.625e-9 /
-      (vin * 150e-9);
+  gain = 1048576.0 * BalanceLoopGain * AmpsPerCurrentLsb * 512.0 * real'(period) * 0.5e-3 / vin;
   return int'(gain + 0.5);
+endfunction
+
+function automatic int balance_prop(input real vin);
+  real prop;
+  prop = 65536.0 * BalanceLoopGain * AmpsPerCurrentLsb * 512.0 * 150e-9 / (vin * 15.625e-9);
+  return int'(prop + 0.5);
 endfunction
 
 // mismatch: 0 random on the seed, 1 worst, 2 nominal
@@ -101,8 +109,9 @@ task automatic bal_start(input int count, input int period, input real vin, inpu
 endtask
 
 task automatic bal_config(input bit enable, input bit limit_enable, input int gain, input int clip,
-                          input int limit, input int slope);
+                          input int limit, input int slope, input int prop);
   reg_write(AddrBalGain, 32'(gain));
+  reg_write(AddrBalProp, 32'(prop));
   reg_write(AddrBalClip, 32'(clip));
   reg_write(AddrBalLimit, {4'h0, 12'(slope), 1'b0, 15'(limit)});
   reg_write(AddrBalCtrl, {30'h0, limit_enable, enable});
@@ -148,7 +157,7 @@ task automatic bal_share(input int period);
     worst = 0.0;
     for (int plant = 0; plant < 3; plant++) begin
       bal_start(count, period, 12.0, 25600, plant == 0 ? 1 : 0);
-      bal_config(1'b1, 1'b0, balance_gain(period, 12.0), 1024, 32767, 0);
+      bal_config(1'b1, 1'b0, balance_gain(period, 12.0), 1024, 32767, 0, balance_prop(12.0));
       power.wvp_set_load(15.0 * count);
       ticks(120000);
       phase_share(count, 32, share);
@@ -191,7 +200,7 @@ task automatic bal_converge();
     ticks(30000);
     phase_share(count, 16, share_off);
     expect_true(share_off > 4.0, $sformatf("n=%0d mismatch gives only %0.2f%%", count, share_off));
-    bal_config(1'b1, 1'b0, balance_gain(64, 12.0), 1024, 32767, 0);
+    bal_config(1'b1, 1'b0, balance_gain(64, 12.0), 1024, 32767, 0, balance_prop(12.0));
     settled_at = -1;
     for (int window = 0; window < 100; window++) begin
       phase_share(count, 32, share);
@@ -211,7 +220,7 @@ task automatic bal_change_and_step(input int period);
   bal_start(4, period, 12.0, 25600, 1);
   power.wvp_set_load(60.0);
   ticks(30000);
-  bal_config(1'b1, 1'b0, balance_gain(period, 12.0), 1024, 32767, 0);
+  bal_config(1'b1, 1'b0, balance_gain(period, 12.0), 1024, 32767, 0, balance_prop(12.0));
   invariants_on();
   power.monitor_period = 0;
   ticks(120000);
@@ -267,10 +276,10 @@ task automatic bal_limit_positions();
     ticks(20 * 64);
     invariants_on();
     bal_clear_cuts();
-    bal_config(1'b0, 1'b1, 0, 1024, 3 * 128, 0);
+    bal_config(1'b0, 1'b1, 0, 1024, 3 * 128, 0, 0);
     ticks(100 * 64);
     // the limit goes off before the counters are read, so no event races them
-    bal_config(1'b0, 1'b0, 0, 1024, 32767, 0);
+    bal_config(1'b0, 1'b0, 0, 1024, 32767, 0, 0);
     ticks(4 * 64);
     counted = 0;
     events_seen = 0;
@@ -321,7 +330,7 @@ task automatic bal_limit_step();
   bal_start(4, 64, 12.0, 25600, 1);
   power.wvp_set_load(40.0);
   ticks(30000);
-  bal_config(1'b1, 1'b0, balance_gain(64, 12.0), 1024, 32767, 0);
+  bal_config(1'b1, 1'b0, balance_gain(64, 12.0), 1024, 32767, 0, balance_prop(12.0));
   ticks(120000);
   bal_peak_current = 0.0;
   bal_peak_on = 1;
@@ -341,7 +350,8 @@ task automatic bal_limit_step();
   if (limit_amps < 22.0) limit_amps = 22.0;
   invariants_on();
   bal_clear_cuts();
-  bal_config(1'b1, 1'b1, balance_gain(64, 12.0), 1024, int'(limit_amps * 128.0), 0);
+  bal_config(1'b1, 1'b1, balance_gain(64, 12.0), 1024, int'(limit_amps * 128.0), 0,
+             balance_prop(12.0));
   ticks(32 * 64);
   power.wvp_ramp_load(80.0, 16.0);
   power.clear_measurements();
@@ -378,7 +388,7 @@ task automatic bal_chain_bias();
     power.wvp_set_load(15.0 * count);
     ticks(40000);
     phase_share(count, 32, share_off);
-    bal_config(1'b1, 1'b0, balance_gain(64, 5.5), 1024, 32767, 0);
+    bal_config(1'b1, 1'b0, balance_gain(64, 5.5), 1024, 32767, 0, balance_prop(5.5));
     ticks(120000);
     phase_share(count, 64, share);
     $display("INFO chain bias n=%0d p=64 vin=5.5: %0.2f%% with balance off", count, share_off);

@@ -71,6 +71,7 @@ module tb_bal;
     bit enable;
     bit limit_enable;
     int gain;
+    int prop;
     int clip;
     int limit;
     int slope;
@@ -79,6 +80,7 @@ module tb_bal;
   config_t staged;
   config_t in_force;
   longint x[Phases];
+  longint e_before[Phases];  // error of the latest fresh update
   longint t[Phases];
   int acc[Phases];  // fraction dither
   longint xd[Phases];
@@ -118,6 +120,7 @@ module tb_bal;
     c.enable = 0;
     c.limit_enable = 0;
     c.gain = 0;
+    c.prop = 0;
     c.clip = 1024;
     c.limit = 32767;
     c.slope = 0;
@@ -129,6 +132,7 @@ module tb_bal;
     in_force = config_default();
     for (int n = 0; n < Phases; n++) begin
       x[n] = 0;
+      e_before[n] = 0;
       t[n] = 0;
       acc[n] = 0;
       xd[n] = 0;
@@ -180,6 +184,7 @@ module tb_bal;
     for (int n = 0; n < count; n++) begin
       if (n >= count_before) begin
         x[n] = 0;
+        e_before[n] = 0;
         acc[n] = 0;
         at_clip[n] = 0;
         added_phases++;
@@ -202,7 +207,11 @@ module tb_bal;
       for (int n = 0; n < count; n++) begin
         if (fresh[n]) begin
           longint next;
-          next = x[n] - (longint'(current[n]) - mean) * longint'(in_force.gain);
+          longint error;
+          error = longint'(current[n]) - mean;
+          next = x[n] - error * longint'(in_force.gain)
+               - (error - e_before[n]) * longint'(in_force.prop) * 16;
+          e_before[n] = error;
           at_clip[n] = next >= bound || next <= -bound;
           if (next > bound || next < -bound) begin
             clamped = 1;
@@ -269,6 +278,7 @@ module tb_bal;
     if (!running) begin
       for (int n = 0; n < Phases; n++) begin
         x[n] = 0;
+        e_before[n] = 0;
         t[n] = 0;
         acc[n] = 0;
         xd[n] = 0;
@@ -311,6 +321,7 @@ module tb_bal;
           staged.limit_enable = bus.wdata[1];
         end
         1: staged.gain = int'(bus.wdata[15:0]);
+        5: staged.prop = int'(bus.wdata[15:0]);
         2: staged.clip = int'(bus.wdata[13:0]);
         3: begin
           staged.limit = int'(bus.wdata[14:0]);
@@ -369,6 +380,9 @@ module tb_bal;
         read_only = 0;
       end else if (w == 4) begin
         for (int n = 0; n < Phases; n++) expected[n] = at_clip[n];
+      end else if (w == 5) begin
+        expected  = 32'(staged.prop);
+        read_only = 0;
       end else if (w >= 8 && w < 16) begin
         expected = 32'(t[w-8]);
       end else if (w >= 16 && w < 24) begin
@@ -444,6 +458,13 @@ module tb_bal;
         endcase
       end
       2: return 32'(($urandom % 3 == 0) ? rand_range(0, 16) : rand_range(0, 16383));
+      5: begin
+        unique case ($urandom % 4)
+          0: return 32'd0;
+          1: return 32'($urandom % 65536);
+          default: return 32'(rand_range(0, 20000));
+        endcase
+      end
       default: return {4'd0, 12'(rand_range(0, 16)), 1'b0, 15'(rand_range(4000, 14000))};
     endcase
   endfunction
@@ -622,13 +643,18 @@ module tb_bal;
         nlt_hold = (c >= hold_from && c <= hold_to);
         bus.write = 1'b0;
         bus.apply_done = 1'b0;
-        if (apply_at >= 0 && c >= apply_at - 4 && c < apply_at) begin
-          write_word(c - (apply_at - 4), random_config_word(c - (apply_at - 4)));
+        // the words before an apply: CTRL, GAIN, CLIP, LIMIT and PROP
+        if (apply_at >= 0 && c >= apply_at - 5 && c < apply_at) begin
+          int word;
+          word = c - (apply_at - 5);
+          if (word == 4) word = 5;
+          write_word(word, random_config_word(word));
           if (p == 0) begin
-            unique case (c - (apply_at - 4))
+            unique case (word)
               0: bus.wdata = 32'h3;
               1: bus.wdata = 32'd65535;
               2: bus.wdata = 32'd40;
+              5: bus.wdata = 32'd12000;
               default: ;
             endcase
           end
