@@ -335,8 +335,18 @@ Acceptance
   reached its limit (2^20 - 1 clocks per window) and SCALE_MIN <= scale <=
   SCALE_MAX. An accepted scale moves into ``CAL_SCALE`` at once and adds one
   to ``CAL_ACCEPTED``.
-* A high time is accepted when HIGH_MIN <= high_time <= HIGH_MAX. It moves
-  into ``CAL_HIGH_TIME`` at the end of its block.
+* A high time is accepted when HIGH_MIN <= high_time <= HIGH_MAX and the
+  scales of its block spread by no more than 1/64 of the largest
+  (max - min <= max >> 6, over every cycle whose division completed without
+  overflow, before the scale limits). It moves into ``CAL_HIGH_TIME`` at the
+  end of its block.
+* A block whose scales spread further saw a step of the tap delay, and its
+  ring sampled the clock phase unevenly on either side of the step. Its high
+  time is dropped. This is neither an acceptance nor a rejection, so
+  ``CAL_HIGH_TIME``, the counters and ``CAL_STATUS.FAULT`` stay as they were.
+  The high time depends on the clock alone, so the value from before the
+  step still holds. A drift of 1.5e-3 per ms moves the scale by less than
+  1% over the longest block.
 * The ring has stopped when no transition is seen for 256 clocks while
   ``ring_en`` is high. The engine then drops ``ring_en`` for 16 clocks and
   starts a new block. The scale of the cycle in progress and the high time

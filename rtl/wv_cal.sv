@@ -194,6 +194,7 @@ module wv_cal
   logic [HighShiftW-1:0] high_shift;
   logic [HighCountW-1:0] high_round;
   logic [HighCountW-1:0] high_value;
+  logic                  high_in_range;
   logic                  high_accept;
   logic                  high_reject;
   logic                  ring_stop;
@@ -212,11 +213,42 @@ module wv_cal
   assign high_shift = HighShiftW'(window_q) + HighShiftW'(cycles_q) - HighShiftW'(7);
   assign high_round = HighCountW'(1) << (high_shift - HighShiftW'(1));
   assign high_value = (high_q + high_round) >> high_shift;
-  assign high_accept = checking && block_end
-                     && high_value < HighCountW'(1 << FineFracW)
-                     && high_value[FineFracW-1:0] >= cfg.high_min
-                     && high_value[FineFracW-1:0] <= cfg.high_max;
-  assign high_reject = checking && block_end && !high_accept;
+  assign high_in_range = high_value < HighCountW'(1 << FineFracW)
+                       && high_value[FineFracW-1:0] >= cfg.high_min
+                       && high_value[FineFracW-1:0] <= cfg.high_max;
+
+  // SCALE SPREAD OF THE BLOCK
+  // A step of the tap delay changes the ring period in the middle of a block,
+  // and the windows on either side sample the clock phase unevenly. The high
+  // time of a block whose scales spread by more than 1/64 of the largest is
+  // therefore dropped, neither accepted nor rejected, and the previous value
+  // stays. The high time is a property of the clock, so the value from
+  // before the step is still right.
+  localparam int unsigned SpreadShift = 6;
+
+  logic              scale_valid;
+  logic              block_scale_seen_q;
+  logic [ScaleW-1:0] block_scale_min_q;
+  logic [ScaleW-1:0] block_scale_max_q;
+  logic [ScaleW-1:0] block_scale_min;
+  logic [ScaleW-1:0] block_scale_max;
+  logic              block_steady;
+
+  assign scale_valid = checking && measure_ok_q && !scale_round[ScaleW];
+  assign block_scale_min = !block_scale_seen_q ? scale_round[ScaleW-1:0]
+                         : (scale_round[ScaleW-1:0] < block_scale_min_q) ? scale_round[ScaleW-1:0]
+                         : block_scale_min_q;
+  assign block_scale_max = !block_scale_seen_q ? scale_round[ScaleW-1:0]
+                         : (scale_round[ScaleW-1:0] > block_scale_max_q) ? scale_round[ScaleW-1:0]
+                         : block_scale_max_q;
+  assign block_steady = !(scale_valid || block_scale_seen_q)
+                      || (scale_valid ? (block_scale_max - block_scale_min)
+                                        <= (block_scale_max >> SpreadShift)
+                                      : (block_scale_max_q - block_scale_min_q)
+                                        <= (block_scale_max_q >> SpreadShift));
+
+  assign high_accept = checking && block_end && high_in_range && block_steady;
+  assign high_reject = checking && block_end && !high_in_range;
 
   assign ring_stop = ring_en_q && !ring_toggle && idle_q == '1;
 
@@ -337,6 +369,20 @@ module wv_cal
         high_q      <= '0;
         cycle_q     <= '0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_scale_seen_q <= 1'b0;
+      block_scale_min_q  <= '0;
+      block_scale_max_q  <= '0;
+    end else if (start_block) begin
+      block_scale_seen_q <= 1'b0;
+    end else if (scale_valid) begin
+      block_scale_seen_q <= 1'b1;
+      block_scale_min_q  <= block_scale_min;
+      block_scale_max_q  <= block_scale_max;
     end
   end
 

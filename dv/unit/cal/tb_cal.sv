@@ -146,6 +146,7 @@ module tb_cal;
     bit scale_ok;  // counts and division fit, limits not yet applied
     int scale;
     bit block_end;
+    bit steady;  // scales of the block within 1/64 of the largest
     int high_time;
     longint count_hi;
     longint count_lo;
@@ -166,6 +167,10 @@ module tb_cal;
   longint m_count_hi;
   longint m_high;  // transitions in the high half, this block
   int m_cycle;
+  bit m_scale_in_block;
+  int m_block_min;
+  int m_block_max;
+  int steady_drops;
   record_t m_records[$];
   bit m_ring_en = 1'b0;
   logic [TapW-1:0] m_code = '0;
@@ -203,6 +208,7 @@ module tb_cal;
     blk_cycles = cycles > CalCyclesMax ? CalCyclesMax : cycles;
     m_high = 0;
     m_cycle = 0;
+    m_scale_in_block = 1'b0;
   endfunction
 
   function automatic void model_code_change(input real t);
@@ -241,6 +247,11 @@ module tb_cal;
       quotient = numerator / d;
       r.scale = int'((quotient + 1) >> 1);
       r.scale_ok = r.scale < 65536;
+      if (r.scale_ok) begin
+        if (!m_scale_in_block || r.scale < m_block_min) m_block_min = r.scale;
+        if (!m_scale_in_block || r.scale > m_block_max) m_block_max = r.scale;
+        m_scale_in_block = 1'b1;
+      end
       rel = (real'(r.scale) / 1024.0 - m_true_at_hi) / m_true_at_hi;
       if (rel < 0.0) rel = -rel;
       if (rel > worst_scale_error) worst_scale_error = rel;
@@ -260,6 +271,7 @@ module tb_cal;
     cycles_seen++;
     r.block_end = m_cycle == (1 << blk_cycles);
     r.high_time = 0;
+    r.steady = !m_scale_in_block || (m_block_max - m_block_min) <= (m_block_max >> 6);
     if (r.block_end) begin
       shift = blk_window + blk_cycles - 7;
       rounded = (m_high + (longint'(1) << (shift - 1))) >> shift;
@@ -351,6 +363,7 @@ module tb_cal;
     m_state   = ModelIdle;
     m_ring_en = 1'b0;
     m_records.delete();
+    m_scale_in_block = 1'b0;
     m_scale_seen = 1'b0;
     m_high_seen = 1'b0;
     m_fault = 1'b0;
@@ -411,6 +424,7 @@ module tb_cal;
                    && r.scale <= ((limits[0] >> 16) & 'hffff);
           high_ok = r.block_end && r.high_time < 512 && r.high_time >= (limits[1] & 'h1ff)
                   && r.high_time <= ((limits[1] >> 16) & 'h1ff);
+          if (high_ok && !r.steady) steady_drops++;
           reject_count = 0;
           if (scale_ok) begin
             m_accepted++;
@@ -419,10 +433,10 @@ module tb_cal;
           end else begin
             reject_count++;
           end
-          if (high_ok) begin
+          if (high_ok && r.steady) begin
             m_high_time = r.high_time;
             m_high_seen = 1'b1;
-          end else if (r.block_end) begin
+          end else if (r.block_end && !high_ok) begin
             reject_count++;
           end
           check(prev_reject == (reject_count > 0), $sformatf(
@@ -815,6 +829,11 @@ module tb_cal;
           settled_at - step_at,
           tap_before
           ));
+
+    // The block that spans the step keeps the previous high time
+    wait_cycles(20);
+    $display("step: %0d high times dropped for the spread of their scales", steady_drops);
+    check(steady_drops > 0, "the block across the step kept its high time");
   endtask
 
   function automatic void measure(input string name, input real value, input real limit);
@@ -825,6 +844,7 @@ module tb_cal;
   initial begin
     bus = '0;
     model_reset();
+    steady_drops = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "cal_random";
     void'($urandom(seed));
