@@ -52,9 +52,9 @@ line.
   clock, plausibility limits and a stopped-ring watchdog. Switching starts
   once the first measurement is valid, or at once when software overrides
   it with the SCALE and HIGH_TIME registers.
-- Active balance: one integrator per phase against the mean of the fresh
-  phase currents, handed to the distributor as a running sum that closes to
-  zero. A per-phase cycle-by-cycle current limit ends a pulse early in the
+- Active balance: one proportional-integral loop per phase against the
+  mean of the fresh phase currents, with the zero on the inductor pole,
+  handed to the distributor as a running sum that closes to zero. A per-phase cycle-by-cycle current limit ends a pulse early in the
   output stage without an extra edge. Both are off at reset.
 - Transient path: undershoot and overshoot events with thresholds, release
   levels, a consecutive-sample count, a bounded length and a lockout. It
@@ -152,7 +152,10 @@ customer's.
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
-| current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | N = 2 within 1.6% at every P; N = 3 to 8 up to 8.0% at P = 64, 7.0% at P = 100, 2.4% at P = 256 (unmet) | `test-top_bal_share_p64`, `_p100`, `_p256` |
+| current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | 1.32% at P = 64, 1.54% at P = 100, 0.74% at P = 256 | `test-top_bal_share_p64`, `_p100`, `_p256` |
+| current balance before and after N = 4 to 6 and 6 to 3 with load steps, P = 64 and 256 | within 2% | 1.66% worst | `test-top_bal_change` |
+| current balance with the chain bias of unequal subcycles, N = 5 and 7, Vin 5.5 V | within 2% | 0.88% and 0.92% | `test-top_bal_chain_bias` |
+| periods until the balance stays within 2% from the worst mismatch, N = 2 to 8, P = 64 | (none stated) | 256 at N = 7, 32 or fewer otherwise | `test-top_bal_converge` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
@@ -205,11 +208,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   the only phase on for a whole period after a short event
   (`test-top_nlt_steps`). With thresholds of 40 mV at N = 8, overshoot
   events recur after every lockout following a 120 A step.
-- Current balance misses 2% at N of 3 and more (up to 8.0% at P = 64), and
-  the chain bias at N = 5 and 7 drives a phase below the current ADC's range
-  (`test-top_bal_share_p64`, `_p100`, `_p256`, `test-top_bal_change`,
-  `test-top_bal_chain_bias`). One fine LSB of trim moves a phase current by
-  about 0.7 A at P = 64.
 - With the reset V_TIMING a token closed by its time-out has its plan
   written after its own subcycle has started at N = 3, P = 100 and N = 1,
   P = 256, so that subcycle gets no pulse (`test-top_strobe_timeout`). A
