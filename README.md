@@ -131,7 +131,7 @@ customer's.
 | the same at P = 256 | within 1 LSB | 1.03 LSB worst (unmet at drift 1.25, 55%) | `test-top_cal_linearity_p256` |
 | calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.61 LSB | `test-top_cal_linearity_p64`, `_p256` |
 | DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.38 LSB worst | `test-top_cal_drift` |
-| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 1.31 LSB worst (unmet) | `test-top_cal_drift` |
+| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 0.40 LSB worst | `test-top_cal_drift` |
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
@@ -223,11 +223,12 @@ Failing tests stay in the suite and are listed, with their reasons, in
   reset-control checker (`test-top_short_reset_powerup`). Short pulses in
   mid-switching give a full reset (`test-top_short_reset`).
 - After calibration, one falling-edge command at P = 256, the macro at 1.25
-  and a 55% clock is 1.03 LSB off (`test-top_cal_linearity_p256`), and after
-  a 10% step of the macro delay falling-edge commands are up to 1.31 LSB off
-  until the next high-time block (`test-top_cal_drift`). The clock high time
-  reaches the distributor in whole fine LSB, which adds up to 0.5 LSB on a
-  falling-edge launch.
+  and a 55% clock is 1.03 LSB off (`test-top_cal_linearity_p256`). The clock
+  high time reaches the distributor in whole fine LSB, which adds up to
+  0.5 LSB on a falling-edge launch. A calibration block that spans a step of
+  the macro delay keeps the previous high time, but `test-top_cal_drift`
+  ends before a whole block has been measured at the new delay, so the high
+  time of such a block is not measured at the top level.
 - When software raises the phase manager's minimum count above the N in
   force while an add decision completes, the add wins for one period before
   the clamp (found in the phase-manager unit test, not yet fixed).
