@@ -228,7 +228,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   0.5 LSB on a falling-edge launch. A calibration block that spans a step of
   the macro delay keeps the previous high time, but `test-top_cal_drift`
   ends before a whole block has been measured at the new delay, so the high
-  time of such a block is not measured at the top level.
+  time of the first whole block after a step is not checked at the top
+  level.
 - When software raises the phase manager's minimum count above the N in
   force while an add decision completes, the add wins for one period before
   the clamp (found in the phase-manager unit test, not yet fixed).
