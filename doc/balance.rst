@@ -332,6 +332,7 @@ The checker ``wv_bal_chk`` is bound to the unit and asserts:
   last active trim is zero, and every xd is the integer part of its
   integrator or one more,
 * trims change only within 40 clocks of a period boundary,
+* a shed phase keeps its integrator and its previous error,
 * a limit event only for an active phase, one clock after its sample
   arrives, and never while the limit is off,
 * ``bal_comp_hold`` is high on the clock after every event.

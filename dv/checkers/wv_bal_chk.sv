@@ -16,6 +16,8 @@ module wv_bal_chk
     input count_t                               update_count,
     input logic   [NumPhases-1:0][  BalClipW:0] correction,
     input logic   [NumPhases-1:0][BalClipW+1:0] dithered,
+    input logic   [NumPhases-1:0][ BalIntW-1:0] integ,
+    input logic   [NumPhases-1:0][    CurW+1:0] err_before,
     input trim_t  [NumPhases-1:0]               bal_dist_trim,
     input logic   [NumPhases-1:0]               bal_dpwm_cut,
     input logic   [NumPhases-1:0]               bal_prot_limit,
@@ -110,6 +112,30 @@ module wv_bal_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    running && tb_period_start |-> update_idle);
 
+  // SHED PHASES
+  // A phase at or above both the N in force and the N of the update keeps
+  // its integrator and its previous error.
+  logic [NumPhases-1:0] shed;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      shed[n] = count_t'(n) >= tb_count && count_t'(n) >= update_count;
+    end
+  end
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_shed
+    shed_phase_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
+        running
+    ) && shed[n] && $past(
+        shed[n]
+    ) |-> $stable(
+        integ[n]
+    ) && $stable(
+        err_before[n]
+    ));
+  end
+
   // LIMIT EVENTS
   at_most_one_event :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(bal_dpwm_cut));
@@ -152,6 +178,8 @@ bind wv_bal wv_bal_chk u_bal_chk (
     .update_count   (count_q),
     .correction     (correction),
     .dithered       (dithered_q),
+    .integ          (integ_q),
+    .err_before     (err_before_q),
     .bal_dist_trim  (bal_dist_trim),
     .bal_dpwm_cut   (bal_dpwm_cut),
     .bal_prot_limit (bal_prot_limit),
