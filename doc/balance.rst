@@ -132,11 +132,11 @@ latest update.
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~
 
-A load step or the soft start leaves a difference between the phase currents
-that the plant itself removes only with the time constant L/R of each phase
-(0.3 ms in the tests, where a step of 15 A per phase at N = 8 leaves 35 A
-between the first and the last phase). An integral path alone cannot settle
-much faster than 2L/R without ringing. The proportional path puts a zero on
+A load step or the soft start leaves a difference between the phase currents,
+because the phases that switch first after the step take more of it, and the
+plant itself removes that difference only with the time constant L/R of each
+phase (0.3 ms in the tests). An integral path alone cannot settle much faster
+than 2L/R without ringing. The proportional path puts a zero on
 the inductor pole, so the loop becomes a plain integrator of loop gain g per
 period and settles in about 1/g periods at every P.
 
