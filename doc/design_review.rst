@@ -71,7 +71,8 @@ First review
      - medium
      - On rst_n the output stage holds a young pulse to its minimum on time
        before the core reset. UVLO goes through the fault sequence.
-     - top_review_8, dpwm_random (rst_req one clock into a pulse), regs_directed. UVLO is not built yet (protection).
+     - top_review_8, dpwm_random (rst_req one clock into a pulse),
+       regs_directed, top_prot_uvlo_cut (UVLO one tick after an on edge)
    * - An APB write in the two cycles after rst_n rises completes OKAY but
        is lost.
      - medium
@@ -156,7 +157,8 @@ Second review
      - high
      - Once OVP has acted the outputs stay low until OVP itself is cleared,
        whatever faults follow.
-     - Not built yet (protection). The rule is in the specification.
+     - top_prot_ovp_priority (OVP on a shorted stage, then UVLO, the
+       stage's fault pin and UVP), prot_unit (OVP then a stage fault)
    * - An immediate phase add turns an active phase on twice within one
        period.
      - high

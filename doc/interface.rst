@@ -145,11 +145,15 @@ Ports
    * - fault
      - out
      - 1
-     - Fault summary, active high.
+     - Fault summary, active high, driven from a flop. High while protection
+       is not in its Run state (a fault sequence, a hiccup wait, a latched
+       fault or UVLO). Low in reset.
    * - alert_n
      - out
      - 1
-     - Alert to the management controller, active low.
+     - Alert to the management controller, active low, driven from a flop.
+       Low while ``PROT_ALERT.ALERT`` is set, that is from every fault event
+       or warning until software clears it. High in reset.
    * - irq
      - out
      - 1
@@ -246,10 +250,20 @@ before it is released.
 Outputs held in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Protection is not part of this release. ``fault`` is held low and
-``alert_n`` high, ``stage_fault_n`` is not read, and ``power_good`` follows
-soft-start completion only. The calibration fault is formed
-(``cal_prot_fault``) but drives no output until protection takes it.
+``power_good`` follows soft-start completion only.
+
+Protection
+~~~~~~~~~~
+
+Each ``stage_fault_n`` pin passes a two-flop synchronizer and a deglitch of
+``PROT_STAGE.DEGLITCH`` clocks. When protection acts on a fault, every phase
+ends its pulse once its minimum on time has passed and starts none. After an
+OVP event with an action every populated phase then drives low (``pwm_oe``
+and ``stage_en`` high, ``pwm`` low) until OVP is released. After any other
+fault each phase is tri-stated after its minimum off time. While a fault is
+latched, in a hiccup wait or under UVLO no ``pwm`` is high. The sequence,
+its timing in clocks and the fault log are specified in the protection
+note.
 
 APB port
 --------
@@ -457,9 +471,65 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - A balance integrator reached its clip in an update.
+   * - 
+     - 
+     - PROT_FAULT [16]
+     - W1C
+     - 0
+     - direct
+     - A protection fault event, report-only ones included.
+   * - 
+     - 
+     - PROT_WARNING [17]
+     - W1C
+     - 0
+     - direct
+     - A protection warning rose.
+   * - 
+     - 
+     - PROT_HOLD [18]
+     - W1C
+     - 0
+     - direct
+     - Protection entered its Hold state.
+   * - 
+     - 
+     - PROT_HICCUP [19]
+     - W1C
+     - 0
+     - direct
+     - A hiccup wait ended and the regulator restarts.
+   * - 
+     - 
+     - PROT_UVLO [20]
+     - W1C
+     - 0
+     - direct
+     - UVLO rose.
+   * - 
+     - 
+     - PROT_UVLO_CLEAR [21]
+     - W1C
+     - 0
+     - direct
+     - UVLO fell.
+   * - 
+     - 
+     - PROT_LOG_OVERFLOW [22]
+     - W1C
+     - 0
+     - direct
+     - A fault-log entry was dropped because the log was full.
+   * - 
+     - 
+     - PROT_RETRY_LIMIT [23]
+     - W1C
+     - 0
+     - direct
+     - A hiccup fault turned into Latch at the retry limit.
    * - 0x010
      - IRQ_ENABLE
-     - [4:0], [15:8]
+     - [4:0], [23:8]
      - RW
      - 0
      - direct
@@ -1336,6 +1406,386 @@ is not switching. Their use is described in the balance unit's note.
 Every other address of the window is unmapped. BAL_TRIMn and BAL_CORRn read
 sign-extended to 32 bits.
 
+Protection window
+~~~~~~~~~~~~~~~~~
+
+Every protection register is direct and takes effect on the clock after
+the write. Words of the window not listed are unmapped. The protection note
+gives the rules behind the fields. Voltage levels are distances from the
+reference in ADC LSB (0.5 mV). Current levels compare with the trimmed
+currents, temperature and Vin levels with the slow-channel averages
+(``TEMP`` and ``VIN``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x800
+     - PROT_ENABLE
+     - [10:0]
+     - RW
+     - 0x044
+     - direct
+     - One bit per fault kind (bit k is kind k). A source that is
+       not enabled raises no fault and no warning.
+   * - 0x804
+     - PROT_ACTION
+     - [21:0]
+     - RW
+     - 0x3030
+     - direct
+     - Action of kind k in bits 2k+1 to 2k: 0 None, 1 Shutdown,
+       2 Hiccup, 3 Latch. Bits 11:10 (UVLO) are reserved.
+   * - 0x808
+     - PROT_HICCUP
+     - WAIT [15:0]
+     - RW
+     - 250
+     - direct
+     - Hiccup wait in units of 256 clocks (0 acts as 1).
+   * - 
+     - 
+     - RETRY [19:16]
+     - RW
+     - 3
+     - direct
+     - Restarts in a row before a hiccup fault latches.
+   * - 0x80C
+     - PROT_VOLT
+     - OVP [11:0]
+     - RW
+     - 640
+     - direct
+     - OVP level above the reference, ADC LSB.
+   * - 
+     - 
+     - UVP [27:16]
+     - RW
+     - 400
+     - direct
+     - UVP level below the reference, ADC LSB.
+   * - 0x810
+     - PROT_VOLT_WARN
+     - OVP [11:0]
+     - RW
+     - 480
+     - direct
+     - OVP warning level above the reference, ADC LSB.
+   * - 
+     - 
+     - UVP [27:16]
+     - RW
+     - 300
+     - direct
+     - UVP warning level below the reference, ADC LSB.
+   * - 0x814
+     - PROT_OC_PHASE
+     - FAULT [14:0]
+     - RW
+     - 0x7FFF
+     - direct
+     - Phase overcurrent level, 1/16 I-ADC LSB.
+   * - 
+     - 
+     - WARN [30:16]
+     - RW
+     - 0x7FFF
+     - direct
+     - Phase overcurrent warning level, 1/16 I-ADC LSB.
+   * - 0x818
+     - PROT_OC_TOTAL
+     - [17:0]
+     - RW
+     - 0x3FFFF
+     - direct
+     - Total overcurrent level, 1/16 I-ADC LSB.
+   * - 0x81C
+     - PROT_OC_TOTAL_WARN
+     - [17:0]
+     - RW
+     - 0x3FFFF
+     - direct
+     - Total overcurrent warning level, 1/16 I-ADC LSB.
+   * - 0x820
+     - PROT_OC_COUNT
+     - [3:0]
+     - RW
+     - 4
+     - direct
+     - Periods in a row with a limit event of one phase that raise
+       the current-limit fault (0 acts as 1).
+   * - 0x824
+     - PROT_TEMP
+     - FAULT [11:0]
+     - RW
+     - 0xFFF
+     - direct
+     - OTP is raised above this temperature code.
+   * - 
+     - 
+     - RELEASE [27:16]
+     - RW
+     - 0xF00
+     - direct
+     - OTP is dropped below this temperature code.
+   * - 0x828
+     - PROT_TEMP_WARN
+     - [11:0]
+     - RW
+     - 0xFFF
+     - direct
+     - OTP warning above this temperature code.
+   * - 0x82C
+     - PROT_UVLO
+     - RISE [11:0]
+     - RW
+     - 2250
+     - direct
+     - UVLO is dropped above this Vin code (9.0 V).
+   * - 
+     - 
+     - FALL [27:16]
+     - RW
+     - 2125
+     - direct
+     - UVLO is raised below this Vin code (8.5 V).
+   * - 0x830
+     - PROT_STAGE
+     - DEGLITCH [7:0]
+     - RW
+     - 4
+     - direct
+     - Clocks in a row a synchronized stage-fault pin must be low
+       (0 acts as 1).
+   * - 0x834
+     - PROT_CLEAR
+     - CLEAR [0]
+     - W1S
+     - 0
+     - direct
+     - Release every latched, shutdown and hiccup reason and the
+       retry count, in Wait and Hold only. Reads 0.
+   * - 0x840
+     - PROT_STATUS
+     - STATE [1:0]
+     - RO
+     - 0
+     - 
+     - Sequence state: 0 Run, 1 Stop, 2 Wait, 3 Hold.
+   * - 
+     - 
+     - OVP_LOW [2]
+     - RO
+     - 0
+     - 
+     - Every populated phase is held low after OVP.
+   * - 
+     - 
+     - BLOCK [3]
+     - RO
+     - 0
+     - 
+     - PWM high is blocked (Wait or Hold).
+   * - 
+     - 
+     - UVLO [4]
+     - RO
+     - 0
+     - 
+     - UVLO is raised.
+   * - 
+     - 
+     - HICCUP [5]
+     - RO
+     - 0
+     - 
+     - A Hiccup reason is set.
+   * - 
+     - 
+     - SHUTDOWN [6]
+     - RO
+     - 0
+     - 
+     - A Shutdown reason is set.
+   * - 
+     - 
+     - LATCH [7]
+     - RO
+     - 0
+     - 
+     - A Latch reason is set.
+   * - 
+     - 
+     - RETRIES [11:8]
+     - RO
+     - 0
+     - 
+     - Hiccup restarts in a row.
+   * - 
+     - 
+     - FIRST_KIND [19:16]
+     - RO
+     - 0
+     - 
+     - Kind of the fault that started the latest sequence.
+   * - 
+     - 
+     - FIRST_PHASE [22:20]
+     - RO
+     - 0
+     - 
+     - Phase of that fault (0 for kinds without a phase).
+   * - 0x844
+     - PROT_ACTIVE
+     - [10:0]
+     - RO
+     - 0
+     - 
+     - Condition of each kind on this clock, enabled or not.
+   * - 0x848
+     - PROT_WARNING
+     - PHASE_OC [0]
+     - W1C
+     - 0
+     - direct
+     - A phase overcurrent warning rose.
+   * - 
+     - 
+     - TOTAL_OC [1]
+     - W1C
+     - 0
+     - direct
+     - A total overcurrent warning rose.
+   * - 
+     - 
+     - OVP [2]
+     - W1C
+     - 0
+     - direct
+     - An OVP warning rose.
+   * - 
+     - 
+     - UVP [3]
+     - W1C
+     - 0
+     - direct
+     - A UVP warning rose.
+   * - 
+     - 
+     - OTP [4]
+     - W1C
+     - 0
+     - direct
+     - An OTP warning rose.
+   * - 0x84C
+     - PROT_ALERT
+     - ALERT [0]
+     - W1C
+     - 0
+     - direct
+     - Set by every fault event and warning. ``alert_n`` is low
+       while it is set.
+   * - 0x850
+     - PROT_STAGE_PINS
+     - [7:0]
+     - RO
+     - 0
+     - 
+     - Deglitched stage faults, one bit per phase.
+
+Fault log window
+~~~~~~~~~~~~~~~~
+
+The log is read only, apart from its clear. Words of the window not listed
+are unmapped. An entry at or above COUNT reads as zero. A read returns the
+log as it was in the setup-phase clock, so an entry written on the edge
+that ends the setup phase shows in the next read. Entries of events decided
+on one clock are written together in ascending kind order, and entries of
+events decided on the clock of a clear are written after the clear, from
+index 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0x900 + 8i
+     - LOG_ENTRYi (i = 0 to 15)
+     - KIND [3:0]
+     - RO
+     - 0
+     - 
+     - Fault kind of entry i.
+   * - 
+     - 
+     - PHASE [6:4]
+     - RO
+     - 0
+     - 
+     - Phase of entry i.
+   * - 
+     - 
+     - VALID [7]
+     - RO
+     - 0
+     - 
+     - Entry i holds a fault (i below COUNT).
+   * - 
+     - 
+     - VALUE [31:16]
+     - RO
+     - 0
+     - 
+     - Measured value of entry i, as the protection note lists.
+   * - 0x904 + 8i
+     - LOG_STAMPi (i = 0 to 15)
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - TIMESTAMP of the clock that decided entry i's event.
+   * - 0x980
+     - LOG_STATUS
+     - COUNT [4:0]
+     - RO
+     - 0
+     - 
+     - Entries held, 0 to 16.
+   * - 
+     - 
+     - OVERFLOW [8]
+     - RO
+     - 0
+     - 
+     - An entry was dropped since the latest clear.
+   * - 0x984
+     - LOG_CLEAR
+     - CLEAR [0]
+     - W1S
+     - 0
+     - direct
+     - Empty the log and clear OVERFLOW. Reads 0.
+   * - 0x988
+     - TIMESTAMP
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Clocks since the release of the core reset, wrapping.
+
 Apply
 -----
 
@@ -1387,6 +1837,7 @@ calibration engine rejects a value or finds the ring stopped, once per event.
 
 then.
 PH_COUNT and PH_DIODE are set by the phase manager, as its notes describe.
+Bits 23 to 16 are set by protection on the clocks its note gives.
 
 Resets
 ------
@@ -1487,6 +1938,21 @@ follows.
      - The read returns the count as it was in the setup phase. An
        increment on the edge that ends the setup phase shows in the next
        read.
+   * - Fault-log clear against new entries on the same clock
+     - The clear acts first. The new entries are written from index 0 and
+       OVERFLOW stays clear.
+   * - Fault-log read against a new entry
+     - The read returns the log as it was in the setup-phase clock. An
+       entry written on the edge that ends the setup phase reads as invalid
+       and shows in the next read.
+   * - Several fault events on one clock
+     - One entry per kind, in ascending kind order. Within a kind the entry
+       names the lowest phase.
+   * - ``PROT_CLEAR`` against a fault event on the same clock
+     - The clear acts first and the event's reason is then set, so the
+       sequence stays in Hold or Wait for the new fault.
+   * - ``PROT_ALERT`` or ``PROT_WARNING`` clear against a set on the same clock
+     - The set wins and the bit stays set.
    * - ENABLE write against a pending apply
      - Independent. ENABLE acts at once and the apply stays pending until
        its boundary, or takes effect at once when the timebase stops.

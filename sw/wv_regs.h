@@ -47,7 +47,15 @@
 #define WV_IRQ_PH_DIODE_SHIFT          13u
 #define WV_IRQ_BAL_LIMIT_SHIFT         14u
 #define WV_IRQ_BAL_CLIP_SHIFT          15u
-#define WV_IRQ_ALL_MASK                0xFF1Fu
+#define WV_IRQ_PROT_FAULT_SHIFT               16u
+#define WV_IRQ_PROT_WARNING_SHIFT             17u
+#define WV_IRQ_PROT_HOLD_SHIFT                18u
+#define WV_IRQ_PROT_HICCUP_SHIFT              19u
+#define WV_IRQ_PROT_UVLO_SHIFT                20u
+#define WV_IRQ_PROT_UVLO_CLEAR_SHIFT          21u
+#define WV_IRQ_PROT_LOG_OVERFLOW_SHIFT        22u
+#define WV_IRQ_PROT_RETRY_LIMIT_SHIFT         23u
+#define WV_IRQ_ALL_MASK                0xFFFF1Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -391,5 +399,187 @@
 #define WV_PH_SHEDS                    0x684u
 #define WV_PH_RESTARTS                 0x688u
 #define WV_PH_DIODE_ENTRIES            0x68Cu
+
+/* PROTECTION, direct */
+#define WV_PROT_KIND_PHASE_OC                  0u
+#define WV_PROT_KIND_TOTAL_OC                  1u
+#define WV_PROT_KIND_OVP                       2u
+#define WV_PROT_KIND_UVP                       3u
+#define WV_PROT_KIND_OTP                       4u
+#define WV_PROT_KIND_UVLO                      5u
+#define WV_PROT_KIND_STAGE                     6u
+#define WV_PROT_KIND_SENSE                     7u
+#define WV_PROT_KIND_RESIDUE                   8u
+#define WV_PROT_KIND_CAL                       9u
+#define WV_PROT_KIND_LIMIT                     10u
+#define WV_PROT_ACT_NONE                       0u
+#define WV_PROT_ACT_SHUTDOWN                   1u
+#define WV_PROT_ACT_HICCUP                     2u
+#define WV_PROT_ACT_LATCH                      3u
+
+#define WV_PROT_ENABLE                         0x800u
+#define WV_PROT_ENABLE_RESET                   0x00000044u
+#define WV_PROT_ENABLE_KINDS_SHIFT             0u
+#define WV_PROT_ENABLE_KINDS_MASK              0x7FFu
+
+#define WV_PROT_ACTION                         0x804u
+#define WV_PROT_ACTION_RESET                   0x00003030u
+#define WV_PROT_ACTION_KINDS_SHIFT             0u
+#define WV_PROT_ACTION_KINDS_MASK              0x3FFFFFu
+
+#define WV_PROT_HICCUP                         0x808u
+#define WV_PROT_HICCUP_RESET                   0x000300FAu
+#define WV_PROT_HICCUP_WAIT_SHIFT              0u
+#define WV_PROT_HICCUP_WAIT_MASK               0xFFFFu
+#define WV_PROT_HICCUP_RETRY_SHIFT             16u
+#define WV_PROT_HICCUP_RETRY_MASK              0xFu
+
+#define WV_PROT_VOLT                           0x80Cu
+#define WV_PROT_VOLT_RESET                     0x01900280u
+#define WV_PROT_VOLT_OVP_SHIFT                 0u
+#define WV_PROT_VOLT_OVP_MASK                  0xFFFu
+#define WV_PROT_VOLT_UVP_SHIFT                 16u
+#define WV_PROT_VOLT_UVP_MASK                  0xFFFu
+
+#define WV_PROT_VOLT_WARN                      0x810u
+#define WV_PROT_VOLT_WARN_RESET                0x012C01E0u
+#define WV_PROT_VOLT_WARN_OVP_SHIFT            0u
+#define WV_PROT_VOLT_WARN_OVP_MASK             0xFFFu
+#define WV_PROT_VOLT_WARN_UVP_SHIFT            16u
+#define WV_PROT_VOLT_WARN_UVP_MASK             0xFFFu
+
+#define WV_PROT_OC_PHASE                       0x814u
+#define WV_PROT_OC_PHASE_RESET                 0x7FFF7FFFu
+#define WV_PROT_OC_PHASE_FAULT_SHIFT           0u
+#define WV_PROT_OC_PHASE_FAULT_MASK            0x7FFFu
+#define WV_PROT_OC_PHASE_WARN_SHIFT            16u
+#define WV_PROT_OC_PHASE_WARN_MASK             0x7FFFu
+
+#define WV_PROT_OC_TOTAL                       0x818u
+#define WV_PROT_OC_TOTAL_RESET                 0x0003FFFFu
+#define WV_PROT_OC_TOTAL_VALUE_SHIFT           0u
+#define WV_PROT_OC_TOTAL_VALUE_MASK            0x3FFFFu
+
+#define WV_PROT_OC_TOTAL_WARN                  0x81Cu
+#define WV_PROT_OC_TOTAL_WARN_RESET            0x0003FFFFu
+#define WV_PROT_OC_TOTAL_WARN_VALUE_SHIFT      0u
+#define WV_PROT_OC_TOTAL_WARN_VALUE_MASK       0x3FFFFu
+
+#define WV_PROT_OC_COUNT                       0x820u
+#define WV_PROT_OC_COUNT_RESET                 0x00000004u
+#define WV_PROT_OC_COUNT_VALUE_SHIFT           0u
+#define WV_PROT_OC_COUNT_VALUE_MASK            0xFu
+
+#define WV_PROT_TEMP                           0x824u
+#define WV_PROT_TEMP_RESET                     0x0F000FFFu
+#define WV_PROT_TEMP_FAULT_SHIFT               0u
+#define WV_PROT_TEMP_FAULT_MASK                0xFFFu
+#define WV_PROT_TEMP_RELEASE_SHIFT             16u
+#define WV_PROT_TEMP_RELEASE_MASK              0xFFFu
+
+#define WV_PROT_TEMP_WARN                      0x828u
+#define WV_PROT_TEMP_WARN_RESET                0x00000FFFu
+#define WV_PROT_TEMP_WARN_VALUE_SHIFT          0u
+#define WV_PROT_TEMP_WARN_VALUE_MASK           0xFFFu
+
+#define WV_PROT_UVLO                           0x82Cu
+#define WV_PROT_UVLO_RESET                     0x084D08CAu
+#define WV_PROT_UVLO_RISE_SHIFT                0u
+#define WV_PROT_UVLO_RISE_MASK                 0xFFFu
+#define WV_PROT_UVLO_FALL_SHIFT                16u
+#define WV_PROT_UVLO_FALL_MASK                 0xFFFu
+
+#define WV_PROT_STAGE                          0x830u
+#define WV_PROT_STAGE_RESET                    0x00000004u
+#define WV_PROT_STAGE_DEGLITCH_SHIFT           0u
+#define WV_PROT_STAGE_DEGLITCH_MASK            0xFFu
+
+#define WV_PROT_CLEAR                          0x834u
+#define WV_PROT_CLEAR_RESET                    0x00000000u
+#define WV_PROT_CLEAR_CLEAR_SHIFT              0u
+#define WV_PROT_CLEAR_CLEAR_MASK               0x1u
+
+#define WV_PROT_STATUS                         0x840u
+#define WV_PROT_STATUS_RESET                   0x00000000u
+#define WV_PROT_STATUS_STATE_SHIFT             0u
+#define WV_PROT_STATUS_STATE_MASK              0x3u
+#define WV_PROT_STATUS_OVP_LOW_SHIFT           2u
+#define WV_PROT_STATUS_OVP_LOW_MASK            0x1u
+#define WV_PROT_STATUS_BLOCK_SHIFT             3u
+#define WV_PROT_STATUS_BLOCK_MASK              0x1u
+#define WV_PROT_STATUS_UVLO_SHIFT              4u
+#define WV_PROT_STATUS_UVLO_MASK               0x1u
+#define WV_PROT_STATUS_HICCUP_SHIFT            5u
+#define WV_PROT_STATUS_HICCUP_MASK             0x1u
+#define WV_PROT_STATUS_SHUTDOWN_SHIFT          6u
+#define WV_PROT_STATUS_SHUTDOWN_MASK           0x1u
+#define WV_PROT_STATUS_LATCH_SHIFT             7u
+#define WV_PROT_STATUS_LATCH_MASK              0x1u
+#define WV_PROT_STATUS_RETRIES_SHIFT           8u
+#define WV_PROT_STATUS_RETRIES_MASK            0xFu
+#define WV_PROT_STATUS_FIRST_KIND_SHIFT        16u
+#define WV_PROT_STATUS_FIRST_KIND_MASK         0xFu
+#define WV_PROT_STATUS_FIRST_PHASE_SHIFT       20u
+#define WV_PROT_STATUS_FIRST_PHASE_MASK        0x7u
+
+#define WV_PROT_ACTIVE                         0x844u
+#define WV_PROT_ACTIVE_RESET                   0x00000000u
+#define WV_PROT_ACTIVE_KINDS_SHIFT             0u
+#define WV_PROT_ACTIVE_KINDS_MASK              0x7FFu
+
+#define WV_PROT_WARNING                        0x848u
+#define WV_PROT_WARNING_RESET                  0x00000000u
+#define WV_PROT_WARNING_PHASE_OC_SHIFT         0u
+#define WV_PROT_WARNING_PHASE_OC_MASK          0x1u
+#define WV_PROT_WARNING_TOTAL_OC_SHIFT         1u
+#define WV_PROT_WARNING_TOTAL_OC_MASK          0x1u
+#define WV_PROT_WARNING_OVP_SHIFT              2u
+#define WV_PROT_WARNING_OVP_MASK               0x1u
+#define WV_PROT_WARNING_UVP_SHIFT              3u
+#define WV_PROT_WARNING_UVP_MASK               0x1u
+#define WV_PROT_WARNING_OTP_SHIFT              4u
+#define WV_PROT_WARNING_OTP_MASK               0x1u
+
+#define WV_PROT_ALERT                          0x84Cu
+#define WV_PROT_ALERT_RESET                    0x00000000u
+#define WV_PROT_ALERT_ALERT_SHIFT              0u
+#define WV_PROT_ALERT_ALERT_MASK               0x1u
+
+#define WV_PROT_STAGE_PINS                     0x850u
+#define WV_PROT_STAGE_PINS_RESET               0x00000000u
+#define WV_PROT_STAGE_PINS_VALUE_SHIFT         0u
+#define WV_PROT_STAGE_PINS_VALUE_MASK          0xFFu
+
+/* action of kind k in PROT_ACTION */
+#define WV_PROT_ACTION_SHIFT(k)                (2u * (unsigned)(k))
+
+/* FAULT LOG, read only apart from LOG_CLEAR */
+#define WV_LOG_ENTRIES                         16u
+#define WV_LOG_ENTRY(i)                        (0x900u + 8u * (unsigned)(i))
+#define WV_LOG_STAMP(i)                        (0x904u + 8u * (unsigned)(i))
+#define WV_LOG_ENTRY_RESET                     0x00000000u
+#define WV_LOG_ENTRY_KIND_SHIFT                0u
+#define WV_LOG_ENTRY_KIND_MASK                 0xFu
+#define WV_LOG_ENTRY_PHASE_SHIFT               4u
+#define WV_LOG_ENTRY_PHASE_MASK                0x7u
+#define WV_LOG_ENTRY_VALID_SHIFT               7u
+#define WV_LOG_ENTRY_VALID_MASK                0x1u
+#define WV_LOG_ENTRY_VALUE_SHIFT               16u
+#define WV_LOG_ENTRY_VALUE_MASK                0xFFFFu
+
+#define WV_LOG_STATUS                          0x980u
+#define WV_LOG_STATUS_RESET                    0x00000000u
+#define WV_LOG_STATUS_COUNT_SHIFT              0u
+#define WV_LOG_STATUS_COUNT_MASK               0x1Fu
+#define WV_LOG_STATUS_OVERFLOW_SHIFT           8u
+#define WV_LOG_STATUS_OVERFLOW_MASK            0x1u
+
+#define WV_LOG_CLEAR                           0x984u
+#define WV_LOG_CLEAR_RESET                     0x00000000u
+#define WV_LOG_CLEAR_CLEAR_SHIFT               0u
+#define WV_LOG_CLEAR_CLEAR_MASK                0x1u
+
+#define WV_TIMESTAMP                           0x988u
+#define WV_TIMESTAMP_RESET                     0x00000000u
 
 #endif
