@@ -208,10 +208,14 @@ The sequence has four states, readable in ``PROT_STATUS.STATE``.
 
 Run moves to Stop on an event of a kind with an action, or when UVLO rises.
 Stop moves on once the DPWM reports that no phase is high. It goes to Hold
-when a Latch or Shutdown reason is set or UVLO is raised, and otherwise to
-Wait, or to Hold with a Latch reason when the retry count has reached
-``RETRY`` (``IRQ_STATUS.PROT_RETRY_LIMIT`` is set then). New events in Stop
-add their reasons and do not restart it.
+when a Latch or Shutdown reason is set, and to Wait when a Hiccup reason is
+set. When the retry count has already reached ``RETRY``, the Hiccup reason
+turns into a Latch reason and the state goes to Hold
+(``IRQ_STATUS.PROT_RETRY_LIMIT`` is set then). With UVLO as the only
+reason it goes to Hold. New events in Stop add their reasons and do not
+restart it. A Hiccup event in Wait or Hold adds no reason, because the
+outputs are already held. Its source is armed again at the return to Run,
+so a fault that persists raises a new event there.
 
 Wait counts ``WAIT`` times 256 clocks from its first clock (``WAIT`` of 0
 acts as 1). A Latch or Shutdown event during the wait moves it to Hold at
