@@ -1410,7 +1410,8 @@ Protection window
 ~~~~~~~~~~~~~~~~~
 
 Every protection register is direct and takes effect on the clock after
-the write. Words of the window not listed are unmapped. The protection note
+the write. The sticky bits are cleared through ``PROT_CLEAR``, which reads
+0, so a write whose ``pstrb`` leaves out a byte never clears the bits in it. Words of the window not listed are unmapped. The protection note
 gives the rules behind the fields. Voltage levels are distances from the
 reference in ADC LSB (0.5 mV). Current levels compare with the trimmed
 currents, temperature and Vin levels with the slow-channel averages
@@ -1572,6 +1573,20 @@ currents, temperature and Vin levels with the slow-channel averages
      - direct
      - Release every latched, shutdown and hiccup reason and the
        retry count, in Wait and Hold only. Reads 0.
+   * - 
+     - 
+     - ALERT [1]
+     - W1S
+     - 0
+     - direct
+     - Clear ``PROT_ALERT.ALERT``. Reads 0.
+   * - 
+     - 
+     - WARNING [2]
+     - W1S
+     - 0
+     - direct
+     - Clear every bit of ``PROT_WARNING``. Reads 0.
    * - 0x840
      - PROT_STATUS
      - STATE [1:0]
@@ -1652,44 +1667,44 @@ currents, temperature and Vin levels with the slow-channel averages
    * - 0x848
      - PROT_WARNING
      - PHASE_OC [0]
-     - W1C
+     - RO
      - 0
-     - direct
+     - 
      - A phase overcurrent warning rose.
    * - 
      - 
      - TOTAL_OC [1]
-     - W1C
+     - RO
      - 0
-     - direct
+     - 
      - A total overcurrent warning rose.
    * - 
      - 
      - OVP [2]
-     - W1C
+     - RO
      - 0
-     - direct
+     - 
      - An OVP warning rose.
    * - 
      - 
      - UVP [3]
-     - W1C
+     - RO
      - 0
-     - direct
+     - 
      - A UVP warning rose.
    * - 
      - 
      - OTP [4]
-     - W1C
+     - RO
      - 0
-     - direct
+     - 
      - An OTP warning rose.
    * - 0x84C
      - PROT_ALERT
      - ALERT [0]
-     - W1C
+     - RO
      - 0
-     - direct
+     - 
      - Set by every fault event and warning. ``alert_n`` is low
        while it is set.
    * - 0x850
@@ -1951,7 +1966,7 @@ follows.
    * - ``PROT_CLEAR`` against a fault event on the same clock
      - The clear acts first and the event's reason is then set, so the
        sequence stays in Hold or Wait for the new fault.
-   * - ``PROT_ALERT`` or ``PROT_WARNING`` clear against a set on the same clock
+   * - ``PROT_CLEAR.ALERT`` or ``PROT_CLEAR.WARNING`` against a set on the same clock
      - The set wins and the bit stays set.
    * - ENABLE write against a pending apply
      - Independent. ENABLE acts at once and the apply stays pending until

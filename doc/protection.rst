@@ -376,7 +376,9 @@ Interrupts
      - A hiccup fault turned into Latch at the retry limit.
 
 ``PROT_ALERT.ALERT`` is set by the same events as PROT_FAULT and
-PROT_WARNING and cleared by writing 1. A set on the clock of the write wins.
+PROT_WARNING and cleared by writing 1 to ``PROT_CLEAR.ALERT``. The bits of
+``PROT_WARNING`` are cleared by ``PROT_CLEAR.WARNING``. A set on the clock
+of the write wins.
 
 Reset state
 -----------

@@ -326,6 +326,60 @@ package wv_pkg;
     logic [StampW-1:0] stamp;
   } prot_log_t;
 
+  localparam int unsigned ProtKinds = 11;
+  localparam int unsigned ProtWarnKinds = 5;  // phase and total overcurrent, OVP, UVP, OTP
+  localparam int unsigned ProtVoltW = 12;  // OVP and UVP levels, ADC LSB
+  localparam int unsigned ProtPhaseW = 15;  // phase current level, 1/16 I-ADC LSB
+  localparam int unsigned ProtTotalW = 18;  // total current level, 1/16 I-ADC LSB
+  localparam int unsigned ProtOcCountW = 4;
+  localparam int unsigned ProtWaitW = 16;  // hiccup wait, 256 clocks per LSB
+  localparam int unsigned ProtWaitFracW = 8;
+  localparam int unsigned ProtRetryW = 4;
+  localparam int unsigned ProtDeglitchW = 8;
+
+  typedef enum logic [1:0] {
+    ProtRun  = 2'd0,
+    ProtStop = 2'd1,
+    ProtWait = 2'd2,
+    ProtHold = 2'd3
+  } prot_state_e;
+
+  typedef struct packed {
+    logic [ProtKinds-1:0] enable;
+    prot_action_e [ProtKinds-1:0] action;
+    logic [ProtWaitW-1:0] hiccup_wait;
+    logic [ProtRetryW-1:0] retry;
+    logic [ProtVoltW-1:0] ovp;
+    logic [ProtVoltW-1:0] uvp;
+    logic [ProtVoltW-1:0] ovp_warn;
+    logic [ProtVoltW-1:0] uvp_warn;
+    logic [ProtPhaseW-1:0] phase_oc;
+    logic [ProtPhaseW-1:0] phase_oc_warn;
+    logic [ProtTotalW-1:0] total_oc;
+    logic [ProtTotalW-1:0] total_oc_warn;
+    logic [ProtOcCountW-1:0] oc_count;
+    logic [SAdcW-1:0] temp_fault;
+    logic [SAdcW-1:0] temp_release;
+    logic [SAdcW-1:0] temp_warn;
+    logic [SAdcW-1:0] uvlo_rise;
+    logic [SAdcW-1:0] uvlo_fall;
+    logic [ProtDeglitchW-1:0] deglitch;
+  } prot_cfg_t;
+
+  // Sequence state that the register window shows
+  typedef struct packed {
+    prot_state_e state;
+    logic ovp_low;
+    logic block;
+    logic uvlo;
+    logic hiccup;
+    logic shutdown;
+    logic latch;
+    logic [ProtRetryW-1:0] retries;
+    prot_fault_e first_kind;
+    phase_t first_phase;
+  } prot_status_t;
+
   // REGISTER WINDOWS OF THE UNITS
   // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
   // of 64 words. Each window belongs to one unit's register block, which

@@ -498,6 +498,10 @@
 #define WV_PROT_CLEAR_RESET                    0x00000000u
 #define WV_PROT_CLEAR_CLEAR_SHIFT              0u
 #define WV_PROT_CLEAR_CLEAR_MASK               0x1u
+#define WV_PROT_CLEAR_ALERT_SHIFT              1u
+#define WV_PROT_CLEAR_ALERT_MASK               0x1u
+#define WV_PROT_CLEAR_WARNING_SHIFT            2u
+#define WV_PROT_CLEAR_WARNING_MASK             0x1u
 
 #define WV_PROT_STATUS                         0x840u
 #define WV_PROT_STATUS_RESET                   0x00000000u
