@@ -20,12 +20,16 @@ module wv_dpwm
     input  logic                             nlt_dpwm_force_off,
     input  logic                             phase_dpwm_diode,
     input  logic                             phase_dpwm_restart,
+    input  logic                             prot_dpwm_stop,
+    input  logic                             prot_dpwm_low,
+    input  logic                             prot_dpwm_block,
     output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
     output edge_t  [NumPhases-1:0]           dpwm_sense_active,
     output tick_t  [NumPhases-1:0]           dpwm_sense_last_ontime,
     output logic                             dpwm_edge_write,
     output logic   [NumPhases-1:0]           dpwm_sense_on_edge,
     output logic                             dpwm_rst_safe,
+    output logic                             dpwm_prot_safe,
     output logic   [         15:0]           dpwm_guard_corrections,
     output logic   [NumPhases-1:0]           dpwm_dist_high,
     output logic   [NumPhases-1:0]           pwm,
@@ -236,10 +240,14 @@ module wv_dpwm
 
   // OUTPUT STAGES
   logic stop;
+  logic hold_low;
   logic [NumPhases-1:0] stage_tri;
   logic [NumPhases-1:0] stage_correction;
 
-  assign stop = !switching || rst_req;
+  // After OVP every populated phase drives low instead of tri-state, except
+  // in the reset hold, whose safe report needs every phase tri-stated.
+  assign stop = !switching || rst_req || prot_dpwm_stop || prot_dpwm_block;
+  assign hold_low = prot_dpwm_low && !rst_req;
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_stage
     stage_state_e state_q;
@@ -365,15 +373,17 @@ module wv_dpwm
     end
 
     // tri-state after the slot would have begun, or at once when stopped
-    assign tri_event = (state_q == StageLow) && !on_event && low_done
+    assign tri_event = (state_q == StageLow) && !on_event && low_done && !(hold_low && populated)
                        && (stop || ((!populated || (plan.state == PhTri))
                                     && (since_on_q >= period_now)));
 
     // Diode emulation tri-states a phase one tick after its off edge, once
     // the fine edge has driven the pin low.
     logic diode_event;
+    logic low_event;
 
-    assign diode_event = (state_q == StageLow) && !on_event && phase_dpwm_diode;
+    assign diode_event = (state_q == StageLow) && !on_event && phase_dpwm_diode && !hold_low;
+    assign low_event   = (state_q == StageTri) && hold_low && populated;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -392,6 +402,8 @@ module wv_dpwm
           state_q <= StageLow;
         end else if (tri_event || diode_event) begin
           state_q <= StageTri;
+        end else if (low_event) begin
+          state_q <= StageLow;
         end
 
         if (on_event || off_event) begin
@@ -512,6 +524,14 @@ module wv_dpwm
       dpwm_rst_safe <= 1'b0;
     end else begin
       dpwm_rst_safe <= rst_req && (&stage_tri);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpwm_prot_safe <= 1'b0;
+    end else begin
+      dpwm_prot_safe <= prot_dpwm_stop && !(|dpwm_dist_high);
     end
   end
 

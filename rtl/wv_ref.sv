@@ -29,6 +29,7 @@ module wv_ref
     output logic                         ref_switching,
     output logic                         ref_soft_start,
     output logic                         ref_ramping,
+    output logic                         ref_prot_ramp_down,
     output logic                         ref_settled,
     output logic                         ref_target_clamped
 );
@@ -304,6 +305,7 @@ module wv_ref
   end
 
   assign ref_ramping = ramp_q != ramp_target;
+  assign ref_prot_ramp_down = ramp_q > ramp_target;
 
   // LOAD LINE
   // The current is split into a low and a high part so that neither

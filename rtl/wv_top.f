@@ -14,12 +14,19 @@ rtl/wv_dpwm.sv
 rtl/wv_nlt.sv
 rtl/wv_pwm_edge_cell.sv
 rtl/wv_phase.sv
+rtl/wv_prot.sv
+rtl/wv_prot_detect.sv
+rtl/wv_prot_log.sv
+rtl/wv_prot_pins.sv
+rtl/wv_prot_seq.sv
 rtl/wv_ref.sv
 rtl/wv_regs.sv
 rtl/wv_regs_cal.sv
+rtl/wv_regs_faultlog.sv
 rtl/wv_regs_bal.sv
 rtl/wv_regs_nlt.sv
 rtl/wv_regs_phase.sv
+rtl/wv_regs_prot.sv
 rtl/wv_reset_ctrl.sv
 rtl/wv_reset_sync.sv
 rtl/wv_sense.sv

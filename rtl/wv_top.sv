@@ -243,8 +243,9 @@ module wv_top
   // Switching enable is a direct control bit, not a staged field. It waits
   // for the first calibration unless software overrides the measured values.
   logic switch_enable;
+  logic prot_stop;
 
-  assign switch_enable = regs_cfg.enable & cal_switch_ready;
+  assign switch_enable = regs_cfg.enable & cal_switch_ready & ~prot_stop;
   assign run = switch_enable & tb_ready;
 
   wv_timebase u_timebase (
@@ -344,6 +345,7 @@ module wv_top
   logic ref_comp_preset;
   ontime_t ref_comp_preset_value;
   logic ref_settled;
+  logic ref_prot_ramp_down;
 
   wv_ref u_ref (
       .clk                     (clk),
@@ -366,6 +368,7 @@ module wv_top
       .ref_switching           (ref_switching),
       .ref_soft_start          (ref_soft_start),
       .ref_ramping             (ref_ramping),
+      .ref_prot_ramp_down      (ref_prot_ramp_down),
       .ref_settled             (ref_settled),
       .ref_target_clamped      (status.target_clamped)
   );
@@ -533,6 +536,10 @@ module wv_top
 
   // DPWM
   logic dpwm_edge_write;
+  logic prot_dpwm_stop;
+  logic prot_dpwm_low;
+  logic prot_dpwm_block;
+  logic dpwm_prot_safe;
 
   wv_dpwm u_dpwm (
       .clk                   (clk),
@@ -553,18 +560,66 @@ module wv_top
       .nlt_dpwm_force_off    (nlt_force_off),
       .phase_dpwm_diode      (phase_diode),
       .phase_dpwm_restart    (phase_restart),
+      .prot_dpwm_stop        (prot_dpwm_stop),
+      .prot_dpwm_low         (prot_dpwm_low),
+      .prot_dpwm_block       (prot_dpwm_block),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
       .dpwm_edge_write       (dpwm_edge_write),
       .dpwm_sense_on_edge    (dpwm_sense_on_edge),
       .dpwm_rst_safe         (dpwm_rst_safe),
+      .dpwm_prot_safe        (dpwm_prot_safe),
       .dpwm_guard_corrections(status.guard_corrections),
       .dpwm_dist_high        (dpwm_dist_high),
       .pwm                   (pwm),
       .pwm_oe                (pwm_oe),
       .stage_en              (stage_en),
       .fine_code             (fine_code)
+  );
+
+  // PROTECTION
+  prot_fault_e prot_fault_kind;
+  phase_t prot_fault_phase;
+  logic prot_telem_fault;
+  logic prot_telem_warning;
+
+  wv_prot u_prot (
+      .clk                     (clk),
+      .rst_n                   (core_rst_n),
+      .regs_ext_bus            (regs_ext_bus),
+      .prot_regs_rsp           (regs_ext_rsp[SlotProt]),
+      .log_regs_rsp            (regs_ext_rsp[SlotFaultLog]),
+      .prot_regs_irq           (ext_regs_irq_set[15:8]),
+      .regs_enable             (regs_cfg.enable),
+      .switching               (ref_switching),
+      .ref_soft_start          (ref_soft_start),
+      .ref_settled             (ref_settled),
+      .ref_prot_ramp_down      (ref_prot_ramp_down),
+      .sense_prot_vtok         (sense_nlt_vtok),
+      .ref_prot_reference      (ref_comp_reference),
+      .sense_prot_phase_current(sense_phase_current),
+      .sense_prot_total_current(sense_total_current),
+      .tb_count                (tb_count),
+      .tb_period_start         (tb_period_start),
+      .bal_prot_limit          (bal_prot_limit),
+      .sense_prot_vin          (sense_vin),
+      .sense_prot_temp         (sense_temp),
+      .sense_fault             (status.sense_fault),
+      .residue_error           (status.residue_error),
+      .cal_prot_fault          (cal_prot_fault),
+      .stage_fault_n           (stage_fault_n),
+      .dpwm_prot_safe          (dpwm_prot_safe),
+      .prot_stop               (prot_stop),
+      .prot_dpwm_stop          (prot_dpwm_stop),
+      .prot_dpwm_low           (prot_dpwm_low),
+      .prot_dpwm_block         (prot_dpwm_block),
+      .prot_fault_kind         (prot_fault_kind),
+      .prot_fault_phase        (prot_fault_phase),
+      .prot_telem_fault        (prot_telem_fault),
+      .prot_telem_warning      (prot_telem_warning),
+      .fault                   (fault),
+      .alert_n                 (alert_n)
   );
 
   // OBSERVED VALUES
@@ -597,26 +652,22 @@ module wv_top
 
   // UNITS NOT YET PRESENT
   // Register windows and interrupt bits of units not in this build
-  assign ext_regs_irq_set[23:8]      = '0;  // protection, telemetry
-  assign regs_ext_rsp[SlotProt]      = '0;
-  assign regs_ext_rsp[SlotFaultLog]  = '0;
+  assign ext_regs_irq_set[23:16]     = '0;  // telemetry
   assign regs_ext_rsp[SlotTelem]     = '0;
   assign regs_ext_rsp[SlotSpare]     = '0;
   assign ext_regs_irq_set[5:4]       = {phase_irq_diode, phase_irq_count};  // 13:12
 
-  // Protection owns the fault and alert lines and the stage-fault pins.
-  assign fault             = 1'b0;
-  assign alert_n           = 1'b1;
   assign power_good        = ref_switching & ref_settled;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // stage_fault_n and cal_prot_fault: consumed by protection
-  // bal_prot_limit: consumed by protection
+  // prot_telem_fault, prot_telem_warning, prot_fault_kind and
+  // prot_fault_phase: consumed by telemetry
   // nlt_over: testbench
   // dpwm_edge_write, sense_light_update: observation points for the testbench
   // dpwm_sense_on_edge: only phase 0 feeds the light-load average
   logic unused_inputs;
-  assign unused_inputs = ^{stage_fault_n, cal_prot_fault, dpwm_edge_write, bal_prot_limit,
+  assign unused_inputs = ^{prot_telem_fault, prot_telem_warning, prot_fault_kind,
+                           prot_fault_phase, dpwm_edge_write,
                            regs_ext_bus, nlt_over, sense_light_update,
                            dpwm_sense_on_edge[NumPhases-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
