@@ -158,7 +158,8 @@ Second review
      - Once OVP has acted the outputs stay low until OVP itself is cleared,
        whatever faults follow.
      - top_prot_ovp_priority (OVP on a shorted stage, then UVLO, the
-       stage's fault pin and UVP), prot_unit (OVP then a stage fault)
+       stage's fault pin and UVP), prot_directed (OVP, then a stage fault
+       and UVLO)
    * - An immediate phase add turns an active phase on twice within one
        period.
      - high

@@ -19,6 +19,8 @@ line.
               └──────► wv_bal (phase currents) ──► trims to wv_dist, limit cuts to wv_dpwm
  ring_out ──► wv_cal (replica ring windows, ring_en, ring_code) ──► scale and high time to wv_dist
  APB4 ──► wv_regs (staging copies, apply, status, irq, unit windows)   wv_reset_ctrl (rst_n hold, core reset)
+ stage_fault_n, V, I, Vin, temp ──► wv_prot (fault sequence, fault log) ──► stop to wv_timebase and wv_ref,
+                                     stop, low and block to wv_dpwm; fault, alert_n
 ```
 
 ## Features
@@ -67,10 +69,17 @@ line.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, a 64-word window for each unit, and a clock-aligned core reset
   that first lets every pulse finish its minimum on time.
+- Protection: phase and total overcurrent, the balance unit's limit events
+  over consecutive periods, OVP and UVP against the reference, OTP and input
+  UVLO with hysteresis, the eight stage-fault pins (synchronized and
+  deglitched), sense, residue and calibration faults, with warning levels.
+  Each source is reported only or acts by shutdown, hiccup with a retry
+  limit, or latch. Pulses end at their minimum on time, OVP holds every
+  phase low until it is released, and a 16-entry fault log keeps kind,
+  phase, value and timestamp. OVP and the stage-fault pins latch at reset.
 
-Not in this release: protection (fault and alert lines, stage-fault pins,
-fault log) and telemetry beyond the live values. Their ports are present
-and held inactive, as doc/interface.rst states.
+Not in this release: telemetry beyond the live values. `power_good`
+follows soft-start completion only, as doc/interface.rst states.
 
 ## Layout
 
@@ -153,6 +162,8 @@ customer's.
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
 | current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | N = 2 within 1.6% at every P; N = 3 to 8 up to 8.0% at P = 64, 7.0% at P = 100, 2.4% at P = 256 (unmet) | `test-top_bal_share_p64`, `_p100`, `_p256` |
+| stage-fault pin to the stop request at the DPWM, `DEGLITCH` D of 0, 1, 4 and 7 (D + 3 clocks in the protection note) | (none stated) | D + 3 clocks at each | `test-prot_directed` |
+| hiccup wait with `WAIT` of 2 (512 clocks in the protection note) | (none stated) | 512 clocks, every source | `test-prot_directed` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
@@ -241,7 +252,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   corners, hold slack and the gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: protection and full telemetry. `fault` is held low, `alert_n`
-  high, `stage_fault_n` is not read, and `power_good` follows soft-start
-  completion only. The calibration fault and the balance limit events are
-  formed for protection but nothing acts on them yet.
+- Not built: full telemetry. `power_good` follows soft-start completion
+  only, and the protection levels for telemetry (`prot_telem_fault`,
+  `prot_telem_warning`) are formed but not used yet.
+- The top-level protection tests are not written yet. Protection is tested
+  in its unit testbench (`test-prot_directed`, `test-prot_random`) against
+  a stand-in for the output stage.
