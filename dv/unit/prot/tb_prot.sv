@@ -747,6 +747,43 @@ module tb_prot;
     tidy(KindOtp);
   endtask
 
+  // DIRECTED: EVERY WARNING LEVEL, QUIET BELOW IT AND SET BETWEEN IT AND THE FAULT
+  task automatic test_warning_levels();
+    logic [31:0] word;
+    bit mapped;
+    int count;
+    bit overflow;
+    bus_write(WEnable, 32'h1f);
+    bus_write(WAction, 32'h0);
+    start_running();
+    clocks(40);
+    bus_read(WWarning, word, mapped);
+    check(word == 0 && alert_n && !telem_warning, $sformatf("warning at rest %h", word));
+    for (int kind = 0; kind < ProtWarnKinds; kind++) begin
+      @(negedge clk);
+      unique case (kind)
+        KindPhaseOc: phase_current[2] = cur_t'(PhaseLevel - 50);
+        KindTotalOc: total_current = cur_total_t'(TotalLevel - 100);
+        KindOvp: volt_value = Reference + (OvpLevel - 10) * 16;
+        KindUvp: volt_value = Reference - (UvpLevel - 10) * 16;
+        default: temp = SAdcW'(TempFault - 50);
+      endcase
+      clocks(40);
+      bus_read(WWarning, word, mapped);
+      check(word == 32'h1 << kind && !alert_n,
+            $sformatf("warning of kind %0d reads %h", kind, word));
+      log_count(count, overflow);
+      check(count == 0, $sformatf("warning of kind %0d logged a fault", kind));
+      quiet_inputs();
+      clocks(40);
+      bus_write(WClear, 32'h6);
+      clocks(2);
+      bus_read(WWarning, word, mapped);
+      check(word == 0 && alert_n, $sformatf("warning of kind %0d stays %h", kind, word));
+    end
+    tidy(KindOtp);
+  endtask
+
   // RANDOM: FAULTS, CLEARS AND RESETS UNDER SWITCHING
   // Only the checker's properties and the invariants below judge this part.
   task automatic test_random(input int rounds);
@@ -803,6 +840,7 @@ module tb_prot;
     test_retry_limit();
     test_uvp_mask();
     test_warnings();
+    test_warning_levels();
     test_random(200);
     $display("checks %0d errors %0d", checks, errors);
     if (errors == 0 && checks > 100) $display("RESULT PASS");

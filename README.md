@@ -165,6 +165,7 @@ customer's.
 | stage-fault pin to the stop request at the DPWM, `DEGLITCH` D of 0, 1, 4 and 7 (D + 3 clocks in the protection note) | (none stated) | D + 3 clocks at each | `test-prot_directed` |
 | hiccup wait with `WAIT` of 2 (512 clocks in the protection note) | (none stated) | 512 clocks, every source | `test-prot_directed` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
+| planted faults caught, the 3 protection rows added after that run | every row | 3 of 3 | `make mutants MUTANT_UNITS=prot` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
