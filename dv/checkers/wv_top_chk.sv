@@ -92,9 +92,9 @@ module wv_top_chk
       dist_dpwm_plan
   ) <= 1);
 
-  // OUTPUTS HELD IN THIS RELEASE
-  held_outputs :
-  assert property (@(posedge clk) disable iff (!started) !fault && alert_n);
+  // PROTECTION PINS IN RESET
+  protection_pins_in_reset :
+  assert property (@(posedge clk) disable iff (!started) !core_rst_n |-> !fault && alert_n);
 
 endmodule
 
