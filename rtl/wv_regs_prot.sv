@@ -44,13 +44,12 @@ module wv_regs_prot
 
   localparam int unsigned ActionBits = 2 * ProtKinds;
 
-  // OVP and stage faults latch at reset, every other source is off
+  // Stage faults latch at reset and OVP is reported only, every other source is off
   function automatic prot_cfg_t cfg_default();
     prot_cfg_t cfg;
     cfg                    = '0;
     cfg.enable[FaultOvp]   = 1'b1;
     cfg.enable[FaultStage] = 1'b1;
-    cfg.action[FaultOvp]   = ActLatch;
     cfg.action[FaultStage] = ActLatch;
     cfg.hiccup_wait        = ProtWaitW'(250);
     cfg.retry              = ProtRetryW'(3);

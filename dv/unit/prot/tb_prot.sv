@@ -373,7 +373,7 @@ module tb_prot;
     bus_read(WEnable, word, mapped);
     check(mapped && word == 32'h44, $sformatf("PROT_ENABLE reset %h", word));
     bus_read(WAction, word, mapped);
-    check(word == 32'h3030, $sformatf("PROT_ACTION reset %h", word));
+    check(word == 32'h3000, $sformatf("PROT_ACTION reset %h", word));
     bus_read(WHiccup, word, mapped);
     check(word == 32'h0003_00fa, $sformatf("PROT_HICCUP reset %h", word));
     bus_read(WVolt, word, mapped);

@@ -76,7 +76,8 @@ line.
   Each source is reported only or acts by shutdown, hiccup with a retry
   limit, or latch. Pulses end at their minimum on time, OVP holds every
   phase low until it is released, and a 16-entry fault log keeps kind,
-  phase, value and timestamp. OVP and the stage-fault pins latch at reset.
+  phase, value and timestamp. The stage-fault pins latch at reset, and OVP
+  is reported only until software gives it an action.
 
 Not in this release: telemetry beyond the live values. `power_good`
 follows soft-start completion only, as doc/interface.rst states.
