@@ -5,6 +5,7 @@ module wv_dpwm_chk
     input logic                                  clk,
     input logic                                  rst_n,
     input logic                                  rst_req,
+    input logic                                  prot_dpwm_low,
     input logic                                  tb_period_start,
     input logic                                  plan_valid,
     input logic   [          1:0]                pending_valid,
@@ -146,9 +147,10 @@ module wv_dpwm_chk
     // tri-state
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pwm_oe[n] |-> !pwm[n] && !pwm_mid[n]);
 
+    // After OVP a tri-stated phase is driven low without an on edge
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(
         pwm_oe[n]
-    ) && pwm_oe[n] |-> rose);
+    ) && pwm_oe[n] |-> rose || ($past(prot_dpwm_low) && !pwm[n]));
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         pwm_oe[n]
@@ -168,6 +170,7 @@ bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
     .clk             (clk),
     .rst_n           (rst_n),
     .rst_req         (rst_req),
+    .prot_dpwm_low   (prot_dpwm_low),
     .tb_period_start (tb_period_start),
     .plan_valid      (dist_dpwm_plan.valid),
     .pending_valid   (pending_valid_q),
