@@ -54,6 +54,7 @@ module tb_ref;
       .ref_switching           (switching),
       .ref_soft_start          (soft_start),
       .ref_ramping             (ramping),
+      .ref_prot_ramp_down      (),
       .ref_settled             (settled),
       .ref_target_clamped      (clamped)
   );
