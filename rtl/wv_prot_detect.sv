@@ -18,6 +18,9 @@ module wv_prot_detect
     input  count_t                                         tb_count,
     input  logic                                           tb_period_start,
     input  logic       [    NumPhases-1:0]                 bal_prot_limit,
+    input  logic                                           iadc_strobe,
+    input  logic                                           iadc_valid,
+    input  phase_t                                         iadc_phase,
     input  logic       [        SAdcW-1:0]                 sense_prot_vin,
     input  logic       [        SAdcW-1:0]                 sense_prot_temp,
     input  logic       [    NumPhases-1:0]                 pins_detect_fault,
@@ -108,6 +111,45 @@ module wv_prot_detect
     end
   end
 
+  // FRESH SAMPLES
+  // A phase counts only once it has a sample taken since switching started,
+  // because the current registers keep their values across a stop. The sense
+  // unit writes a phase two clocks after its strobe and the total two clocks
+  // later still, so the flags follow the same delays.
+  logic sample_q;
+  phase_t sample_phase_q;
+  logic [NumPhases-1:0] fresh_q;
+  logic [1:0] all_fresh_q;
+  logic all_fresh;
+
+  always_comb begin
+    all_fresh = 1'b1;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (count_t'(n) < tb_count) all_fresh = all_fresh && fresh_q[n];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_q       <= 1'b0;
+      sample_phase_q <= '0;
+      fresh_q        <= '0;
+      all_fresh_q    <= '0;
+    end else if (!switching) begin
+      sample_q       <= 1'b0;
+      sample_phase_q <= '0;
+      fresh_q        <= '0;
+      all_fresh_q    <= '0;
+    end else begin
+      sample_q       <= iadc_strobe && iadc_valid;
+      sample_phase_q <= iadc_phase;
+      if (sample_q) begin
+        fresh_q[sample_phase_q] <= 1'b1;
+      end
+      all_fresh_q <= {all_fresh_q[0], all_fresh};
+    end
+  end
+
   // CURRENT
   logic [NumPhases-1:0] phase_oc_q;
   logic [NumPhases-1:0] phase_warn_q;
@@ -126,17 +168,21 @@ module wv_prot_detect
       total_current_q <= '0;
     end else begin
       for (int n = 0; n < NumPhases; n++) begin
-        phase_oc_q[n] <= switching && (count_t'(n) < tb_count)
+        phase_oc_q[n] <= switching && fresh_q[n] && (count_t'(n) < tb_count)
                          && (sense_prot_phase_current[n] > $signed(
             {1'b0, cfg.phase_oc}
         ));
-        phase_warn_q[n] <= switching && (count_t'(n) < tb_count)
+        phase_warn_q[n] <= switching && fresh_q[n] && (count_t'(n) < tb_count)
                            && (sense_prot_phase_current[n] > $signed(
             {1'b0, cfg.phase_oc_warn}
         ));
       end
-      total_oc_q <= switching && (sense_prot_total_current > $signed({1'b0, cfg.total_oc}));
-      total_warn_q <= switching && (sense_prot_total_current > $signed({1'b0, cfg.total_oc_warn}));
+      total_oc_q <= switching && all_fresh_q[1] && (sense_prot_total_current > $signed(
+          {1'b0, cfg.total_oc}
+      ));
+      total_warn_q <= switching && all_fresh_q[1] && (sense_prot_total_current > $signed(
+          {1'b0, cfg.total_oc_warn}
+      ));
       phase_current_q <= sense_prot_phase_current;
       total_current_q <= sense_prot_total_current;
     end

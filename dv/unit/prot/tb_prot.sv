@@ -76,6 +76,10 @@ module tb_prot;
   cur_total_t total_current;
   logic period_start;
   logic [NumPhases-1:0] bal_limit;
+  logic iadc_strobe;
+  logic iadc_valid;
+  phase_t iadc_phase;
+  bit iadc_enable = 1'b1;
   logic [SAdcW-1:0] vin;
   logic [SAdcW-1:0] temp;
   logic sense_fault;
@@ -115,6 +119,9 @@ module tb_prot;
       .tb_count                (count_t'(8)),
       .tb_period_start         (period_start),
       .bal_prot_limit          (bal_limit),
+      .iadc_strobe             (iadc_strobe),
+      .iadc_valid              (iadc_valid),
+      .iadc_phase              (iadc_phase),
       .sense_prot_vin          (vin),
       .sense_prot_temp         (temp),
       .sense_fault             (sense_fault),
@@ -177,6 +184,9 @@ module tb_prot;
     period_tick <= (period_tick + 1) % 64;
     period_start <= period_tick == 0;
     vtok <= '0;
+    iadc_strobe <= switching && iadc_enable && (period_tick % 8 == 5);
+    iadc_valid <= 1'b1;
+    iadc_phase <= phase_t'(period_tick / 8);
     if (switching && (period_tick % 8 == 3)) begin
       vtok.valid <= 1'b1;
       vtok.tag.sample_ok <= 1'b1;
@@ -351,6 +361,8 @@ module tb_prot;
   task automatic tidy(input int kind);
     drop(kind);
     clocks(4);
+    // A clear is ignored in Stop
+    while (state_now() == StStop) clocks(1);
     if (state_now() != StRun) begin
       bus_write(WClear, 32'h7);
       @(negedge clk);
@@ -477,7 +489,7 @@ module tb_prot;
     set_actions(kind, action);
     bus_write(WStage, 32'd2);
     start_running();
-    clocks(8);
+    clocks(80);
     raise(kind, phase);
     if (kind == KindUvlo) begin
       wait_state(StHold, 400, {name, " hold"});
@@ -582,6 +594,29 @@ module tb_prot;
     clocks(3);
     check(!dpwm_low, "OVP low kept after the clear");
     tidy(KindStage);
+  endtask
+
+  // DIRECTED: A CURRENT SAMPLE FROM BEFORE A STOP NEVER TRIPS AFTER IT
+  task automatic test_stale_current();
+    bus_write(WEnable, (32'h1 << KindTotalOc) | (32'h1 << KindPhaseOc));
+    bus_write(WAction, (32'h3 << (2 * KindTotalOc)) | (32'h3 << (2 * KindPhaseOc)));
+    start_running();
+    clocks(80);
+    raise(KindTotalOc, 0);
+    raise(KindPhaseOc, 4);
+    wait_state(StHold, 200, "stale current hold");
+    @(negedge clk);
+    iadc_enable = 1'b0;
+    bus_write(WClear, 32'h1);
+    clocks(200);
+    check(state_now() == StRun, "a current sample from before the stop tripped again");
+    @(negedge clk);
+    iadc_enable = 1'b1;
+    wait_state(StStop, 100, "fresh current sample");
+    @(negedge clk);
+    drop(KindTotalOc);
+    drop(KindPhaseOc);
+    tidy(KindTotalOc);
   endtask
 
   // DIRECTED: SAME-CLOCK FAULTS AND LOG ORDER
@@ -834,6 +869,7 @@ module tb_prot;
       end
     end
     test_ovp_priority();
+    test_stale_current();
     test_same_clock();
     test_overflow();
     test_clear_meets_entry();
