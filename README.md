@@ -19,6 +19,8 @@ line.
               └──────► wv_bal (phase currents) ──► trims to wv_dist, limit cuts to wv_dpwm
  ring_out ──► wv_cal (replica ring windows, ring_en, ring_code) ──► scale and high time to wv_dist
  APB4 ──► wv_regs (staging copies, apply, status, irq, unit windows)   wv_reset_ctrl (rst_n hold, core reset)
+ stage_fault_n, V, I, Vin, temp ──► wv_prot (fault sequence, fault log) ──► stop to wv_timebase and wv_ref,
+                                     stop, low and block to wv_dpwm; fault, alert_n
 ```
 
 ## Features
@@ -67,10 +69,18 @@ line.
 - APB4 register file with staging copies applied at a period boundary by the
   loop token, a 64-word window for each unit, and a clock-aligned core reset
   that first lets every pulse finish its minimum on time.
+- Protection: phase and total overcurrent, the balance unit's limit events
+  over consecutive periods, OVP and UVP against the reference, OTP and input
+  UVLO with hysteresis, the eight stage-fault pins (synchronized and
+  deglitched), sense, residue and calibration faults, with warning levels.
+  Each source is reported only or acts by shutdown, hiccup with a retry
+  limit, or latch. Pulses end at their minimum on time, OVP holds every
+  phase low until it is released, and a 16-entry fault log keeps kind,
+  phase, value and timestamp. The stage-fault pins latch at reset, and OVP
+  is reported only until software gives it an action.
 
-Not in this release: protection (fault and alert lines, stage-fault pins,
-fault log) and telemetry beyond the live values. Their ports are present
-and held inactive, as doc/interface.rst states.
+Not in this release: telemetry beyond the live values. `power_good`
+follows soft-start completion only, as doc/interface.rst states.
 
 ## Layout
 
@@ -156,7 +166,10 @@ customer's.
 | current balance before and after N = 4 to 6 and 6 to 3 with load steps, P = 64 and 256 | within 2% | 1.66% worst | `test-top_bal_change` |
 | current balance with the chain bias of unequal subcycles, N = 5 and 7, Vin 5.5 V | within 2% | 0.88% and 0.92% | `test-top_bal_chain_bias` |
 | periods until the balance stays within 2% from the worst mismatch, N = 2 to 8, P = 64 | (none stated) | 256 at N = 7, 32 or fewer otherwise | `test-top_bal_converge` |
+| stage-fault pin to the stop request at the DPWM, `DEGLITCH` D of 0, 1, 4 and 7 (D + 3 clocks in the protection note) | (none stated) | D + 3 clocks at each | `test-prot_directed` |
+| hiccup wait with `WAIT` of 2 (512 clocks in the protection note) | (none stated) | 512 clocks, every source | `test-prot_directed` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
+| planted faults caught, the 3 protection rows added after that run | every row | 3 of 3 | `make mutants MUTANT_UNITS=prot` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
@@ -241,7 +254,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   corners, hold slack and the gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: protection and full telemetry. `fault` is held low, `alert_n`
-  high, `stage_fault_n` is not read, and `power_good` follows soft-start
-  completion only. The calibration fault and the balance limit events are
-  formed for protection but nothing acts on them yet.
+- Not built: full telemetry. `power_good` follows soft-start completion
+  only, and the protection levels for telemetry (`prot_telem_fault`,
+  `prot_telem_warning`) are formed but not used yet.
+- The top-level protection tests are not written yet. Protection is tested
+  in its unit testbench (`test-prot_directed`, `test-prot_random`) against
+  a stand-in for the output stage.
