@@ -173,4 +173,6 @@ Second review
      - Everything is reset from a clock-aligned core reset that asserts only
        after every phase is tri-stated. New on edges are blocked from the
        moment rst_n is seen low.
-     - regs_directed (hold sequence and bound), dpwm_random (rst_req in mid-pulse), top_reset, top_review_8
+     - regs_directed (hold sequence and bound), dpwm_random (rst_req in mid-pulse), top_reset, top_review_8,
+       top_short_reset (1- and 3-clock pulses in mid-switching),
+       top_short_reset_powerup (1-clock pulse at power-up from random state)

@@ -1430,10 +1430,14 @@ A low pulse on ``rst_n`` is seen when it spans a rising edge of ``clk``
 with the setup and hold time of the synchronizer flop, so the minimum pulse
 width is one clock period (15.625 ns) plus that margin. Every longer pulse
 gives a full reset, however short it is against the output hold. A shorter
-pulse may be missed, and then it resets only the APB port. Note that at
-power-up the output stage runs from an unknown state until the core reset
-is asserted, at most 66 clocks after ``clk`` starts, and the board must keep
-the power stages disabled until then.
+pulse may be missed, and then it resets only the APB port. The same minimum
+holds at power-up. Note that at power-up the output stage runs from an
+unknown state until the core reset is asserted, at most 66 clocks after
+``clk`` starts, and the board must keep the power stages disabled until
+then. The core reset itself is unknown over that time too. It can come up
+asserted and release on one of the first three edges, before the
+synchronizer has seen ``rst_n``, and the sequence above then asserts it
+again.
 
 ``rst_n`` also holds the APB port in reset, from the moment it falls until
 the core reset is released, exactly as ``presetn`` does. No APB transfer

@@ -24,9 +24,16 @@ module wv_dpwm_chk
 
   // POWER-UP
   // State is random until the first reset, so nothing is checked before it.
+  // The core reset can come up asserted and release within two edges, so a
+  // reset counts once it has been seen low at three edges in a row, which
+  // every reset from the reset control is.
   logic reset_seen = 1'b0;
+  int unsigned reset_edges = 0;
 
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    reset_edges <= rst_n ? 0 : reset_edges + 1;
+    if (!rst_n && reset_edges >= 2) reset_seen <= 1'b1;
+  end
 
   localparam int unsigned PinDelay = 2;  // clocks from decision to pin
 

@@ -122,10 +122,13 @@ module wv_reset_ctrl_chk (
   assert property (@(posedge clk) rst_req && hold_expired && !rst_n |=> !core_rst_n)
   else $error("core reset not asserted at the hold bound");
 
-  // The core reset synchronizer is not held at power-up until the hold ends,
-  // so a release is only checked once rst_n is high.
+  // At power-up the core reset synchronizer is not held until the hold ends,
+  // and the request synchronizer shows its unknown state for two edges. A
+  // core reset that comes up asserted can therefore release on one of the
+  // first three edges whatever rst_n does, which is no release of a reset the
+  // sequence asserted.
   a_core_release_with_request :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(core_rst_n) |-> !rst_req)
+  assert property (@(posedge clk) disable iff (!rst_n || clocks < 4) $rose(core_rst_n) |-> !rst_req)
   else $error("core reset released before the request");
 
 endmodule

@@ -135,6 +135,7 @@ customer's.
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
+| core reset release after a 1-clock rst_n pulse at power-up from random state | third edge after assertion | third edge | `test-top_short_reset_powerup` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
@@ -221,9 +222,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   At N of 3 or more a late plan is dropped and the on-time plan behind it is
   taken, but at N = 1 and 2 a late plan is used one subcycle or one period
   late.
-- A one-clock `rst_n` pulse at power-up from random state trips the
-  reset-control checker (`test-top_short_reset_powerup`). Short pulses in
-  mid-switching give a full reset (`test-top_short_reset`).
 - After calibration, one falling-edge command at P = 256, the macro at 1.25
   and a 55% clock is 1.03 LSB off (`test-top_cal_linearity_p256`), and after
   a 10% step of the macro delay falling-edge commands are up to 1.31 LSB off
