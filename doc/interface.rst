@@ -212,9 +212,16 @@ loop latency can reach 15 - L clocks, above the 12-clock target at L of 1
 and 2.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
-phase, at most one per clock. Results return in request order, each with its
-phase. The slow channel alternates Vin and temperature requests and averages
-each over ``2^SLOW_AVG_LOG2`` results.
+phase, at most one per clock. The ADC must sample on the rising edge of
+``clk`` that ends the clock in which ``iadc_req`` is high. A request that did
+not wait behind another phase's request is placed so that this edge falls m
+ticks after the phase's on edge at ``pwm``, with m = (off_tick + 1) >> 1 for
+a newest pulse whose off edge is planned and m = (on + 1) >> 1 for a pulse
+whose end is not yet planned, where on is the phase's previous on-time in
+whole ticks (0 read as 1 in both). The sample then lies within half a tick of
+the midpoint of the planned on-time. Results return in request order, each
+with its phase. The slow channel alternates Vin and temperature requests and
+averages each over ``2^SLOW_AVG_LOG2`` results.
 
 Fast command port
 ~~~~~~~~~~~~~~~~~

@@ -349,16 +349,24 @@ Current sampling
 ----------------
 
 Each active phase (n below ``tb_count``) is sampled once per pulse, at the
-midpoint of its on-time. In the clock where ``tb_sub_start`` is high, a phase
-starts a pulse when its plan for the new subcycle (``dpwm_sense_pending``) is
-On or Mod and its previous plan (``dpwm_sense_active``) is not On. The
-request goes ``m`` ticks after the subcycle start:
+midpoint of its on-time at the pin. In the clock where ``tb_sub_start`` is
+high (clock c0), a phase starts a pulse when its plan for the new subcycle
+(``dpwm_sense_pending``) is On or Mod and its previous plan
+(``dpwm_sense_active``) is not On. The on edge reaches ``pwm`` on the edge
+that starts clock c0 + 2, and the ADC samples on the edge that ends the
+clock of its request. The request is therefore placed in clock c0 + 1 + m,
+so that the sample falls ``m`` ticks after the on edge at the pin:
 
 * For a Mod plan (the newest pulse, whose length is planned),
   m = (off_tick + 1) >> 1.
-* For an On plan (a chained pulse, whose end is not yet planned),
-  m = (``dpwm_sense_last_ontime[n]`` + 1) >> 1.
+* For an On plan (a chained pulse, or one that stays on for the whole
+  subcycle, whose end is not yet planned), m = (``dpwm_sense_last_ontime[n]``
+  + 1) >> 1.
 * A value of 0 is raised to 1.
+
+The off edge follows the plan by the same two clocks, plus the falling-edge
+launch and the tap code, so a request that does not wait samples within half
+a tick of the midpoint of the planned on-time.
 
 The current ADC accepts one request per clock. Requests that fall due in the
 same clock wait in a pending set and go out one per clock, lowest phase

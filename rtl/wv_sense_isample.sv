@@ -57,8 +57,9 @@ module wv_sense_isample
   end
 
   // MIDPOINT TIMERS
-  // A timer loaded with m - 1 at the subcycle start falls due in the clock
-  // before the request, because the request leaves through a register.
+  // The on edge reaches the pin two clocks after the subcycle start, and the
+  // ADC samples on the edge that ends the request clock. A timer loaded with m
+  // at the start falls due m clocks later, and the request register adds one.
   logic  [NumPhases-1:0] pulse_start;
   tick_t [NumPhases-1:0] midpoint;
   tick_t [NumPhases-1:0] timer_q;
@@ -76,8 +77,7 @@ module wv_sense_isample
         half = ({1'b0, dpwm_sense_last_ontime[n]} + (TickW + 1)'(1)) >> 1;
       end
       midpoint[n] = (half == '0) ? tick_t'(1) : tick_t'(half);
-      request_due[n] = (armed_q[n] && timer_q[n] == tick_t'(1))
-                     || (pulse_start[n] && midpoint[n] == tick_t'(1));
+      request_due[n] = armed_q[n] && (timer_q[n] == tick_t'(1));
     end
   end
 
@@ -90,8 +90,8 @@ module wv_sense_isample
         if (!run) begin
           armed_q[n] <= 1'b0;
         end else if (pulse_start[n]) begin
-          armed_q[n] <= midpoint[n] != tick_t'(1);
-          timer_q[n] <= midpoint[n] - tick_t'(1);
+          armed_q[n] <= 1'b1;
+          timer_q[n] <= midpoint[n];
         end else if (armed_q[n]) begin
           armed_q[n] <= timer_q[n] != tick_t'(1);
           timer_q[n] <= timer_q[n] - tick_t'(1);

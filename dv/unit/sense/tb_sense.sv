@@ -576,6 +576,15 @@ module tb_sense;
   int ref_i_unblanked;
   int i_requests;
   int i_short_pulses;  // requests of pulses under four ticks
+  int i_on_pin[Ring][NumPhases];  // by due clock, clock that begins with the pin on edge
+  int i_ontime_x2[Ring][NumPhases];  // by due clock, on-time at the pin in half ticks
+  int i_midpoint_checks;
+
+  // Pin and ADC timing of the specification. The on edge reaches the pin at
+  // the start of the second clock after the subcycle-start clock, and the ADC
+  // samples on the edge that ends the clock of its request.
+  localparam int PinOnDelay = 2;
+  localparam int SampleDelay = 1;
   bit last_istrobe;
   int last_iphase;
   int last_idata;
@@ -894,6 +903,10 @@ module tb_sense;
       token_due[i] = 1'b0;
       i_expect_req[i] = 1'b0;
       i_due_at[i] = 8'd0;
+      for (int n = 0; n < NumPhases; n++) begin
+        i_on_pin[i][n] = 0;
+        i_ontime_x2[i][n] = 0;
+      end
       last_close_log[i] = -100;
       last_request_log[i] = -100;
       out_log[i] = 1'b0;
@@ -1135,6 +1148,7 @@ module tb_sense;
 
   task automatic monitor_i();
     logic [NumPhases-1:0] want;
+    logic [NumPhases-1:0] waited;
     int count;
     count = legal(int'(tb_count));
 
@@ -1144,11 +1158,23 @@ module tb_sense;
         if ((pending[n].state == PhOn || pending[n].state == PhMod) && active[n].state != PhOn)
         begin
           int half;
+          int request_at;
+          int on_pin;
+          int ontime_x2;
           half = pending[n].state == PhMod ? (int'(pending[n].off_tick) + 1) / 2
                                            : (int'(last_ontime[n]) + 1) / 2;
           if (half < 1) half = 1;
+          on_pin = cyc + PinOnDelay;
+          ontime_x2 = pending[n].state == PhMod
+                      ? 2 * int'(pending[n].off_tick) + int'(pending[n].falling)
+                      : 2 * int'(last_ontime[n]);
+
+          // the sample edge is half the on-time after the pin on edge
+          request_at = on_pin + half - SampleDelay;
           for (int d = 1; d < 512; d++) i_due_at[(cyc+d)%Ring][n] = 1'b0;
-          i_due_at[(cyc+half-1)%Ring][n] = 1'b1;
+          i_due_at[(request_at-1)%Ring][n] = 1'b1;
+          i_on_pin[(request_at-1)%Ring][n] = on_pin;
+          i_ontime_x2[(request_at-1)%Ring][n] = ontime_x2;
           if (i_check && pending[n].state == PhMod && pending[n].off_tick < 4) i_short_pulses++;
         end
       end
@@ -1162,9 +1188,20 @@ module tb_sense;
       for (int d = 1; d < 512; d++) i_due_at[(cyc+d)%Ring] = '0;
     end
     if ($countones(want) > 1 && i_check) stat_collisions++;
+    for (int n = 0; n < NumPhases; n++) waited[n] = i_waiting[n];
     for (int n = 0; n < NumPhases; n++) i_waiting[n] = want[n];
     for (int n = 0; n < NumPhases; n++) begin
       if (want[n]) begin
+        // A request that did not wait samples within half a tick of the
+        // midpoint of its on-time at the pin.
+        if (i_check && !waited[n] && i_ontime_x2[cyc%Ring][n] >= 2) begin
+          int offset_x4;
+          offset_x4 = 4 * (cyc + 1 + SampleDelay - i_on_pin[cyc%Ring][n])
+                      - i_ontime_x2[cyc%Ring][n];
+          i_midpoint_checks++;
+          check(offset_x4 >= -2 && offset_x4 <= 2, $sformatf(
+                "phase %0d sampled %0.2f ticks from its pin midpoint", n, real'(offset_x4) / 4.0));
+        end
         i_waiting[n] = 1'b0;
         i_expect_req[(cyc+1)%Ring] = 1'b1;
         i_expect_phase[(cyc+1)%Ring] = n;
@@ -1697,6 +1734,7 @@ module tb_sense;
     slow_averages = 0;
     i_requests = 0;
     i_short_pulses = 0;
+    i_midpoint_checks = 0;
     slow_last_strobe = -1000;
     learn_freeze = 1'b0;
     apply_kick = 1'b0;
@@ -1734,8 +1772,9 @@ module tb_sense;
         "%s: %0d tokens after a miss without a wait (%0d at latency 1 and 2), %0d waits after an early strobe",
         test_name, stat_after_miss, stat_after_miss_short, stat_waits_early);
     $display(
-        "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked), %0d slow averages",
-        test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, slow_averages);
+        "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint), %0d slow averages",
+        test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, i_midpoint_checks,
+        slow_averages);
     case (test_name)
       "sched": check(stat_requests > 1500, "too few V requests");
       "blank": check(stat_early > 50 && ref_unblanked > 5, "blanking not exercised");
@@ -1746,8 +1785,8 @@ module tb_sense;
             "misses at short latencies not exercised");
       "ripple": check(stat_tokens_ok > 500, "too few ripple samples");
       "current":
-      check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10,
-            "currents not exercised");
+      check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10
+            && i_midpoint_checks > 400, "currents not exercised");
       "slow": check(slow_averages > 20, "too few slow averages");
       "apply":
       check(stat_marks >= 12 && stat_deferred_arms >= 3 && stat_deferred_arms < stat_marks,
