@@ -464,21 +464,29 @@ Light-load current
 ~~~~~~~~~~~~~~~~~~
 
 At each on edge of phase 0 the previous pulse of phase 0 gives its average
-current. ``i_mid`` is the latest trimmed current of phase 0, ``off_tick`` and
-``falling`` come from the pulse's plan (the active plan of phase 0 on the
-clock after its on edge), ``T`` is the tick count from the
-previous on edge to this one (at most 4095), ``vin`` the averaged Vin code
-and ``v`` the latest trimmed V sample::
+current. ``i_s`` is the latest trimmed current of phase 0, sampled ``m``
+ticks after that pulse's on edge. ``off_tick``, ``falling`` and ``code`` come
+from the pulse's plan (the active plan of phase 0 on the clock after its on
+edge), ``T`` is the tick count from the previous on edge to this one (at most
+4095), ``vin`` the averaged Vin code and ``v`` the latest trimmed V sample::
 
-   ton2  = (off_tick << 1) + falling           half ticks, Mod plan
-   num   = ton2 * vin * 64
+   ton8  = (off_tick << 3) + (falling << 2) + ((code * 3) >> 4)    1/8 tick
+   m     = max(1, (off_tick + 1) >> 1)
+   num   = ton8 * vin * 16
    den   = clamp(v, 16, 65535) * T
-   ratio = (num >= den) ? 2^14 : (num << 14) / den       (floor)
-   avg   = (max(i_mid, 0) * ratio + 2^13) >> 14
+   ratio = (num << 14) / den                                     (floor)
+   scale = (ton8 << 14) / (32 * m)                               (floor)
+   mid   = (min(max(i_s, 0), 32767) * ratio + 2^13) >> 14
+   avg   = min(32767, (mid * scale + 2^12) >> 13)
 
-A pulse whose plan was On gives ``avg = max(i_mid, 0)``. When 4095 ticks
-pass with no on edge, ``avg`` becomes zero. The division is a restoring
-divider of 14 quotient bits, one per clock.
+``ratio`` is t_on * Vin / (Vout * T) and ``scale`` is t_on / (4 m), so
+``avg`` is the sample scaled to the midpoint of a ramp that starts at zero,
+times the conduction ratio. The tap code counts at its nominal 1/42 tick and
+a falling-edge launch as half a tick. When ``num >= den`` the conduction is
+continuous and ``avg = min(max(i_s, 0), 32767)``, and a pulse whose plan was
+On gives the same. When 4095 ticks pass with no on edge, ``avg`` becomes
+zero. Both divisions are restoring dividers of 14 quotient bits, one per
+clock, run side by side.
 
 DPWM and the delay line
 -----------------------

@@ -390,9 +390,20 @@ Currents are zero after reset.
 ``tb_count``, three clocks after the last change. ``sense_current_update`` is
 high for one clock when the total changes.
 
-The diode-emulation conversion of the midpoint current to an average belongs
-to light-load operation, which is not part of this release. The front end
-reports the midpoint current in every mode.
+Light-load average
+------------------
+
+``wv_sense_light`` rebuilds the average current of phase 0 in
+discontinuous conduction, once per pulse, at the next on edge. The
+arithmetic is in the microarchitecture notes (Light-load current). The
+sample of phase 0 lies m ticks after its on edge (above), up to half a tick
+off the midpoint, so it is first scaled by t_on / (2 m) to the midpoint of a
+ramp that starts at zero, then multiplied by the conduction ratio
+t_on * Vin / (Vout * T). The two divisions run side by side in restoring
+dividers, and ``sense_light_update`` is high 19 clocks after the clock in
+which ``dpwm_sense_on_edge`` of phase 0 is high. While
+the phase manager reports diode emulation at N = 1, the average replaces the
+midpoint sum on ``sense_total_current`` and ``sense_current_update``.
 
 Slow channel
 ------------

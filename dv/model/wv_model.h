@@ -67,8 +67,9 @@ void wvm_phase_restart(void);
 int wvm_phase_period(int current, int count, int decide);
 int wvm_phase_level(void);
 int wvm_phase_target(void);
-int wvm_light_average(int i_mid, int off_tick, int falling, int plan_on, int between, int vin,
-                      int volt);
+// Light-load average from the current sampled at ((off_tick + 1) >> 1) ticks
+int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
+                      int vin, int volt);
 
 #ifdef __cplusplus
 }

@@ -121,15 +121,24 @@ int wvm_phase_period(int current, int count, int decide) {
   return target;
 }
 
-// Light-load average of one pulse, 1/16 I-ADC LSB
-int wvm_light_average(int i_mid, int off_tick, int falling, int plan_on, int between, int vin,
-                      int volt) {
-  int64_t mid = i_mid > 0 ? i_mid : 0;
-  if (plan_on) return (int)mid;
-  int64_t half_ticks = ((int64_t)off_tick << 1) + falling;
-  int64_t num = half_ticks * vin * 64;
+// Light-load average of one pulse, 1/16 I-ADC LSB. The on-time is counted in
+// 1/8 tick with the tap code at 3/16 of 1/8 tick. The sample taken m ticks
+// after the on edge is scaled to the midpoint by t_on / (2 m).
+int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
+                      int vin, int volt) {
+  int64_t sample = i_sample > 0 ? i_sample : 0;
+  if (sample > 32767) sample = 32767;
+  if (plan_on) return (int)sample;
+  int64_t ontime = ((int64_t)off_tick << 3) + ((int64_t)falling << 2) + ((code * 3) >> 4);
+  int64_t num = ontime * vin * 16;
   int64_t v = volt < 16 ? 16 : volt > 65535 ? 65535 : volt;
   int64_t den = v * between;
-  int64_t ratio = num >= den ? 16384 : (num << 14) / den;
-  return (int)((mid * ratio + 8192) >> 14);
+  if (num >= den) return (int)sample;
+  int64_t ratio = (num << 14) / den;
+  int64_t offset = (off_tick + 1) >> 1;
+  if (offset < 1) offset = 1;
+  int64_t scale = (ontime << 14) / (32 * offset);
+  int64_t conducted = (sample * ratio + 8192) >> 14;
+  int64_t rebuilt = (conducted * scale + 4096) >> 13;
+  return (int)(rebuilt > 32767 ? 32767 : rebuilt);
 }

@@ -100,9 +100,10 @@ import "DPI-C" function int wvm_phase_period(
 import "DPI-C" function int wvm_phase_level();
 import "DPI-C" function int wvm_phase_target();
 import "DPI-C" function int wvm_light_average(
-  input int i_mid,
+  input int i_sample,
   input int off_tick,
   input int falling,
+  input int code,
   input int plan_on,
   input int between,
   input int vin,
@@ -517,7 +518,9 @@ task automatic phase_light_current(input int period, input real amps);
   real block_mean;
   real bound;
   int waited;
+  int rises;
   phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, 1'b1, 16);
+  stage_diode_emulation(1'b1);
   power.wvp_set_load(1.0);
   ticks(40000);
   power.wvp_ramp_load(amps, 64.0 * period);
@@ -538,9 +541,11 @@ task automatic phase_light_current(input int period, input real amps);
   ph_light_ticks = 0.0;
   ph_light_count = 0;
   waited = 0;
-  while (power.pulse_rises[0] < 16 && waited < 400 * period) begin
+  rises = 0;
+  while (rises < 16 && waited < 400 * period) begin
     ticks(1);
     waited++;
+    if (pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) rises++;
   end
   plant_mean = power.wvp_stats_phase_mean(0);
   ticks(40);
@@ -552,6 +557,7 @@ task automatic phase_light_current(input int period, input real amps);
           block_mean - plant_mean, bound,
           ph_light_count == 16 && block_mean - plant_mean <= bound &&
           plant_mean - block_mean <= bound);
+  stage_diode_emulation(1'b0);
 endtask
 
 // SOFT START INTO A PRE-BIAS WITH DIODE EMULATION HELD
