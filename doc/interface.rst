@@ -1107,7 +1107,7 @@ phase manager and light load notes give the rules behind the fields.
      - RW
      - 16
      - direct
-     - Consecutive period starts a comparison must hold before a decision (0 acts as 1).
+     - Consecutive period starts a comparison must hold before an N decision or a diode-emulation entry or exit (0 acts as 1).
    * - 
      - 
      - FILTER_SHIFT [19:16]

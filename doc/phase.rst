@@ -134,10 +134,16 @@ force is 1 and the filtered level is low. It is decided at every period
 start, from the level of the previous update and the N in force from that
 start:
 
-* enter when N is 1 and ``level < DIODE_ENTER``;
-* leave when N is above 1 or ``level > DIODE_EXIT``.
+* enter when N is 1 and ``level < DIODE_ENTER`` at ``DWELL`` consecutive
+  period starts;
+* leave when ``level > DIODE_EXIT`` at ``DWELL`` consecutive period starts,
+  or at once when N is above 1.
 
-``DIODE_EXIT`` above ``DIODE_ENTER`` is the hysteresis. An N change or a
+A ``DWELL`` of 0 acts as 1, so the change then comes at the first period
+start that sees the level past its threshold. ``DIODE_EXIT`` above
+``DIODE_ENTER`` is the hysteresis. The dwell is there because a mode change
+is a load step for the loop, and the recovery from it can carry the level
+back across the other threshold for a few periods. An N change or a
 restart to N above 1 therefore ends diode emulation at the boundary where it
 takes effect. While diode emulation is on, a phase drives low at its off
 edge as usual, with its fine code, and is tri-stated on the next tick. It

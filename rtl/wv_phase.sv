@@ -203,19 +203,35 @@ module wv_phase
   assign phase_restart_count = populated_q;
 
   // DIODE EMULATION
+  // Entry and exit wait for the level to stay past its threshold at the
+  // dwell's count of period starts, as N changes do. A mode change is itself
+  // a load step for the loop, and without the wait its recovery can swing
+  // the level back across the other threshold.
   logic light_q;
   logic light_next;
+  logic [DwellW-1:0] light_dwell_q;
+  logic [DwellW-1:0] light_dwell_next;
 
   assign light_next = light_q ? (compare_t'(phase_level) <= compare_t'({1'b0, cfg_phase.diode_exit}))
                               : (compare_t'(phase_level) < compare_t'({1'b0, cfg_phase.diode_enter}));
+  assign light_dwell_next = light_dwell_q + DwellW'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      light_q <= 1'b0;
+      light_q       <= 1'b0;
+      light_dwell_q <= '0;
     end else if (!cfg_phase.diode || !switching || (tb_count != count_t'(1))) begin
-      light_q <= 1'b0;
+      light_q       <= 1'b0;
+      light_dwell_q <= '0;
     end else if (tb_period_start) begin
-      light_q <= light_next;
+      if (light_next == light_q) begin
+        light_dwell_q <= '0;
+      end else if (light_dwell_next >= dwell_need) begin
+        light_q       <= light_next;
+        light_dwell_q <= '0;
+      end else begin
+        light_dwell_q <= light_dwell_next;
+      end
     end
   end
 

@@ -128,6 +128,7 @@ module tb_phase;
   bit m_dwell_up;
   bit m_evaluate;
   bit m_light;
+  int m_light_dwell;
   bit m_restart;
   int m_populated;
   int m_last_count;
@@ -169,10 +170,20 @@ module tb_phase;
     take_down = decide && settled && !up && down && next_dwell >= need;
     request = undershoot && switching && cfg_phase.undershoot_add && n < hi;
 
-    // diode emulation, before the filter moves
-    if (!cfg_phase.diode || !switching || n != 1) m_light = 0;
-    else if (period_start) m_light = m_light ? (level <= longint'(cfg_phase.diode_exit))
-                                             : (level < longint'(cfg_phase.diode_enter));
+    // diode emulation, before the filter moves, after the dwell
+    if (!cfg_phase.diode || !switching || n != 1) begin
+      m_light = 0;
+      m_light_dwell = 0;
+    end else if (period_start) begin
+      bit want;
+      want = m_light ? (level <= longint'(cfg_phase.diode_exit))
+                     : (level < longint'(cfg_phase.diode_enter));
+      if (want == m_light) m_light_dwell = 0;
+      else if (m_light_dwell + 1 >= need) begin
+        m_light = want;
+        m_light_dwell = 0;
+      end else m_light_dwell++;
+    end
 
     if (take_up) m_adds++;
     if (take_down) m_sheds++;
@@ -377,6 +388,7 @@ module tb_phase;
     m_dwell_up = 0;
     m_evaluate = 0;
     m_light = 0;
+    m_light_dwell = 0;
     m_restart = 0;
     m_populated = 8;
     m_last_count = 1;
@@ -524,6 +536,7 @@ module tb_phase;
     m_dwell = 0;
     m_evaluate = 0;
     m_light = 0;
+    m_light_dwell = 0;
     m_restart = 0;
     m_populated = 8;
     m_last_count = 1;
