@@ -95,10 +95,16 @@ First review
    * - Current reconstruction at light load reads the turn-on edge or the
        midpoint instead of the average.
      - medium
-     - Newest Mod pulses are sampled at half their planned length. The
-       diode-emulation average is rebuilt from the midpoint.
-     - sense_current (midpoint sampling), top_phase (diode-emulation average
-       against the plant at P = 64 and 256), top_phase_light_current
+     - Newest Mod pulses are sampled at half their planned length, counted
+       from the on edge at the pin. The diode-emulation average is rebuilt
+       as I_mid * t_on * Vin / (Vout * T), with the sample scaled to the
+       midpoint of a ramp from zero and t_on taken with its tap code.
+       Diode-emulation entry and exit wait for the dwell.
+     - sense_current (every request that did not wait within half a tick of
+       the pin midpoint), top_phase (diode-emulation average against the
+       plant at P = 64 and 256), top_phase_light_current (1 and 4.5 A at
+       P = 256, 1 A at P = 64, diode emulation held at 4.5 A), phase_random
+       (entry and exit against the cycle model)
    * - The comb held forced samples at event release, and an N change
        refilled it with the compensator output.
      - medium

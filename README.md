@@ -124,7 +124,8 @@ customer's.
 | mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.67 mV and 0.54 mV at N = 2, P = 64, Vin 10.8 and 13.2 V, without the ripple table (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
 | mean Vout after a restart at N = 1, P = 256, without the ripple table | within 0.5 mV | 3.4 mV (unmet) | `test-top_reset`, `test-top_review_8` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.9 to 2.6 mV (unmet) | `test-top_loadline` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.15 to 0.40 mV at five points, 0.71 and 0.67 mV at N = 4, 8 A and N = 8, 16 A (unmet) | `test-top_loadline` |
+| light-load average against the plant's mean inductor current, diode emulation at N = 1, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.021 A worst, diode emulation held at 4.5 A | `test-top_phase_light_current` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.89 LSB worst | `test-top_cal_linearity_p64` |
@@ -153,7 +154,7 @@ customer's.
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
-| current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | N = 2 within 1.6% at every P; N = 3 to 8 up to 8.0% at P = 64, 7.0% at P = 100, 2.4% at P = 256 (unmet) | `test-top_bal_share_p64`, `_p100`, `_p256` |
+| current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | N = 2 within 1.6% at every P; N = 3 to 8 up to 8.0% at P = 64, 7.0% at P = 100 (before the current sampling moved to the pin midpoint, not rerun), 2.8% at P = 256 (unmet) | `test-top_bal_share_p64`, `_p100`, `_p256` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
@@ -186,15 +187,12 @@ Failing tests stay in the suite and are listed, with their reasons, in
   zero-error bin, which leaves the mean up to 0.67 mV low
   (`test-top_regulation_vin`) and 0.93 mV low after transient events
   (`test-top_transient`).
-- Each phase current is sampled one tick before the midpoint of its pulse at
-  the pins, because the request counts from the timebase subcycle start and
-  the pins follow two clocks later. The total current reads low and the load
-  line leaves Vout 0.9 to 2.6 mV high (`test-top_loadline`). Issuing the
-  request one clock later brought the load-line error to 0.67 to 0.71 mV but
-  broke the light-load average, so it is not in this version.
-- The light-load average is off by 0.37 A at 1 A and 2.4 A at 1.5 A
-  (P = 256), and diode emulation is not always entered or held
-  (`test-top_phase`, `test-top_phase_light_current`).
+- The current ADC samples on a whole tick, so a phase current is read up to
+  half a tick from the midpoint of its pulse at the pin, which at P = 64 is
+  up to 0.58 A per phase in continuous conduction. In the load-line case the
+  total reads 0.47 A low at N = 4 and 1.1 A low at N = 8, and the case runs
+  without the ripple table, so Vout sits 0.71 and 0.67 mV above the
+  reference minus the load line there (`test-top_loadline`).
 - After a grid restart from a real undershoot event, plans are written into
   a full DPWM pending queue, and at one restart lead a phase turns on
   7 clocks after a subcycle start (`test-top_phase_undershoot_n1`,
@@ -210,7 +208,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
   the chain bias at N = 5 and 7 drives a phase below the current ADC's range
   (`test-top_bal_share_p64`, `_p100`, `_p256`, `test-top_bal_change`,
   `test-top_bal_chain_bias`). One fine LSB of trim moves a phase current by
-  about 0.7 A at P = 64.
+  about 0.7 A at P = 64. Since the current request moved to the pin
+  midpoint, each phase is read up to half a tick from its midpoint by an
+  amount that differs between phases, and at P = 256 the balance went from
+  2.4% to 2.8% worst (`test-top_bal_share_p256`).
 - With the reset V_TIMING a token closed by its time-out has its plan
   written after its own subcycle has started at N = 3, P = 100 and N = 1,
   P = 256, so that subcycle gets no pulse (`test-top_strobe_timeout`). A
