@@ -501,7 +501,9 @@ note. Every test runs with random initial state and a cycle watchdog.
        table must remove, and with learning frozen
    * - sense_current
      - midpoint requests for newest and chained pulses at every N and P, the
-       3.7-tick pulse at P = 64, requests that collide, invalid results
+       3.7-tick pulse at P = 64, requests that collide, invalid results, and
+       every request that did not wait sampled within half a tick of the
+       on-time midpoint at the pin
    * - sense_slow
      - slow-channel averages over 1 to 8 samples with missing, invalid and
        wrong-channel strobes
