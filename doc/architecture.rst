@@ -468,18 +468,19 @@ current. ``i_s`` is the latest trimmed current of phase 0, sampled ``m``
 ticks after that pulse's on edge. ``off_tick``, ``falling`` and ``code`` come
 from the pulse's plan (the active plan of phase 0 on the clock after its on
 edge), ``T`` is the tick count from the previous on edge to this one (at most
-4095), ``vin`` the averaged Vin code and ``v`` the latest trimmed V sample::
+4095), ``vin`` the averaged Vin code, ``d`` the stage's freewheel drop
+(``PH_DIODE_DROP``, Vin code) and ``v`` the latest trimmed V sample::
 
    ton8  = (off_tick << 3) + (falling << 2) + ((code * 3) >> 4)    1/8 tick
    m     = max(1, (off_tick + 1) >> 1)
-   num   = ton8 * vin * 16
-   den   = clamp(v, 16, 65535) * T
+   num   = ton8 * (vin + d) * 16
+   den   = (clamp(v, 16, 65535) + (d << 7)) * T
    ratio = (num << 14) / den                                     (floor)
    scale = (ton8 << 14) / (32 * m)                               (floor)
    mid   = (min(max(i_s, 0), 32767) * ratio + 2^13) >> 14
    avg   = min(32767, (mid * scale + 2^12) >> 13)
 
-``ratio`` is t_on * Vin / (Vout * T) and ``scale`` is t_on / (4 m), so
+``ratio`` is t_on * (Vin + Vd) / ((Vout + Vd) * T) and ``scale`` is t_on / (4 m), so
 ``avg`` is the sample scaled to the midpoint of a ramp that starts at zero,
 times the conduction ratio. The tap code counts at its nominal 1/42 tick and
 a falling-edge launch as half a tick. When ``num >= den`` the conduction is

@@ -163,12 +163,14 @@ once per pulse, at its next on edge, from the current sampled near the
 midpoint of the pulse, its planned on-time, Vin, Vout and the time T between
 the two on edges. The sample lies up to half a tick off the midpoint, and it
 is first scaled to the midpoint as a ramp from zero. The formula is given
-under Bit-exact arithmetic in the microarchitecture notes. It holds for a
-power stage whose diode emulation conducts through its low-side FET until
-the current reaches zero. A stage that freewheels through a body diode drop
-Vd shortens the fall, and the rule then reads high by the factor
-Vin * (Vout + Vd) / (Vout * (Vin + Vd)), about 1.8 at 12 V, 0.8 V and
-Vd = 0.7 V.
+under Bit-exact arithmetic in the microarchitecture notes. A stage that
+freewheels through a body diode while it is tri-stated drops Vd on the
+diode, so the current falls at (Vout + Vd) / L and the conduction ratio is
+t_on * (Vin + Vd) / ((Vout + Vd) * T). ``PH_DIODE_DROP`` holds Vd in Vin
+codes. Its reset value of zero suits a stage whose diode emulation
+conducts through its low-side FET. Left at zero with a 0.7 V body diode,
+the average reads high by Vin * (Vout + Vd) / (Vout * (Vin + Vd)), about
+1.8 at 12 V and 0.8 V.
 Two serial dividers produce the result within 20 clocks of the on edge, far
 off the loop path. If no on edge comes within 4095 ticks, the average is set to
 zero.

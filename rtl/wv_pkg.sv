@@ -51,6 +51,7 @@ package wv_pkg;
   // SLOW CHANNEL
   localparam int unsigned SAdcW = 12;
   localparam int unsigned AvgLog2W = 4;
+  localparam int unsigned DiodeDropW = 8;  // stage freewheel drop, Vin ADC LSB
 
   // REFERENCE
   localparam int unsigned TargetCodeW = 10;  // fast port target, 1.25 mV steps

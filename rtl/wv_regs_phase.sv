@@ -3,12 +3,13 @@ module wv_regs_phase
   import wv_pkg::*;
   import wv_phase_pkg::*;
 (
-    input  logic          clk,
-    input  logic          rst_n,
-    input  regbus_t       regs_ext_bus,
-    output regrsp_t       regs_ext_rsp,
-    output phase_cfg_t    cfg_phase,
-    input  phase_status_t phase_status
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  regbus_t                        regs_ext_bus,
+    output regrsp_t                        regs_ext_rsp,
+    output phase_cfg_t                     cfg_phase,
+    output logic          [DiodeDropW-1:0] regs_sense_diode_drop,
+    input  phase_status_t                  phase_status
 );
 
   typedef logic [ExtWordW-1:0] word_t;
@@ -19,6 +20,7 @@ module wv_regs_phase
   localparam word_t WordLevel = 6'h03;
   localparam word_t WordDiodeLevel = 6'h04;
   localparam word_t WordLight = 6'h05;
+  localparam word_t WordDiodeDrop = 6'h06;
   localparam word_t WordAdd = 6'h08;  // PH_ADD0 to PH_ADD6
   localparam word_t WordShed = 6'h10;  // PH_SHED1 to PH_SHED7 at 0x11 to 0x17
   localparam word_t WordAdds = 6'h20;
@@ -45,9 +47,8 @@ module wv_regs_phase
     regs_ext_rsp = '0;
     if (setup_hit) begin
       unique case (setup_word)
-        WordCtrl, WordTiming, WordDiodeLevel: regs_ext_rsp.mapped = 1'b1;
-        WordStatus, WordLevel, WordLight, WordAdds, WordSheds, WordRestarts,
-            WordDiodeEntries: begin
+        WordCtrl, WordTiming, WordDiodeLevel, WordDiodeDrop: regs_ext_rsp.mapped = 1'b1;
+        WordStatus, WordLevel, WordLight, WordAdds, WordSheds, WordRestarts, WordDiodeEntries: begin
           regs_ext_rsp.mapped    = 1'b1;
           regs_ext_rsp.read_only = 1'b1;
         end
@@ -71,6 +72,7 @@ module wv_regs_phase
         regs_ext_rsp.rdata = {{(32 - CurTotW) {phase_status.level[CurTotW-1]}}, phase_status.level};
         WordDiodeLevel: regs_ext_rsp.rdata = {cfg_phase.diode_exit, cfg_phase.diode_enter};
         WordLight: regs_ext_rsp.rdata = {16'd0, phase_status.light_current};
+        WordDiodeDrop: regs_ext_rsp.rdata = 32'(regs_sense_diode_drop);
         WordAdds: regs_ext_rsp.rdata = {16'd0, phase_status.adds};
         WordSheds: regs_ext_rsp.rdata = {16'd0, phase_status.sheds};
         WordRestarts: regs_ext_rsp.rdata = {16'd0, phase_status.restarts};
@@ -103,6 +105,7 @@ module wv_regs_phase
   logic [FilterShiftW-1:0] filter_shift_q;
   logic [DiodeLevelW-1:0] diode_enter_q;
   logic [DiodeLevelW-1:0] diode_exit_q;
+  logic [DiodeDropW-1:0] diode_drop_q;
   threshold_t [NumPhases-1:0] add_q;
   threshold_t [NumPhases-1:0] shed_q;
 
@@ -116,6 +119,7 @@ module wv_regs_phase
       filter_shift_q   <= ShiftReset;
       diode_enter_q    <= '0;
       diode_exit_q     <= '0;
+      diode_drop_q     <= '0;
     end else if (write_hit) begin
       unique case (write_word)
         WordCtrl: begin
@@ -132,6 +136,7 @@ module wv_regs_phase
           diode_enter_q <= wdata[15:0];
           diode_exit_q  <= wdata[31:16];
         end
+        WordDiodeDrop: diode_drop_q <= wdata[DiodeDropW-1:0];
         default: ;
       endcase
     end
@@ -164,6 +169,7 @@ module wv_regs_phase
   assign cfg_phase.filter_shift   = filter_shift_q;
   assign cfg_phase.diode_enter    = diode_enter_q;
   assign cfg_phase.diode_exit     = diode_exit_q;
+  assign regs_sense_diode_drop    = diode_drop_q;
   assign cfg_phase.add            = add_q;
   assign cfg_phase.shed           = shed_q;
 

@@ -16,6 +16,7 @@ module wv_sense
     output logic                                      sense_tb_apply_full,
     input  logic                                      phase_sense_follow,
     input  logic                                      phase_sense_diode,
+    input  logic       [DiodeDropW-1:0]               regs_sense_diode_drop,
     input  logic                                      phase_sense_restart,
     output logic                                      sense_epoch,
     input  logic                                      dpwm_sense_on_edge,
@@ -213,6 +214,7 @@ module wv_sense
       .dpwm_sense_active  (dpwm_sense_active[0]),
       .sense_phase_current(sense_phase_current[0]),
       .sense_vin          (sense_vin),
+      .regs_sense_diode_drop(regs_sense_diode_drop),
       .sense_comp_vtok    (sense_comp_vtok),
       .sense_light_current(sense_light_current),
       .sense_light_update (sense_light_update)

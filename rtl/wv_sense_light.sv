@@ -2,16 +2,17 @@
 module wv_sense_light
   import wv_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
-    input  logic              run,
-    input  logic              dpwm_sense_on_edge,   // phase 0 turned on
-    input  edge_t             dpwm_sense_active,    // phase 0 active plan
-    input  cur_t              sense_phase_current,  // phase 0 sampled current
-    input  logic  [SAdcW-1:0] sense_vin,
-    input  vtok_t             sense_comp_vtok,
-    output cur_t              sense_light_current,
-    output logic              sense_light_update
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   run,
+    input  logic                   dpwm_sense_on_edge,     // phase 0 turned on
+    input  edge_t                  dpwm_sense_active,      // phase 0 active plan
+    input  cur_t                   sense_phase_current,    // phase 0 sampled current
+    input  logic  [     SAdcW-1:0] sense_vin,
+    input  logic  [DiodeDropW-1:0] regs_sense_diode_drop,
+    input  vtok_t                  sense_comp_vtok,
+    output cur_t                   sense_light_current,
+    output logic                   sense_light_update
 );
 
   localparam int unsigned PeriodW = 12;  // T in ticks, at most 4095
@@ -20,8 +21,11 @@ module wv_sense_light
   localparam int unsigned VinShift = 4;  // 4 mV over 1/16 of 0.5 mV, per 1/8 tick
   localparam int unsigned VoltFloor = 16;  // one ADC LSB
   localparam int unsigned VoltClampW = 16;
-  localparam int unsigned NumW = OnW + SAdcW + VinShift;  // 29
-  localparam int unsigned DenW = VoltClampW + PeriodW;  // 28
+  localparam int unsigned DropShift = 7;  // 4 mV over 1/16 of 0.5 mV
+  localparam int unsigned VinSumW = SAdcW + 1;
+  localparam int unsigned VoltSumW = VoltClampW + 1;
+  localparam int unsigned NumW = OnW + VinSumW + VinShift;  // 30
+  localparam int unsigned DenW = VoltSumW + PeriodW;  // 29
   localparam int unsigned SpanW = TickW + 5;  // 32 times the sample offset
   localparam int unsigned MagW = CurW - 1;  // sampled current, clipped at zero
   localparam int unsigned StepW = $clog2(RatioFracW + 1);
@@ -111,8 +115,15 @@ module wv_sense_light
   logic [NumW-1:0] numerator;
   logic [DenW-1:0] denominator;
 
-  assign numerator   = (NumW'(ontime_q) * NumW'(sense_vin)) << VinShift;
-  assign denominator = DenW'(volt_q) * DenW'(since_q);
+  // The freewheel drop is added to both Vin and Vout, because the current
+  // falls at (Vout + drop) / L while the stage conducts through a diode.
+  logic [VinSumW-1:0] vin_sum;
+  logic [VoltSumW-1:0] volt_sum;
+
+  assign vin_sum     = VinSumW'(sense_vin) + VinSumW'(regs_sense_diode_drop);
+  assign volt_sum    = VoltSumW'(volt_q) + (VoltSumW'(regs_sense_diode_drop) << DropShift);
+  assign numerator   = (NumW'(ontime_q) * NumW'(vin_sum)) << VinShift;
+  assign denominator = DenW'(volt_sum) * DenW'(since_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -161,6 +161,7 @@ module wv_top
   logic nlt_phase_undershoot;
   logic nlt_force_on;
   phase_cfg_t cfg_phase;
+  logic [DiodeDropW-1:0] regs_sense_diode_drop;
   phase_status_t phase_status;
   count_t phase_count;
   logic phase_follow;
@@ -189,6 +190,7 @@ module wv_top
       .regs_ext_bus(regs_ext_bus),
       .regs_ext_rsp(regs_ext_rsp[SlotPhase]),
       .cfg_phase   (cfg_phase),
+      .regs_sense_diode_drop(regs_sense_diode_drop),
       .phase_status(phase_status)
   );
 
@@ -294,6 +296,7 @@ module wv_top
       .sense_tb_apply_full   (sense_tb_apply_full),
       .phase_sense_follow    (phase_follow),
       .phase_sense_diode     (phase_diode),
+      .regs_sense_diode_drop (regs_sense_diode_drop),
       .phase_sense_restart   (phase_restart),
       .sense_epoch           (sense_epoch),
       .dpwm_sense_on_edge    (dpwm_sense_on_edge[0]),

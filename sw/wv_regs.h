@@ -379,6 +379,10 @@
 #define WV_PH_LIGHT_CURRENT            0x614u
 #define WV_PH_LIGHT_CURRENT_MASK       0xFFFFu
 
+#define WV_PH_DIODE_DROP               0x618u
+#define WV_PH_DIODE_DROP_RESET         0x00000000u
+#define WV_PH_DIODE_DROP_MASK          0xFFu
+
 /* PH_ADDn for n = 0 to 6, PH_SHEDn for n = 1 to 7 */
 #define WV_PH_ADD(n)                   (0x620u + 4u * (n))
 #define WV_PH_ADD_RESET                0x0003FFFFu

@@ -704,12 +704,14 @@ static void test_phase(void) {
   // light-load average at 12 V and 0.8 V over 256 ticks: 10 ticks sampled at
   // the midpoint, 11 ticks sampled half a tick late, 10.875 ticks with a tap
   // code sampled at 5 ticks
-  check("light average", wvm_light_average(320, 10, 0, 0, 0, 256, 3000, 25600), 188);
-  check("light average late sample", wvm_light_average(320, 11, 0, 0, 0, 256, 3000, 25600), 189);
-  check("light average code", wvm_light_average(320, 10, 1, 16, 0, 256, 3000, 25600), 222);
-  check("light average on", wvm_light_average(320, 0, 0, 0, 1, 256, 3000, 25600), 320);
-  check("light average negative", wvm_light_average(-5, 10, 1, 0, 0, 256, 3000, 25600), 0);
-  check("light average ratio one", wvm_light_average(320, 200, 0, 0, 0, 10, 3000, 25600), 320);
+  check("light average", wvm_light_average(320, 10, 0, 0, 0, 256, 3000, 0, 25600), 188);
+  check("light average late sample", wvm_light_average(320, 11, 0, 0, 0, 256, 3000, 0, 25600), 189);
+  check("light average code", wvm_light_average(320, 10, 1, 16, 0, 256, 3000, 0, 25600), 222);
+  check("light average on", wvm_light_average(320, 0, 0, 0, 1, 256, 3000, 0, 25600), 320);
+  check("light average negative", wvm_light_average(-5, 10, 1, 0, 0, 256, 3000, 0, 25600), 0);
+  check("light average ratio one", wvm_light_average(320, 200, 0, 0, 0, 10, 3000, 0, 25600), 320);
+  // 320 * 10 * (12 + 0.7) / ((0.8 + 0.7) * 256) = 105.8
+  check("light average diode drop", wvm_light_average(320, 10, 0, 0, 0, 256, 3000, 175, 25600), 106);
 }
 
 int main(void) {

@@ -69,7 +69,7 @@ int wvm_phase_level(void);
 int wvm_phase_target(void);
 // Light-load average from the current sampled at ((off_tick + 1) >> 1) ticks
 int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
-                      int vin, int volt);
+                      int vin, int drop, int volt);
 
 #ifdef __cplusplus
 }

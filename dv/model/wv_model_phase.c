@@ -123,16 +123,17 @@ int wvm_phase_period(int current, int count, int decide) {
 
 // Light-load average of one pulse, 1/16 I-ADC LSB. The on-time is counted in
 // 1/8 tick with the tap code at 3/16 of 1/8 tick. The sample taken m ticks
-// after the on edge is scaled to the midpoint by t_on / (2 m).
+// after the on edge is scaled to the midpoint by t_on / (2 m). The freewheel
+// drop, in Vin LSB, adds to Vin and to Vout (128 V LSB of 1/16 each).
 int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
-                      int vin, int volt) {
+                      int vin, int drop, int volt) {
   int64_t sample = i_sample > 0 ? i_sample : 0;
   if (sample > 32767) sample = 32767;
   if (plan_on) return (int)sample;
   int64_t ontime = ((int64_t)off_tick << 3) + ((int64_t)falling << 2) + ((code * 3) >> 4);
-  int64_t num = ontime * vin * 16;
+  int64_t num = ontime * (vin + drop) * 16;
   int64_t v = volt < 16 ? 16 : volt > 65535 ? 65535 : volt;
-  int64_t den = v * between;
+  int64_t den = (v + ((int64_t)drop << 7)) * between;
   if (num >= den) return (int)sample;
   int64_t ratio = (num << 14) / den;
   int64_t offset = (off_tick + 1) >> 1;

@@ -554,14 +554,12 @@ module tb_top;
     power.plant_on = 1;
   endtask
 
-  // A stage in diode emulation conducts through its low-side FET until the
-  // current reaches zero, so the switch node sits near ground and not a body
-  // diode drop below it. The light-load average assumes exactly that.
-  import "DPI-C" function void wvp_set_diode(input real volts);
-  localparam real BodyDiodeVolts = 0.7;
+  // The plant's stage freewheels through a 0.7 V body diode when it is
+  // tri-stated, and PH_DIODE_DROP tells the light-load average so.
+  localparam int BodyDiodeCodes = 175;  // 0.7 V at 4 mV per Vin LSB
 
-  task automatic stage_diode_emulation(input bit on);
-    wvp_set_diode(on ? 0.0 : BodyDiodeVolts);
+  task automatic stage_diode_drop(input bit on);
+    reg_write(12'h618, on ? BodyDiodeCodes : 0);
   endtask
 
   function automatic void wvp_config_wrap(input real vin, input real vstart);
@@ -1033,7 +1031,7 @@ module tb_top;
     int tri_ticks;
     int waited;
     start_case(1, period, 12.0, 25600, 0);
-    stage_diode_emulation(1'b1);
+    stage_diode_drop(1'b1);
     reg_write(12'h610, {16'd384, 16'd256});  // enter below 2 A, leave above 3 A
     reg_write(12'h600, 32'h4);
     power.wvp_set_load(amps);
@@ -1092,7 +1090,7 @@ module tb_top;
     end
     expect_true(dut.phase_diode === 1'b0, "diode emulation kept at 8 A");
     reg_write(12'h600, 32'h0);
-    stage_diode_emulation(1'b0);
+    stage_diode_drop(1'b0);
   endtask
 
   // Immediate add: an undershoot pulse a few ticks after an on edge of

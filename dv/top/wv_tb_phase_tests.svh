@@ -107,6 +107,7 @@ import "DPI-C" function int wvm_light_average(
   input int plan_on,
   input int between,
   input int vin,
+  input int drop,
   input int volt
 );
 
@@ -520,7 +521,7 @@ task automatic phase_light_current(input int period, input real amps);
   int waited;
   int rises;
   phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, 1'b1, 16);
-  stage_diode_emulation(1'b1);
+  stage_diode_drop(1'b1);
   power.wvp_set_load(1.0);
   ticks(40000);
   power.wvp_ramp_load(amps, 64.0 * period);
@@ -557,7 +558,7 @@ task automatic phase_light_current(input int period, input real amps);
           block_mean - plant_mean, bound,
           ph_light_count == 16 && block_mean - plant_mean <= bound &&
           plant_mean - block_mean <= bound);
-  stage_diode_emulation(1'b0);
+  stage_diode_drop(1'b0);
 endtask
 
 // SOFT START INTO A PRE-BIAS WITH DIODE EMULATION HELD

@@ -33,6 +33,7 @@ module tb_phase;
   cur_total_t phase_level;
   logic irq_count;
   logic irq_diode;
+  logic [DiodeDropW-1:0] diode_drop;
 
   wv_regs_phase u_regs (
       .clk         (clk),
@@ -40,6 +41,7 @@ module tb_phase;
       .regs_ext_bus(bus),
       .regs_ext_rsp(rsp),
       .cfg_phase   (cfg_phase),
+      .regs_sense_diode_drop(diode_drop),
       .phase_status(status)
   );
 
@@ -329,7 +331,12 @@ module tb_phase;
     reg_read(2, value, mapped, read_only);
     check(mapped && read_only, "PH_STATUS read only");
     reg_read(6, value, mapped, read_only);
-    check(!mapped, "word 6 unmapped");
+    check(mapped && !read_only && value == 0, "PH_DIODE_DROP reset");
+    reg_write(6, 32'hFFFF_FFAF);
+    reg_read(6, value, mapped, read_only);
+    check(value == 32'hAF && diode_drop == 8'hAF, "PH_DIODE_DROP width and output");
+    reg_read(7, value, mapped, read_only);
+    check(!mapped, "word 7 unmapped");
     reg_read(63, value, mapped, read_only);
     check(!mapped, "word 63 unmapped");
     reg_write(4, 32'h0123_0045);

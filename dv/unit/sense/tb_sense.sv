@@ -88,6 +88,7 @@ module tb_sense;
       .sense_tb_apply_full   (sense_tb_apply_full),
       .phase_sense_follow    (1'b0),
       .phase_sense_diode     (1'b0),
+      .regs_sense_diode_drop ('0),
       .phase_sense_restart   (1'b0),
       .sense_epoch           (),
       .dpwm_sense_on_edge    (1'b0),
