@@ -216,9 +216,16 @@ loop latency can reach 15 - L clocks, above the 12-clock target at L of 1
 and 2.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
-phase, at most one per clock. Results return in request order, each with its
-phase. The slow channel alternates Vin and temperature requests and averages
-each over ``2^SLOW_AVG_LOG2`` results.
+phase, at most one per clock. The ADC must sample on the rising edge of
+``clk`` that ends the clock in which ``iadc_req`` is high. A request that did
+not wait behind another phase's request is placed so that this edge falls m
+ticks after the phase's on edge at ``pwm``, with m = (off_tick + 1) >> 1 for
+a newest pulse whose off edge is planned and m = (on + 1) >> 1 for a pulse
+whose end is not yet planned, where on is the phase's previous on-time in
+whole ticks (0 read as 1 in both). The sample then lies within half a tick of
+the midpoint of the planned on-time. Results return in request order, each
+with its phase. The slow channel alternates Vin and temperature requests and
+averages each over ``2^SLOW_AVG_LOG2`` results.
 
 Fast command port
 ~~~~~~~~~~~~~~~~~
@@ -1170,7 +1177,7 @@ phase manager and light load notes give the rules behind the fields.
      - RW
      - 16
      - direct
-     - Consecutive period starts a comparison must hold before a decision (0 acts as 1).
+     - Consecutive period starts a comparison must hold before an N decision or a diode-emulation entry or exit (0 acts as 1).
    * - 
      - 
      - FILTER_SHIFT [19:16]
@@ -1906,10 +1913,14 @@ A low pulse on ``rst_n`` is seen when it spans a rising edge of ``clk``
 with the setup and hold time of the synchronizer flop, so the minimum pulse
 width is one clock period (15.625 ns) plus that margin. Every longer pulse
 gives a full reset, however short it is against the output hold. A shorter
-pulse may be missed, and then it resets only the APB port. Note that at
-power-up the output stage runs from an unknown state until the core reset
-is asserted, at most 66 clocks after ``clk`` starts, and the board must keep
-the power stages disabled until then.
+pulse may be missed, and then it resets only the APB port. The same minimum
+holds at power-up. Note that at power-up the output stage runs from an
+unknown state until the core reset is asserted, at most 66 clocks after
+``clk`` starts, and the board must keep the power stages disabled until
+then. The core reset itself is unknown over that time too. It can come up
+asserted and release on one of the first three edges, before the
+synchronizer has seen ``rst_n``, and the sequence above then asserts it
+again.
 
 ``rst_n`` also holds the APB port in reset, from the moment it falls until
 the core reset is released, exactly as ``presetn`` does. No APB transfer

@@ -134,10 +134,16 @@ force is 1 and the filtered level is low. It is decided at every period
 start, from the level of the previous update and the N in force from that
 start:
 
-* enter when N is 1 and ``level < DIODE_ENTER``;
-* leave when N is above 1 or ``level > DIODE_EXIT``.
+* enter when N is 1 and ``level < DIODE_ENTER`` at ``DWELL`` consecutive
+  period starts;
+* leave when ``level > DIODE_EXIT`` at ``DWELL`` consecutive period starts,
+  or at once when N is above 1.
 
-``DIODE_EXIT`` above ``DIODE_ENTER`` is the hysteresis. An N change or a
+A ``DWELL`` of 0 acts as 1, so the change then comes at the first period
+start that sees the level past its threshold. ``DIODE_EXIT`` above
+``DIODE_ENTER`` is the hysteresis. The dwell is there because a mode change
+is a load step for the loop, and the recovery from it can carry the level
+back across the other threshold for a few periods. An N change or a
 restart to N above 1 therefore ends diode emulation at the boundary where it
 takes effect. While diode emulation is on, a phase drives low at its off
 edge as usual, with its fine code, and is tri-stated on the next tick. It
@@ -153,10 +159,19 @@ Light-load current
 
 In discontinuous conduction the midpoint current is half the peak, not the
 average. The sense unit (``wv_sense_light``) rebuilds the average of phase 0
-once per pulse, at its next on edge, from the midpoint current of the pulse,
-its planned on-time, Vin, Vout and the time T between the two on edges. The
-formula is given under Bit-exact arithmetic in the microarchitecture notes.
-A serial divider produces the result within 20 clocks of the on edge, far
+once per pulse, at its next on edge, from the current sampled near the
+midpoint of the pulse, its planned on-time, Vin, Vout and the time T between
+the two on edges. The sample lies up to half a tick off the midpoint, and it
+is first scaled to the midpoint as a ramp from zero. The formula is given
+under Bit-exact arithmetic in the microarchitecture notes. A stage that
+freewheels through a body diode while it is tri-stated drops Vd on the
+diode, so the current falls at (Vout + Vd) / L and the conduction ratio is
+t_on * (Vin + Vd) / ((Vout + Vd) * T). ``PH_DIODE_DROP`` holds Vd in Vin
+codes. Its reset value of zero suits a stage whose diode emulation
+conducts through its low-side FET. Left at zero with a 0.7 V body diode,
+the average reads high by Vin * (Vout + Vd) / (Vout * (Vin + Vd)), about
+1.8 at 12 V and 0.8 V.
+Two serial dividers produce the result within 20 clocks of the on edge, far
 off the loop path. If no on edge comes within 4095 ticks, the average is set to
 zero.
 

@@ -349,16 +349,24 @@ Current sampling
 ----------------
 
 Each active phase (n below ``tb_count``) is sampled once per pulse, at the
-midpoint of its on-time. In the clock where ``tb_sub_start`` is high, a phase
-starts a pulse when its plan for the new subcycle (``dpwm_sense_pending``) is
-On or Mod and its previous plan (``dpwm_sense_active``) is not On. The
-request goes ``m`` ticks after the subcycle start:
+midpoint of its on-time at the pin. In the clock where ``tb_sub_start`` is
+high (clock c0), a phase starts a pulse when its plan for the new subcycle
+(``dpwm_sense_pending``) is On or Mod and its previous plan
+(``dpwm_sense_active``) is not On. The on edge reaches ``pwm`` on the edge
+that starts clock c0 + 2, and the ADC samples on the edge that ends the
+clock of its request. The request is therefore placed in clock c0 + 1 + m,
+so that the sample falls ``m`` ticks after the on edge at the pin:
 
 * For a Mod plan (the newest pulse, whose length is planned),
   m = (off_tick + 1) >> 1.
-* For an On plan (a chained pulse, whose end is not yet planned),
-  m = (``dpwm_sense_last_ontime[n]`` + 1) >> 1.
+* For an On plan (a chained pulse, or one that stays on for the whole
+  subcycle, whose end is not yet planned), m = (``dpwm_sense_last_ontime[n]``
+  + 1) >> 1.
 * A value of 0 is raised to 1.
+
+The off edge follows the plan by the same two clocks, plus the falling-edge
+launch and the tap code, so a request that does not wait samples within half
+a tick of the midpoint of the planned on-time.
 
 The current ADC accepts one request per clock. Requests that fall due in the
 same clock wait in a pending set and go out one per clock, lowest phase
@@ -382,9 +390,20 @@ Currents are zero after reset.
 ``tb_count``, three clocks after the last change. ``sense_current_update`` is
 high for one clock when the total changes.
 
-The diode-emulation conversion of the midpoint current to an average belongs
-to light-load operation, which is not part of this release. The front end
-reports the midpoint current in every mode.
+Light-load average
+------------------
+
+``wv_sense_light`` rebuilds the average current of phase 0 in
+discontinuous conduction, once per pulse, at the next on edge. The
+arithmetic is in the microarchitecture notes (Light-load current). The
+sample of phase 0 lies m ticks after its on edge (above), up to half a tick
+off the midpoint, so it is first scaled by t_on / (2 m) to the midpoint of a
+ramp that starts at zero, then multiplied by the conduction ratio
+t_on * Vin / (Vout * T). The two divisions run side by side in restoring
+dividers, and ``sense_light_update`` is high 19 clocks after the clock in
+which ``dpwm_sense_on_edge`` of phase 0 is high. While
+the phase manager reports diode emulation at N = 1, the average replaces the
+midpoint sum on ``sense_total_current`` and ``sense_current_update``.
 
 Slow channel
 ------------
@@ -482,7 +501,9 @@ note. Every test runs with random initial state and a cycle watchdog.
        table must remove, and with learning frozen
    * - sense_current
      - midpoint requests for newest and chained pulses at every N and P, the
-       3.7-tick pulse at P = 64, requests that collide, invalid results
+       3.7-tick pulse at P = 64, requests that collide, invalid results, and
+       every request that did not wait sampled within half a tick of the
+       on-time midpoint at the pin
    * - sense_slow
      - slow-channel averages over 1 to 8 samples with missing, invalid and
        wrong-channel strobes

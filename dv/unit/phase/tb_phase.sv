@@ -33,6 +33,7 @@ module tb_phase;
   cur_total_t phase_level;
   logic irq_count;
   logic irq_diode;
+  logic [DiodeDropW-1:0] diode_drop;
 
   wv_regs_phase u_regs (
       .clk         (clk),
@@ -40,6 +41,7 @@ module tb_phase;
       .regs_ext_bus(bus),
       .regs_ext_rsp(rsp),
       .cfg_phase   (cfg_phase),
+      .regs_sense_diode_drop(diode_drop),
       .phase_status(status)
   );
 
@@ -128,6 +130,7 @@ module tb_phase;
   bit m_dwell_up;
   bit m_evaluate;
   bit m_light;
+  int m_light_dwell;
   bit m_restart;
   int m_populated;
   int m_last_count;
@@ -169,10 +172,20 @@ module tb_phase;
     take_down = decide && settled && !up && down && next_dwell >= need;
     request = undershoot && switching && cfg_phase.undershoot_add && n < hi;
 
-    // diode emulation, before the filter moves
-    if (!cfg_phase.diode || !switching || n != 1) m_light = 0;
-    else if (period_start) m_light = m_light ? (level <= longint'(cfg_phase.diode_exit))
-                                             : (level < longint'(cfg_phase.diode_enter));
+    // diode emulation, before the filter moves, after the dwell
+    if (!cfg_phase.diode || !switching || n != 1) begin
+      m_light = 0;
+      m_light_dwell = 0;
+    end else if (period_start) begin
+      bit want;
+      want = m_light ? (level <= longint'(cfg_phase.diode_exit))
+                     : (level < longint'(cfg_phase.diode_enter));
+      if (want == m_light) m_light_dwell = 0;
+      else if (m_light_dwell + 1 >= need) begin
+        m_light = want;
+        m_light_dwell = 0;
+      end else m_light_dwell++;
+    end
 
     if (take_up) m_adds++;
     if (take_down) m_sheds++;
@@ -318,7 +331,12 @@ module tb_phase;
     reg_read(2, value, mapped, read_only);
     check(mapped && read_only, "PH_STATUS read only");
     reg_read(6, value, mapped, read_only);
-    check(!mapped, "word 6 unmapped");
+    check(mapped && !read_only && value == 0, "PH_DIODE_DROP reset");
+    reg_write(6, 32'hFFFF_FFAF);
+    reg_read(6, value, mapped, read_only);
+    check(value == 32'hAF && diode_drop == 8'hAF, "PH_DIODE_DROP width and output");
+    reg_read(7, value, mapped, read_only);
+    check(!mapped, "word 7 unmapped");
     reg_read(63, value, mapped, read_only);
     check(!mapped, "word 63 unmapped");
     reg_write(4, 32'h0123_0045);
@@ -377,6 +395,7 @@ module tb_phase;
     m_dwell_up = 0;
     m_evaluate = 0;
     m_light = 0;
+    m_light_dwell = 0;
     m_restart = 0;
     m_populated = 8;
     m_last_count = 1;
@@ -524,6 +543,7 @@ module tb_phase;
     m_dwell = 0;
     m_evaluate = 0;
     m_light = 0;
+    m_light_dwell = 0;
     m_restart = 0;
     m_populated = 8;
     m_last_count = 1;

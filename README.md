@@ -134,7 +134,8 @@ customer's.
 | mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.67 mV and 0.54 mV at N = 2, P = 64, Vin 10.8 and 13.2 V, without the ripple table (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
 | mean Vout after a restart at N = 1, P = 256, without the ripple table | within 0.5 mV | 3.4 mV (unmet) | `test-top_reset`, `test-top_review_8` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.9 to 2.6 mV (unmet) | `test-top_loadline` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.15 to 0.40 mV at five points, 0.71 and 0.67 mV at N = 4, 8 A and N = 8, 16 A (unmet) | `test-top_loadline` |
+| light-load average against the plant's mean inductor current, diode emulation at N = 1, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.021 A worst, diode emulation held at 4.5 A | `test-top_phase_light_current` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.89 LSB worst | `test-top_cal_linearity_p64` |
@@ -145,6 +146,7 @@ customer's.
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
+| core reset release after a 1-clock rst_n pulse at power-up from random state | third edge after assertion | third edge | `test-top_short_reset_powerup` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
@@ -201,15 +203,12 @@ Failing tests stay in the suite and are listed, with their reasons, in
   zero-error bin, which leaves the mean up to 0.67 mV low
   (`test-top_regulation_vin`) and 0.93 mV low after transient events
   (`test-top_transient`).
-- Each phase current is sampled one tick before the midpoint of its pulse at
-  the pins, because the request counts from the timebase subcycle start and
-  the pins follow two clocks later. The total current reads low and the load
-  line leaves Vout 0.9 to 2.6 mV high (`test-top_loadline`). Issuing the
-  request one clock later brought the load-line error to 0.67 to 0.71 mV but
-  broke the light-load average, so it is not in this version.
-- The light-load average is off by 0.37 A at 1 A and 2.4 A at 1.5 A
-  (P = 256), and diode emulation is not always entered or held
-  (`test-top_phase`, `test-top_phase_light_current`).
+- The current ADC samples on a whole tick, so a phase current is read up to
+  half a tick from the midpoint of its pulse at the pin, which at P = 64 is
+  up to 0.58 A per phase in continuous conduction. In the load-line case the
+  total reads 0.47 A low at N = 4 and 1.1 A low at N = 8, and the case runs
+  without the ripple table, so Vout sits 0.71 and 0.67 mV above the
+  reference minus the load line there (`test-top_loadline`).
 - After a grid restart from a real undershoot event, plans are written into
   a full DPWM pending queue, and at one restart lead a phase turns on
   7 clocks after a subcycle start (`test-top_phase_undershoot_n1`,
@@ -232,9 +231,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   At N of 3 or more a late plan is dropped and the on-time plan behind it is
   taken, but at N = 1 and 2 a late plan is used one subcycle or one period
   late.
-- A one-clock `rst_n` pulse at power-up from random state trips the
-  reset-control checker (`test-top_short_reset_powerup`). Short pulses in
-  mid-switching give a full reset (`test-top_short_reset`).
 - After calibration, one falling-edge command at P = 256, the macro at 1.25
   and a 55% clock is 1.03 LSB off (`test-top_cal_linearity_p256`). The clock
   high time reaches the distributor in whole fine LSB, which adds up to
