@@ -42,7 +42,10 @@ clears when neither holds, when the direction changes and when N in force
 changes. When it reaches ``max(DWELL, 1)`` the target becomes N + 1 (or
 N - 1) and the counter clears. While the target differs from N in force, no
 comparison is made. A target outside ``lo`` to ``hi`` is moved inside at the
-next period start without waiting for the dwell.
+next period start without waiting for the dwell. That clamp takes precedence
+over a decision due in the same clock, which is then not taken or counted, so
+a ``MIN_COUNT`` raised above N while an add completes moves N straight to
+``lo``.
 
 Decisions are taken only while automatic shedding is on (``PH_CTRL.AUTO``),
 the regulator is switching, soft start has ended and the transient path is

@@ -129,6 +129,14 @@ module wv_phase
   logic [DwellW-1:0] dwell_need;
   logic take_up;
   logic take_down;
+  logic clamp_high;
+  logic clamp_low;
+
+  // A limit moved past the target is applied ahead of a decision in the same
+  // clock, so a minimum count raised while an add completes never lets the
+  // add through for a period.
+  assign clamp_high = evaluate_q && (target_q > limit_high);
+  assign clamp_low = evaluate_q && (target_q < limit_low);
 
   assign decide = cfg_phase.auto_count && switching && !ref_soft_start && !nlt_force_on
                   && evaluate_q;
@@ -136,8 +144,10 @@ module wv_phase
   assign settled = target_q == tb_count;
   assign dwell_need = (cfg_phase.dwell == '0) ? DwellW'(1) : cfg_phase.dwell;
   assign dwell_next = (dwell_up_q == want_up) ? dwell_q + DwellW'(1) : DwellW'(1);
-  assign take_up = decide && settled && want_up && (dwell_next >= dwell_need);
-  assign take_down = decide && settled && !want_up && want_down && (dwell_next >= dwell_need);
+  assign take_up = decide && settled && !clamp_high && !clamp_low && want_up
+                   && (dwell_next >= dwell_need);
+  assign take_down = decide && settled && !clamp_high && !clamp_low && !want_up && want_down
+                     && (dwell_next >= dwell_need);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,7 +162,7 @@ module wv_phase
       dwell_q    <= '0;
       dwell_up_q <= 1'b0;
     end else if (!cfg_phase.auto_count || !switching || count_moved || !settled
-                 || take_up || take_down) begin
+                 || clamp_high || clamp_low || take_up || take_down) begin
       dwell_q <= '0;
     end else if (decide && (want_up || want_down)) begin
       dwell_q    <= dwell_next;
@@ -173,14 +183,14 @@ module wv_phase
       target_q <= start_count;
     end else if (restart_request) begin
       target_q <= limit_high;
+    end else if (clamp_high) begin
+      target_q <= limit_high;
+    end else if (clamp_low) begin
+      target_q <= limit_low;
     end else if (take_up) begin
       target_q <= target_q + count_t'(1);
     end else if (take_down) begin
       target_q <= target_q - count_t'(1);
-    end else if (evaluate_q && (target_q > limit_high)) begin
-      target_q <= limit_high;
-    end else if (evaluate_q && (target_q < limit_low)) begin
-      target_q <= limit_low;
     end
   end
 

@@ -37,10 +37,11 @@ module wv_phase_chk
                             || target == $past(target) - count_t'(1)
                             || target == $past(limit_low) || target == $past(limit_high)));
 
-  // A running decision stays inside the limits in force when it is taken.
+  // After every evaluation the target lies inside the limits in force in that
+  // clock, so a limit moved past N wins over a decision taken with it.
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     auto_count && $past(auto_count) && switching && $past(switching) && $past(evaluate)
-    && target != $past(target) && !$past(nlt_phase_undershoot)
+    && !$past(nlt_phase_undershoot)
     |-> target >= $past(limit_low) && target <= $past(limit_high));
 
   // No new decision while the last one is on its way.

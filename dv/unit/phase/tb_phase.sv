@@ -151,7 +151,7 @@ module tb_phase;
 
   task automatic model_step();
     int hi, lo, n, need, next_dwell;
-    bit up, down, decide, take_up, take_down, settled, moved, request;
+    bit up, down, decide, take_up, take_down, settled, moved, request, clamp;
     longint level;
     hi = m_populated;
     lo = legal(int'(cfg_phase.min_count));
@@ -165,8 +165,9 @@ module tb_phase;
     moved = n != m_last_count;
     need = cfg_phase.dwell == 0 ? 1 : int'(cfg_phase.dwell);
     next_dwell = (m_dwell_up == up) ? m_dwell + 1 : 1;
-    take_up = decide && settled && up && next_dwell >= need;
-    take_down = decide && settled && !up && down && next_dwell >= need;
+    clamp = m_evaluate && (m_target > hi || m_target < lo);
+    take_up = decide && settled && !clamp && up && next_dwell >= need;
+    take_down = decide && settled && !clamp && !up && down && next_dwell >= need;
     request = undershoot && switching && cfg_phase.undershoot_add && n < hi;
 
     // diode emulation, before the filter moves
@@ -178,7 +179,7 @@ module tb_phase;
     if (take_down) m_sheds++;
     if (m_restart) m_restarts++;
 
-    if (!cfg_phase.auto_count || !switching || moved || !settled || take_up || take_down)
+    if (!cfg_phase.auto_count || !switching || moved || !settled || clamp || take_up || take_down)
       m_dwell = 0;
     else if (decide && (up || down)) begin
       m_dwell = next_dwell;
@@ -191,10 +192,10 @@ module tb_phase;
       if (m_target > hi) m_target = hi;
       if (m_target < lo) m_target = lo;
     end else if (request) m_target = hi;
-    else if (take_up) m_target++;
-    else if (take_down) m_target--;
     else if (m_evaluate && m_target > hi) m_target = hi;
     else if (m_evaluate && m_target < lo) m_target = lo;
+    else if (take_up) m_target++;
+    else if (take_down) m_target--;
 
     if (!switching) m_filter = 0;
     else if (period_start) begin
@@ -485,6 +486,38 @@ module tb_phase;
       hold_current(-(1 << (CurTotW - 1)), shift);
       hold_current(0, shift);
     end
+
+    // Minimum count raised above N in the clock an add completes. The clamp
+    // must win, and the add is not counted.
+    reg_write(0, 32'h0);
+    switching = 1'b0;
+    cfg_count = count_t'(2);
+    repeat (4) @(negedge clk);
+    switching = 1'b1;
+    reg_write(1, {12'd0, 4'd0, 8'd4, 4'd0, 4'd1});
+    current = 16'sd4000;
+    wait_periods(4);
+    adds_before = int'(status.adds);
+    reg_write(0, 32'h1);
+    begin
+      int waited;
+      waited = 0;
+      while (!(period_start && dut.dwell_q == 8'd3 && tb_count == count_t'(2))
+             && waited < 20 * Period) begin
+        @(negedge clk);
+        waited++;
+      end
+      check(waited < 20 * Period, "no add decision came due");
+    end
+    bus.write = 1'b1;
+    bus.addr  = Window + RegAddrW'(1);
+    bus.wdata = {12'd0, 4'd0, 8'd4, 4'd0, 4'd4};
+    @(negedge clk);
+    bus.write = 1'b0;
+    wait_periods(4);
+    check(tb_count == count_t'(4), $sformatf("N %0d after the minimum rose to 4", tb_count));
+    check(int'(status.adds) == adds_before, "add counted against a raised minimum");
+    reg_write(1, {12'd0, 4'd0, 8'd4, 4'd0, 4'd1});
 
     // Random traffic with every setting moving
     adds_before = int'(status.adds);

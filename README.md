@@ -230,9 +230,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   until the next high-time block (`test-top_cal_drift`). The clock high time
   reaches the distributor in whole fine LSB, which adds up to 0.5 LSB on a
   falling-edge launch.
-- When software raises the phase manager's minimum count above the N in
-  force while an add decision completes, the add wins for one period before
-  the clamp (found in the phase-manager unit test, not yet fixed).
 - Setup timing fails 64 MHz at the slow corner before placement by
   24.5 ns (`make sta`), on the distributor-to-comb residue and command paths
   and the balance-trim products, whose launching nets have a very large
