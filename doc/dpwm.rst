@@ -95,7 +95,10 @@ flags it.
 A late plan is told apart only by its subcycle index. At N of 3 or more it is
 dropped as above. At N of 1 and 2 the index of a late plan equals that of the
 present or next subcycle, so it is taken one subcycle or one period late as
-if it were on time.
+if it were on time. Only a token held behind a strobe time-out can be late.
+Neither a restart nor an N change makes one: a restart empties the queue and
+drops every plan of the old epoch, and the first token of a new grid or a
+new N is requested one lead ahead of its subcycle like any other.
 
 ``dpwm_sense_last_ontime[n]`` is the on-time in whole ticks of the latest
 completed pulse of phase n (off tick minus on tick as decided by the output

@@ -125,7 +125,15 @@ In that clock:
   again on the new grid. An N change on its way is dropped.
 
 The target becomes the POPULATED value in the restart clock, and the dwell
-counter starts again. The restart sets ``IRQ_STATUS.PH_COUNT`` and counts in
+counter starts again.
+
+A restart, like a decision of the manager, changes N without software. The
+bound on ``v_lead`` in the sense notes (a plan must not arrive before the
+subcycle two ahead of its own has started) must therefore hold at
+N = POPULATED whenever ``UNDERSHOOT_ADD`` or ``AUTO`` is set. At P = 64 and
+eight populated phases that is a lead of 30 ticks at most with an ADC
+latency of 3, less the largest blanking advance. A longer lead is legal at
+N = 2 but overfills the DPWM pending queue once the restart has made N = 8. The restart sets ``IRQ_STATUS.PH_COUNT`` and counts in
 ``PH_RESTARTS``.
 
 Light load

@@ -20,6 +20,7 @@ module wv_tb_invariants
 
   localparam int ReportLimit = 20;
   localparam int History = 16;
+  localparam int PinDelay = 2;  // clocks from an edge decision to the pin sample
 
   typedef enum int {
     LevelLow  = 0,
@@ -95,6 +96,7 @@ module wv_tb_invariants
   bit subcycle_now_valid;
   bit residue_wait;
   bit command_seen;  // plans count only after the first command of a run
+  bit epoch;  // grid epoch, toggled by every restart since the core reset
   queued_plan_t plan_waiting;
   real high_mark;
   int window_subcycles;
@@ -204,7 +206,9 @@ module wv_tb_invariants
   // at most one phase. Together these keep the phases 360/N apart.
   function automatic void rise_alignment(input int n);
     longint lag;
-    if (event_active || edge_count - last_event_edge < 2) return;
+    // An on edge decided in the last clock of a force level reaches the pin
+    // two clocks later, so it is exempt as well.
+    if (event_active || edge_count - last_event_edge <= PinDelay) return;
     if (rise_edge_seen == edge_count) begin
       checks++;
       if (rises_this_edge > 0) fail($sformatf("phase %0d turned on with another phase at one subcycle start", n));
@@ -315,6 +319,9 @@ module wv_tb_invariants
     if (dist_dpwm_plan.valid && command_seen) begin
       if (commands.size() == 0) begin
         fail("plan without a command token");
+      end else if (dist_dpwm_plan.tag.epoch != epoch) begin
+        // requested before a restart, so the output stage never takes it
+        void'(commands.pop_front());
       end else begin
         plan_waiting.delivered = longint'(commands.pop_front());
         plan_waiting.subcycle = int'(dist_dpwm_plan.tag.subcycle);
@@ -337,11 +344,15 @@ module wv_tb_invariants
     end else begin
       if (event_active) last_event_edge = edge_count;
       if (cut_seen) last_cut_edge = edge_count;
+      conservation_edge();
+
+      // A restart drops every pending plan, and a plan still waiting for
+      // its residue is one the output stage drops with them.
       if (restart) begin
         for (int n = 0; n < NumPhases; n++) restart_since[n] = 1;
+        plan_queue.delete();
+        residue_wait = 0;
       end
-
-      conservation_edge();
 
       for (int n = 0; n < NumPhases; n++) begin
         level_e now;
@@ -360,6 +371,10 @@ module wv_tb_invariants
         if (sub_start_edges.size() > History) void'(sub_start_edges.pop_back());
       end
     end
+
+    // Plans of this clock still belong to the epoch before a restart
+    if (!core_rst_n) epoch = 1'b0;
+    else if (restart && switching) epoch = !epoch;
   end
 
   always @(negedge clk) begin

@@ -1,6 +1,8 @@
 // PIN INVARIANTS
 int inv_errors_mark = 0;
 
+always_comb inv.restart = dut.phase_restart;
+
 // Turn the pin monitors on for the case just started
 task automatic invariants_on();
   inv_errors_mark = inv.errors;
@@ -109,7 +111,6 @@ import "DPI-C" function int wvm_light_average(
   input int volt
 );
 
-always_comb inv.restart = dut.phase_restart;
 always_comb inv.diode_allowed = dut.phase_diode | ph_diode_late;
 
 // The output stage tri-states one tick after the off edge, so a phase that
@@ -311,10 +312,13 @@ endtask
 
 `ifdef WV_TB_NLT
 // RESTART AGAINST A RECENT ON EDGE
-// N = 2 of 8 at P = 64. The V lead moves the undershoot sample around the
-// period, so the restart lands at every offset from phase 0's on edge. A
-// phase must not turn on again within P ticks of its latest on edge, which
-// the strict check of the pin monitors holds across a restart.
+// N = 2 of 8 at P = 64. The V lead moves the undershoot sample around
+// phase 0's on edge, so the restart lands at offsets from 7 to 17 ticks
+// after it. A phase must not turn on again within P ticks of its latest on
+// edge, which the strict check of the pin monitors holds across a restart.
+// The restart brings N = 8, where a plan must not arrive before the
+// subcycle two ahead of its own has started, so the lead stays within
+// 11 + L + 2 * S = 30 ticks (ADC latency L of 3, S of 8).
 longint ph_rise0;
 int ph_restart_offsets[$];
 always @(posedge clk) begin
@@ -335,7 +339,7 @@ endtask
 task automatic phase_restart_offsets();
   bit covered[64];
   int first_on;
-  for (int lead = 20; lead < 52; lead++) begin
+  for (int lead = 20; lead <= 30; lead++) begin
     v_lead_ticks = lead;
     phase_start(2, 64, 12.0, 0.8, 1'b0, 1'b1, 1'b0, 16);
     nlt_config(40, 0, 10, 16, 64);
@@ -346,8 +350,11 @@ task automatic phase_restart_offsets();
     nlt_clear();
     nlt_watch = 1;
     ph_restart_offsets.delete();
-    wait_rise(0);
-    ticks(1);
+    // The step lands 2 ticks before phase 0's on edge, after the subcycle-0
+    // sample and ahead of the subcycle-1 sample, which the 23 mV drop across
+    // the ESR alone takes past the threshold.
+    wait_rise(1);
+    ticks(30);
     power.wvp_ramp_load(120.0, 1.0);
     ticks(200 * 64);
     nlt_watch = 0;
