@@ -431,7 +431,17 @@ phase n < N::
    force_on:    state = (i == 0 or high[n]) ? On : Off
    a = 0, no trim, skip = 0
 
-and leaves r and saturated unchanged and the bound unchecked. fp moves on as
+A forced On entry also carries the end the loop gives that phase, taken from
+the plan the rules above would have made for the same token (trim and skip
+included), so that the output stage can end the pulse there once force-on
+has fallen::
+
+   loop Mod:   off_tick = a_loop >> 9, falling = 0
+   loop Off:   off_tick = 0,           falling = 0
+   loop On:    off_tick = 0,           falling = 1
+   taps = 0
+
+A forced token leaves r and saturated unchanged and the bound unchecked. fp moves on as
 for a plan without skip, and st[n] and last[n] are written as for any plan.
 The compensator and comb rules are unchanged, because the transient path
 acts on them only through the tag's hold bit. While switching is stopped or at a restart, r and fp

@@ -115,8 +115,34 @@ force level is planned without the chain rule:
 Such a plan has no skip, so the firing pointer advances as usual. The
 residue and the saturation flag keep their values. The states of the forced
 plan are the ones the next plan starts from, so a phase the event left on
-counts as On for the chain. The exact rule is in the distributor part of
+counts as On for the chain. Each forced On entry also carries where the loop
+would have ended that pulse, from the plan the same token gets without the
+event: the whole tick of its Mod edge, tick 0 if the loop had the phase Off,
+or a mark for a full subcycle. The exact rule is in the distributor part of
 the bit-exact arithmetic in architecture.rst.
+
+How a forced On ends
+~~~~~~~~~~~~~~~~~~~~
+
+A forced plan is taken at its subcycle start, at least 13 ticks after its
+sample, and an event is often over by then. A forced On that held its phase
+for the whole subcycle would then add up to a period of on-time that neither
+the event nor the loop asked for. At N = 1 and P = 64 that drove the phase
+current 70 A past a 22 A load and turned a 37 mV undershoot into a 155 mV
+swing. The output stage therefore honours a forced On only while
+``nlt_force_on`` is high:
+
+* while force-on is up the entry holds its phase high as before;
+* once force-on has fallen, or when the plan is taken after the event, the
+  entry acts as the loop's plan. A Mod end turns the phase off at that tick
+  (whole ticks, rising clock edge, no fine code), an Off end turns it off at
+  once, and a full subcycle keeps it on;
+* the minimum on and off times and the pass-over rule below still hold, so
+  a phase turned on by force is never turned on again within P ticks.
+
+The pulse a released forced On gives is never longer than the loop's own
+plan for that token. The residue keeps its value across the event as
+before, so the whole-tick rounding of such an edge is not taken back.
 
 Hold and hand-back
 ------------------

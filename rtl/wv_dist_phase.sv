@@ -237,8 +237,10 @@ module wv_dist_phase
   // CLOCK 10: PLAN AND MACHINE UPDATE
   phase_state_e forced_state;
   phase_state_e state_next;
+  phase_state_e loop_state;  // the plan without the event
 
   assign forced_state = (phase_in_force_on_s9 && (newest_s9 || phase_in_high_s9)) ? PhOn : PhOff;
+  assign loop_state   = off ? PhOff : full ? PhOn : PhMod;
 
   always_comb begin
     if (!phase_in_running_s9) begin
@@ -247,12 +249,8 @@ module wv_dist_phase
       state_next = PhTri;
     end else if (forced) begin
       state_next = forced_state;
-    end else if (off) begin
-      state_next = PhOff;
-    end else if (full) begin
-      state_next = PhOn;
     end else begin
-      state_next = PhMod;
+      state_next = loop_state;
     end
   end
 
@@ -267,6 +265,14 @@ module wv_dist_phase
         phase_plan_s10.falling  <= falling;
         phase_plan_s10.taps     <= taps;
         phase_amount_s10        <= amount;
+      end else if (forced && (state_next == PhOn)) begin
+        // A forced On carries the end the loop gives it, which the output
+        // stage uses once force-on has fallen: the whole tick of a Mod
+        // edge, tick 0 for Off, and the falling bit for On.
+        phase_plan_s10.off_tick <= (loop_state == PhMod) ? amount[FineW-1:FineFracW] : '0;
+        phase_plan_s10.falling  <= loop_state == PhOn;
+        phase_plan_s10.taps     <= '0;
+        phase_amount_s10        <= '0;
       end else begin
         phase_plan_s10.off_tick <= '0;
         phase_plan_s10.falling  <= 1'b0;

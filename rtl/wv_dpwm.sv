@@ -195,11 +195,23 @@ module wv_dpwm
   // A subcycle start with no plan for it runs every phase as Off.
   edge_t [NumPhases-1:0] active_q;
   edge_t [NumPhases-1:0] plan_now;
+  logic active_forced_q;  // the active plan came from a forced token
   logic plan_forced;  // the plan taken at this subcycle start is a forced one
+  logic forced_now;
   tick_t sub_tick_q;
   tick_t sub_tick;
 
-  assign plan_forced = pending_take && pending_forced_q[0];
+  assign plan_forced = (pending_take && pending_forced_q[0])
+                       || (pending_skip && pending_forced_q[1]);
+  assign forced_now = tb_sub_start ? plan_forced : active_forced_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_forced_q <= 1'b0;
+    end else if (tb_sub_start) begin
+      active_forced_q <= plan_forced;
+    end
+  end
 
   always_comb begin
     if (!tb_sub_start) begin
@@ -259,6 +271,7 @@ module wv_dpwm
     logic restart_hold_q;  // a restart came less than P ticks after the on edge
 
     edge_t plan;
+    logic released;
     logic populated;
     logic mod_due;
     logic mod_cut;
@@ -282,7 +295,19 @@ module wv_dpwm
     logic cut_block;
     logic want_off;
 
-    assign plan = plan_now[n];
+    // A forced On holds the phase only while force-on is up. Without it the
+    // entry ends the pulse where the loop would have, from the whole tick
+    // that the distributor placed in it, so a forced plan taken after a
+    // short event never adds a period of on-time.
+    assign released = forced_now && (plan_now[n].state == PhOn) && !nlt_dpwm_force_on;
+
+    always_comb begin
+      plan = plan_now[n];
+      if (released) begin
+        plan.state   = plan_now[n].falling ? PhOn : PhMod;
+        plan.falling = 1'b0;
+      end
+    end
     assign populated = count_t'(n) < populated_now;
     assign mod_due = (plan.state == PhMod) && (sub_tick >= plan.off_tick);
     assign want_low = stop || !populated || nlt_dpwm_force_off || (!nlt_dpwm_force_on

@@ -132,7 +132,15 @@ module wv_dist_chk
 
     // off edge fields
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && plan.state != PhMod |-> plan.off_tick == '0 && !plan.falling && plan.taps == '0);
+      plan_valid && plan.state != PhMod && !(forced && plan.state == PhOn)
+      |-> plan.off_tick == '0 && !plan.falling && plan.taps == '0);
+
+    // A forced On carries the loop's end as a whole tick, or the falling bit
+    // for a full subcycle, never both.
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && forced && plan.state == PhOn
+      |-> plan.taps == '0 && !(plan.falling && plan.off_tick != '0)
+          && fine_t'({plan.off_tick, FineFracW'(0)}) < sublen);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && plan.state == PhMod |->

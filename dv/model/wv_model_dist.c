@@ -114,23 +114,6 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   if (restart) clear_plan_state();
   if (firing >= n_count) firing = 0;
 
-  // forced plan of a transient event: no chain, no trim, residue kept
-  if (force_on || force_off) {
-    for (int n = 0; n < 8; n++) {
-      state[n] = PH_TRI;
-      last_position[n] = 0;
-    }
-    for (int n = 0; n < n_count; n++) {
-      int position = (firing - n + n_count) % n_count;
-      state[n] = force_off ? PH_OFF : (position == 0 || high_next[n]) ? PH_ON : PH_OFF;
-      last_position[n] = position == n_count - 1;
-    }
-    for (int n = 0; n < 8; n++) phase_state[n] = state[n];
-    firing = (firing + 1) % n_count;
-    *saturated = saturated_last;
-    return (int)residue;
-  }
-
   // division
   int64_t cp = c > 0 ? c : 0;
   int64_t q = sublen > 0 ? (cp >> 9) / zext(sublen, 9) : 15;
@@ -168,6 +151,31 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
     }
     amount[n] = a;
     next_last[n] = position == n_count - 1;
+  }
+
+  // Forced plan of a transient event: no chain and the residue kept. A
+  // forced On carries the loop's end, the whole tick of a Mod edge, tick 0
+  // for Off and the falling bit for On, which the output stage uses once
+  // force-on has fallen.
+  if (force_on || force_off) {
+    for (int n = 0; n < 8; n++) {
+      state[n] = PH_TRI;
+      last_position[n] = 0;
+    }
+    for (int n = 0; n < n_count; n++) {
+      int position = (firing - n + n_count) % n_count;
+      state[n] = force_off ? PH_OFF : (position == 0 || high_next[n]) ? PH_ON : PH_OFF;
+      last_position[n] = position == n_count - 1;
+      if (state[n] == PH_ON) {
+        off_tick[n] = next_state[n] == PH_MOD ? (int)(amount[n] >> 9) : 0;
+        falling[n] = next_state[n] == PH_ON;
+      }
+      amount[n] = 0;
+    }
+    for (int n = 0; n < 8; n++) phase_state[n] = state[n];
+    firing = (firing + 1) % n_count;
+    *saturated = saturated_last;
+    return (int)residue;
   }
 
   // residue, pointer and flags
