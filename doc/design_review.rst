@@ -84,8 +84,8 @@ First review
      - An undershoot restarts the grid at once with every populated phase.
      - nlt_random (undershoot pulse to the phase manager), top_transient
        (force-on on the present grid at N = 2, 4, 8), top_phase_restart
-       (grid restart from a forced undershoot pulse at N = 2 seven ticks
-       after an on edge, at N = 1 after the pulse and at N = 4),
+       (grid restart from an undershoot event of a load step at N = 2 about
+       seven ticks after an on edge, at N = 1 after the pulse and at N = 4),
        top_nlt_undershoot_n1 (transient path alone), top_phase_undershoot_n1
        (with the immediate add)
    * - Pulse skipping at even N skips the same phases forever.
@@ -164,9 +164,19 @@ Second review
        on less than P ticks ago passes over its new slots until P ticks have
        elapsed.
      - top_phase_restart (pin monitor of the two-edge rule against P at each
-       restart, one of them 7 ticks after an on edge at N = 2, P = 64),
-       top_phase_restart_sweep (every offset from an on edge of phase 0 at
-       N = 2, P = 64)
+       restart, one of them about 7 ticks after an on edge at N = 2,
+       P = 64), top_phase_restart_sweep (offsets 7 to 17 ticks after an on
+       edge of phase 0 at N = 2, P = 64, leads 20 to 30)
+   * - A forced On plan is taken at its subcycle start, after a short event
+       has ended, and holds its phase for the whole subcycle. At N = 1,
+       P = 64 a 2 A to 22 A step then drives the phase current to 90 A and
+       the output swings 155 mV against 37 mV with the path off.
+     - high
+     - A forced On entry carries the loop's end for that phase and holds
+       the phase only while force-on is up. After that it ends the pulse
+       where the loop's plan would have.
+     - top_nlt_steps (deepest deviation with the path on against off, N = 1
+       to 8), top_transient, top_nlt_overshoot
    * - Asynchronous reset changes the inputs of the output stage while it
        still times a pulse, which can give a runt pulse.
      - high

@@ -204,6 +204,28 @@ only with UNDERSHOOT_ADD set, and that diode emulation is never on at N
 above 1 outside soft start.
 
 The unit test (``test-phase_random``) runs the manager against a cycle model
-of these notes. It also steps the total current between full scale of either
+of these notes, including a ``MIN_COUNT`` raised above N in the clock an add
+decision completes. It also steps the total current between full scale of either
 sign at filter shifts 0, 1, 2 and 4, and expects the level to move toward the
 new current every period without passing it and to settle within one LSB.
+
+At the top level the immediate add is taken from real undershoot events,
+with the transient path's undershoot threshold at 40 LSB and a load step
+that pulls the output past it by the next V sample:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - top_phase_restart
+     - restarts at N = 2, P = 64 about 7 ticks after an on edge, at N = 1,
+       P = 256 after the pulse, and at N = 4, P = 100: N = POPULATED after
+       the restart, every phase fires, no residue error, ``PH_RESTARTS``,
+       and the pin monitors
+   * - top_phase_restart_sweep
+     - restarts at N = 2, P = 64 with V leads of 20 to 30 ticks, landing 7 to
+       17 ticks after phase 0's on edge, with the pin monitors
+   * - top_phase_undershoot_n1
+     - N = 1, P = 256, a load step just after the pulse: first on edge within
+       4 ticks of the event

@@ -210,9 +210,6 @@ Signals to other units
      - registers
      - IRQ_STATUS bits 11 and 10
 
-Until the phase manager is built, its restart input of the distributor stays
-low and force-on acts on the present grid only.
-
 Verification
 ------------
 
@@ -232,6 +229,11 @@ marks exactly the start of an undershoot event.
        written from this note, with random thresholds, counts, release
        levels, durations and lockouts, missing samples, applies and reset in
        mid-event
+   * - top_nlt_steps
+     - load steps of 2 A to 22 A per phase and back at N = 1 to 8 (P = 64),
+       path off and on: the deepest deviation with the path on must not
+       exceed the one with the path off, no on edge under force-off, and
+       the pin monitors
    * - top_transient
      - load steps up and down at N = 2, 4 and 8 (P = 64) with the path off
        and on: deepest dip and highest peak against the path off, no event
