@@ -1083,38 +1083,70 @@ module tb_top;
     reg_write(12'h600, 32'h0);
   endtask
 
-  // Immediate add: an undershoot pulse a few ticks after an on edge of
-  // phase 0 restarts the grid with every populated phase. The pin monitor
-  // checks that no phase turns on again within P ticks.
-  task automatic phase_restart_case(input int count, input int period, input int after_on_edge,
-                                    input bit after_pulse);
+`ifdef WV_TB_NLT
+  // Immediate add from a real undershoot. A load step at a set point of
+  // phase 0's period pulls Vout 20 mV below the reference by the next V
+  // sample, the transient path starts an undershoot event, and the phase
+  // manager restarts the grid with every populated phase. The V lead places
+  // that sample, and so the restart, shortly after an on edge. The pin
+  // monitors check that no phase turns on again within P ticks.
+  task automatic phase_restart_case(input int count, input int period, input int lead,
+                                    input int after_on_edge, input bit after_pulse,
+                                    input real step_amps);
     int waited;
+    int spacing;
+    longint rise;
+    longint fall;
+    longint step_edge;
+    longint restart_edge;
     logic [31:0] value;
+    v_lead_ticks = lead;
     start_case(count, period, 12.0, 25600, 0);
+    nlt_config(40, 0, 10, 16, 64);
     reg_write(12'h600, 32'h2);
     power.wvp_set_load(2.0 * count);
     ticks(50 * period);
+    invariants_on();
+    power.monitor_period = 0;
+    nlt_clear();
+    nlt_watch = 1;
     waited = 0;
-    while (!(pwm[0] === 1'b1 && pwm_oe[0] === 1'b1) && waited < 4 * period) begin
+    while (!(pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) && waited < 4 * period) begin
       ticks(1);
       waited++;
     end
+    rise = cycles;
+    fall = -1;
     if (after_pulse) begin
       while (pwm[0] === 1'b1 && waited < 8 * period) begin
         ticks(1);
         waited++;
       end
+      fall = cycles;
     end
+    expect_true(waited < 4 * period, $sformatf("n=%0d p=%0d phase 0 gave no pulse", count, period));
     ticks(after_on_edge);
     power.clear_measurements();
-    force dut.nlt_phase_undershoot = 1'b1;
-    ticks(1);
-    release dut.nlt_phase_undershoot;
+    step_edge = cycles;
+    power.wvp_ramp_load(step_amps, 1.0);
+    spacing = period / count;
+    waited = 0;
+    while (dut.phase_restart !== 1'b1 && waited < 3 * spacing + 16) begin
+      ticks(1);
+      waited++;
+    end
+    restart_edge = cycles;
+    $display("INFO restart n=%0d p=%0d lead %0d: step %0d ticks after phase 0's on edge, restart %0d ticks after it, lowest Vout %0.1f mV%s",
+             count, period, lead, step_edge - rise, restart_edge - rise,
+             power.wvp_stats_min() * 1.0e3,
+             after_pulse ? $sformatf(", %0d ticks after its pulse", restart_edge - fall) : "");
+    expect_true(dut.phase_restart === 1'b1, $sformatf(
+                "n=%0d p=%0d no restart within three samples of the load step", count, period));
     ticks(4);
     expect_true(int'(dut.tb_count) == NumPhases, $sformatf(
                 "n=%0d p=%0d N in force %0d after the restart", count, period, dut.tb_count));
-    power.wvp_set_load(6.0 * count);
     ticks(40 * period);
+    nlt_watch = 0;
     for (int n = 0; n < NumPhases; n++) begin
       expect_true(power.pulse_rises[n] > 0, $sformatf("phase %0d never fired after the restart", n));
     end
@@ -1122,13 +1154,21 @@ module tb_top;
     reg_read(12'h688, value);
     expect_true(value == 1, $sformatf("PH_RESTARTS reads %0d", value));
     reg_write(12'h600, 32'h0);
+    power.monitor_period = 1;
+    invariants_report($sformatf("restart n=%0d p=%0d", count, period));
+    inv.enable = 0;
+    v_lead_ticks = 20;
   endtask
 
   task automatic test_phase_restart();
-    phase_restart_case(2, 64, 7, 0);
-    phase_restart_case(1, 256, 3, 1);
-    phase_restart_case(4, 100, 20, 0);
+    // about 7 ticks after phase 1's on edge, after phase 0's pulse at one
+    // phase, and shortly after phase 1's on edge at four phases
+    phase_restart_case(2, 64, 27, 20, 0, 120.0);
+    phase_restart_case(1, 256, 20, 3, 1, 40.0);
+    phase_restart_case(4, 100, 20, 20, 0, 160.0);
   endtask
+
+`endif
 
   task automatic test_phase();
     phase_shedding(64, 30);

@@ -16,7 +16,7 @@ $(BUILD)/top_loop/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,loop,TOP_GROUP_LOOP)
 
 $(BUILD)/top_plant/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,plant,TOP_GROUP_PLANT)
+	$(call TOP_BUILD,plant,TOP_GROUP_PLANT+WV_TB_NLT)
 
 $(BUILD)/top_control/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,control,TOP_GROUP_CONTROL)
