@@ -139,18 +139,20 @@ customer's.
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
-| deepest dip after a load step, path off and on (50 mV thresholds), N = 2, 4, 8 at P = 64 | (none stated) | 65.5 to 54.0, 85.4 to 59.1, 149.8 to 146.0 mV | `test-top_transient` |
-| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 68.5 to 55.9, 86.9 to 61.9, 155.9 to 112.7 mV | `test-top_transient` |
-| step of u at event release against the largest step inside events | no step | 423 against 431 fine LSB | `test-top_transient` |
+| deepest dip after a load step, path off and on (50 mV thresholds), N = 2, 4, 8 at P = 64 | (none stated) | 57.8 to 60.6, 85.4 to 74.7, 149.9 to 149.7 mV | `test-top_transient` |
+| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 57.3 to 53.8, 87.2 to 61.9, 155.9 to 112.7 mV | `test-top_transient` |
+| step of u at event release against the largest step inside events | no step | 355 against 431 fine LSB | `test-top_transient` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
 | delay-line scale while the tap drifts at 1.5e-3 per ms | within 1.5e-3 | 9.2e-4 worst | `test-cal_drift` |
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.61 fine LSB worst | `test-cal_random` |
-| on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.41 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
+| on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.65 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
+| deepest deviation after a 2 A to 22 A step at N = 1, P = 64, path off and on (20 mV threshold, 8-tick events) | (none stated) | 37.2 and 33.0 mV | `test-top_nlt_steps` |
+| grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | 7 to 17 ticks, none | `test-top_phase_restart_sweep` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
-| overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
+| overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 114 and 254 mV, within 2 mV again after 4277 ticks at N = 4 and not within the 19200-tick record at N = 8 | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
 | current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | N = 2 within 1.6% at every P; N = 3 to 8 up to 8.0% at P = 64, 7.0% at P = 100, 2.4% at P = 256 (unmet) | `test-top_bal_share_p64`, `_p100`, `_p256` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
@@ -183,8 +185,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
   3.4 mV high after a restart (`test-top_reset`, `test-top_review_8`), and at
   N = 2, P = 64 the settled loop can hold the sample anywhere in the
   zero-error bin, which leaves the mean up to 0.67 mV low
-  (`test-top_regulation_vin`) and 0.93 mV low after transient events
-  (`test-top_transient`).
+  (`test-top_regulation_vin`).
 - Each phase current is sampled one tick before the midpoint of its pulse at
   the pins, because the request counts from the timebase subcycle start and
   the pins follow two clocks later. The total current reads low and the load
@@ -194,17 +195,23 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The light-load average is off by 0.37 A at 1 A and 2.4 A at 1.5 A
   (P = 256), and diode emulation is not always entered or held
   (`test-top_phase`, `test-top_phase_light_current`).
-- After a grid restart from a real undershoot event, plans are written into
-  a full DPWM pending queue, and at one restart lead a phase turns on
-  7 clocks after a subcycle start (`test-top_phase_undershoot_n1`,
-  `test-top_phase_restart_sweep`). `test-top_phase_restart` forces the
-  undershoot pulse, which the transient path now drives, and its checker
-  stops the run.
-- At N = 1 the transient path deepens the undershoot of a load step (155 mV
-  against 37 mV with the path off at P = 64), because each forced plan holds
-  the only phase on for a whole period after a short event
-  (`test-top_nlt_steps`). With thresholds of 40 mV at N = 8, overshoot
-  events recur after every lockout following a 120 A step.
+- `test-top_phase_restart` now takes its restarts from real undershoot
+  events of a load step. At N = 2, P = 64 and N = 1, P = 256 they pass every
+  check, but at N = 4, P = 100 (V lead 20, 8 A to 160 A) Vout falls to
+  676 mV and no undershoot event starts within three samples, which is not
+  yet explained.
+- The transient path holds the comb and the integrator for every token of
+  an event, and a forced On entry now ends where the loop's plan of that
+  held token would have, which comes from the comb's value before the
+  event. At N = 2, 5, 6 and 8 (P = 64, 20 mV threshold, 8-tick events) the
+  deepest deviation after a load step is then 0.4 to 13.7 mV worse with the
+  path on than off, because the held tokens lose the proportional and
+  derivative response that the path-off loop gives them
+  (`test-top_nlt_steps`). Planning a held token from the compensator's
+  present output needs a change in the comb. After a load release at
+  N = 5 to 8 the overshoot events recur after every lockout until the end
+  of the 300-period record (`test-top_nlt_steps`, and 254 mV at N = 8 in
+  `test-top_nlt_overshoot`, which has no bound on it).
 - Current balance misses 2% at N of 3 and more (up to 8.0% at P = 64), and
   the chain bias at N = 5 and 7 drives a phase below the current ADC's range
   (`test-top_bal_share_p64`, `_p100`, `_p256`, `test-top_bal_change`,
@@ -220,7 +227,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The DPWM pending queue tells a late plan apart only by its subcycle index.
   At N of 3 or more a late plan is dropped and the on-time plan behind it is
   taken, but at N = 1 and 2 a late plan is used one subcycle or one period
-  late.
+  late. Only a token held behind a strobe time-out can be late. A restart
+  or an N change never makes one.
 - A one-clock `rst_n` pulse at power-up from random state trips the
   reset-control checker (`test-top_short_reset_powerup`). Short pulses in
   mid-switching give a full reset (`test-top_short_reset`).
