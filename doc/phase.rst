@@ -42,7 +42,10 @@ clears when neither holds, when the direction changes and when N in force
 changes. When it reaches ``max(DWELL, 1)`` the target becomes N + 1 (or
 N - 1) and the counter clears. While the target differs from N in force, no
 comparison is made. A target outside ``lo`` to ``hi`` is moved inside at the
-next period start without waiting for the dwell.
+next period start without waiting for the dwell. That clamp takes precedence
+over a decision due in the same clock, which is then not taken or counted, so
+a ``MIN_COUNT`` raised above N while an add completes moves N straight to
+``lo``.
 
 Decisions are taken only while automatic shedding is on (``PH_CTRL.AUTO``),
 the regulator is switching, soft start has ended and the transient path is
@@ -122,7 +125,15 @@ In that clock:
   again on the new grid. An N change on its way is dropped.
 
 The target becomes the POPULATED value in the restart clock, and the dwell
-counter starts again. The restart sets ``IRQ_STATUS.PH_COUNT`` and counts in
+counter starts again.
+
+A restart, like a decision of the manager, changes N without software. The
+bound on ``v_lead`` in the sense notes (a plan must not arrive before the
+subcycle two ahead of its own has started) must therefore hold at
+N = POPULATED whenever ``UNDERSHOOT_ADD`` or ``AUTO`` is set. At P = 64 and
+eight populated phases that is a lead of 30 ticks at most with an ADC
+latency of 3, less the largest blanking advance. A longer lead is legal at
+N = 2 but overfills the DPWM pending queue once the restart has made N = 8. The restart sets ``IRQ_STATUS.PH_COUNT`` and counts in
 ``PH_RESTARTS``.
 
 Light load
@@ -208,6 +219,28 @@ only with UNDERSHOOT_ADD set, and that diode emulation is never on at N
 above 1 outside soft start.
 
 The unit test (``test-phase_random``) runs the manager against a cycle model
-of these notes. It also steps the total current between full scale of either
+of these notes, including a ``MIN_COUNT`` raised above N in the clock an add
+decision completes. It also steps the total current between full scale of either
 sign at filter shifts 0, 1, 2 and 4, and expects the level to move toward the
 new current every period without passing it and to settle within one LSB.
+
+At the top level the immediate add is taken from real undershoot events,
+with the transient path's undershoot threshold at 40 LSB and a load step
+that pulls the output past it by the next V sample:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - top_phase_restart
+     - restarts at N = 2, P = 64 about 7 ticks after an on edge, at N = 1,
+       P = 256 after the pulse, and at N = 4, P = 100: N = POPULATED after
+       the restart, every phase fires, no residue error, ``PH_RESTARTS``,
+       and the pin monitors
+   * - top_phase_restart_sweep
+     - restarts at N = 2, P = 64 with V leads of 20 to 30 ticks, landing 7 to
+       17 ticks after phase 0's on edge, with the pin monitors
+   * - top_phase_undershoot_n1
+     - N = 1, P = 256, a load step just after the pulse: first on edge within
+       4 ticks of the event
