@@ -31,16 +31,22 @@ module wv_dist
   // ACTIVE CONFIGURATION
   logic                  load_config;
   logic                  load_cal;
+  logic                  token_config;
+  logic                  token_cal;
   logic  [ MinTimeW-1:0] min_on_q;
   logic  [ MinTimeW-1:0] min_off_q;
   tick_t                 period_q;
   logic  [   ScaleW-1:0] scale_q;
   logic  [FineFracW-1:0] high_time_q;
 
-  // The apply token itself plans with the values it brings.
+  // The apply token itself plans with the values it brings. The values a
+  // token plans with are selected without its valid bit, which reaches only
+  // the enables of the active copies and stays off the products.
+  assign token_config = !switching || comb_dist_ctok.tag.apply;
   assign load_config = !switching || (comb_dist_ctok.valid && comb_dist_ctok.tag.apply);
 
   // Measured calibration values move in at every period boundary
+  assign token_cal = token_config || (cal_dist_track && comb_dist_ctok.tag.subcycle == '0);
   assign load_cal = load_config
                   || (cal_dist_track && comb_dist_ctok.valid && comb_dist_ctok.tag.subcycle == '0);
 
@@ -72,11 +78,11 @@ module wv_dist
   logic  [   ScaleW-1:0] scale_now;
   logic  [FineFracW-1:0] high_time_now;
 
-  assign min_on_now    = load_config ? cfg.min_on : min_on_q;
-  assign min_off_now   = load_config ? cfg.min_off : min_off_q;
-  assign period_now    = load_config ? cfg.period : period_q;
-  assign scale_now     = load_cal ? cal_dist_scale : scale_q;
-  assign high_time_now = load_cal ? cal_dist_high_time : high_time_q;
+  assign min_on_now    = token_config ? cfg.min_on : min_on_q;
+  assign min_off_now   = token_config ? cfg.min_off : min_off_q;
+  assign period_now    = token_config ? cfg.period : period_q;
+  assign scale_now     = token_cal ? cal_dist_scale : scale_q;
+  assign high_time_now = token_cal ? cal_dist_high_time : high_time_q;
 
   // RESTART
   logic restart_event;
@@ -95,6 +101,9 @@ module wv_dist
   end
 
   // CLOCK 8: TAKE THE TOKEN
+  // The data registers of clocks 8 and 9 load in every clock and are read
+  // only under valid_s8 and valid_s9. With enables the two valid bits would
+  // each drive well over a thousand flops.
   logic [NumPhases-1:0][FineFracW-1:0] trim_frac;
 
   always_comb begin
@@ -133,7 +142,7 @@ module wv_dist
       last_cap_s8 <= '0;
       period_s8   <= '0;
       trim_s8     <= '0;
-    end else if (comb_dist_ctok.valid) begin
+    end else begin
       tag_s8      <= comb_dist_ctok.tag;
       command_s8  <= comb_dist_ctok.command;
       running_s8  <= switching;
@@ -161,7 +170,6 @@ module wv_dist
   wv_dist_div u_div (
       .clk             (clk),
       .rst_n           (rst_n),
-      .div_in_valid    (comb_dist_ctok.valid),
       .div_in_command  (comb_dist_ctok.command),
       .div_in_sublen   (comb_dist_ctok.tag.sublen),
       .div_in_count    (comb_dist_ctok.tag.count),
@@ -172,7 +180,6 @@ module wv_dist
   wv_dist_fine u_fine (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .fine_in_valid       (comb_dist_ctok.valid),
       .fine_in_fraction    (comb_dist_ctok.command[FineFracW-1:0]),
       .fine_in_trim_frac   (trim_frac),
       .fine_in_scale       (scale_now),
@@ -221,7 +228,7 @@ module wv_dist
       sublen_s9  <= '0;
       period_s9  <= '0;
       pointer_s9 <= '0;
-    end else if (valid_s8) begin
+    end else begin
       tag_s9     <= tag_s8;
       command_s9 <= command_s8;
       running_s9 <= running_s8;
@@ -248,7 +255,7 @@ module wv_dist
       force_on_s8  <= 1'b0;
       force_off_s8 <= 1'b0;
       high_s8      <= '0;
-    end else if (comb_dist_ctok.valid) begin
+    end else begin
       force_on_s8  <= nlt_dist_force_on;
       force_off_s8 <= nlt_dist_force_off;
       high_s8      <= dpwm_dist_high;
@@ -260,7 +267,7 @@ module wv_dist
       force_on_s9  <= 1'b0;
       force_off_s9 <= 1'b0;
       high_s9      <= '0;
-    end else if (valid_s8) begin
+    end else begin
       force_on_s9  <= force_on_s8;
       force_off_s9 <= force_off_s8;
       high_s9      <= high_s8;
@@ -287,7 +294,6 @@ module wv_dist
     ) u_phase (
         .clk                     (clk),
         .rst_n                   (rst_n),
-        .phase_in_valid_s8       (valid_s8),
         .phase_in_restart_s8     (restart_s8),
         .phase_in_count_s8       (tag_s8.count),
         .phase_in_pointer_s8     (pointer_s8),
@@ -376,7 +382,6 @@ module wv_dist
   logic                     valid_s10;
   cmd_t                     command_s10;
   logic                     running_s10;
-  logic                     restart_s10;
   fine_t                    sublen_s10;
   tick_t                    period_s10;
   logic  [CountW+TickW-1:0] full_ticks_s10;
@@ -393,14 +398,12 @@ module wv_dist
     if (!rst_n) begin
       command_s10    <= '0;
       running_s10    <= 1'b0;
-      restart_s10    <= 1'b0;
       sublen_s10     <= '0;
       period_s10     <= '0;
       full_ticks_s10 <= '0;
     end else if (valid_s9) begin
       command_s10    <= command_s9;
       running_s10    <= running_s9;
-      restart_s10    <= restart_s9;
       sublen_s10     <= sublen_s9;
       period_s10     <= period_s9;
       full_ticks_s10 <= full_ticks;
@@ -460,14 +463,23 @@ module wv_dist
   end
 
   // OUTPUTS
-  // The comb must not add the old residue once a restart is on its way.
-  logic clear_outputs;
+  // The comb must not add the old residue once a restart is on its way, that
+  // is while a restart is pending or a restarted token is in clocks 8 to 10.
+  // The mask is registered from the next state of those stages, so no
+  // valid bit of the pipeline reaches the comb, the compensator or the
+  // register file.
+  logic clear_q;
 
-  assign clear_outputs = restart_pending_q || (valid_s8 && restart_s8) ||
-      (valid_s9 && restart_s9) || (valid_s10 && restart_s10);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= restart_now || (valid_s8 && restart_s8) || (valid_s9 && restart_s9);
+    end
+  end
 
-  assign dist_comb_residue = clear_outputs ? '0 : residue_q;
-  assign dist_comp_saturated = !clear_outputs && saturated_q;
+  assign dist_comb_residue   = clear_q ? '0 : residue_q;
+  assign dist_comp_saturated = !clear_q && saturated_q;
 
   // Only the timing fields of the configuration are read here.
   /* verilator lint_off UNUSEDSIGNAL */

@@ -4,7 +4,6 @@ module wv_dist_div
 (
     input  logic   clk,
     input  logic   rst_n,
-    input  logic   div_in_valid,
     input  cmd_t   div_in_command,   // clock 8, straight from the comb
     input  tick_t  div_in_sublen,
     input  count_t div_in_count,
@@ -19,7 +18,9 @@ module wv_dist_div
 
   // CLOCK 8: BITS 3 AND 2
   // A quotient above 15 needs no separate check, because every restoring
-  // step then succeeds and the bits saturate at 15 by themselves.
+  // step then succeeds and the bits saturate at 15 by themselves. Both
+  // stages load in every clock and are read only in the clock after a token,
+  // so the token valid drives no enable here.
   logic                  positive;
   part_t                 dividend;
   logic  [FineFracW-1:0] fraction;
@@ -39,7 +40,6 @@ module wv_dist_div
   assign bit2     = part3 >= (divisor << 2);
   assign part2    = bit2 ? part3 - (divisor << 2) : part3;
 
-  logic                   valid_s8;
   part_t                  part_s8;
   part_t                  divisor_s8;
   logic   [          1:0] quot_high_s8;
@@ -48,20 +48,12 @@ module wv_dist_div
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s8 <= 1'b0;
-    end else begin
-      valid_s8 <= div_in_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       part_s8      <= '0;
       divisor_s8   <= '0;
       quot_high_s8 <= '0;
       fraction_s8  <= '0;
       count_s8     <= '0;
-    end else if (div_in_valid) begin
+    end else begin
       part_s8      <= part2;
       divisor_s8   <= divisor;
       quot_high_s8 <= {bit3, bit2};
@@ -90,7 +82,7 @@ module wv_dist_div
     if (!rst_n) begin
       div_quotient_s9  <= '0;
       div_remainder_s9 <= '0;
-    end else if (valid_s8) begin
+    end else begin
       div_quotient_s9  <= quot_clamped;
       div_remainder_s9 <= {part0[TickW-1:0], fraction_s8};
     end

@@ -4,7 +4,6 @@ module wv_dist_fine
 (
     input  logic                                clk,
     input  logic                                rst_n,
-    input  logic                                fine_in_valid,
     input  logic [FineFracW-1:0]                fine_in_fraction,      // fraction of c, clock 8
     input  logic [NumPhases-1:0][FineFracW-1:0] fine_in_trim_frac,
     input  logic [   ScaleW-1:0]                fine_in_scale,
@@ -31,6 +30,8 @@ module wv_dist_fine
   typedef logic signed [SumW-1:0] sum_t;
 
   // CLOCK 8: PRODUCTS AND FRACTION CASES
+  // Both stages load in every clock and are read only in the clock after a
+  // token, so the token valid drives none of their hundreds of flops.
   prod_t                 prod_frac;
   prod_t                 prod_high;
   prod_t [NumPhases-1:0] prod_trim;
@@ -52,7 +53,6 @@ module wv_dist_fine
     end
   end
 
-  logic                  valid_s8;
   prod_t                 prod_frac_s8;
   prod_t                 prod_high_s8;
   prod_t [NumPhases-1:0] prod_trim_s8;
@@ -65,14 +65,6 @@ module wv_dist_fine
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s8 <= 1'b0;
-    end else begin
-      valid_s8 <= fine_in_valid;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
       prod_frac_s8    <= '0;
       prod_high_s8    <= '0;
       prod_trim_s8    <= '0;
@@ -82,7 +74,7 @@ module wv_dist_fine
       scale_s8        <= '0;
       high_one_s8     <= 1'b0;
       high_zero_s8    <= 1'b0;
-    end else if (fine_in_valid) begin
+    end else begin
       prod_frac_s8    <= prod_frac;
       prod_high_s8    <= prod_high;
       prod_trim_s8    <= prod_trim;
@@ -139,7 +131,7 @@ module wv_dist_fine
       fine_falling_one_s9  <= 1'b0;
       fine_taps_max_s9     <= '0;
       fine_falling_zero_s9 <= 1'b0;
-    end else if (valid_s8) begin
+    end else begin
       fine_taps_sum_s9     <= taps_sum;
       fine_falling_sum_s9  <= falling_sum_s8;
       fine_taps_trim_s9    <= taps_trim;

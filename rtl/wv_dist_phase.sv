@@ -7,7 +7,6 @@ module wv_dist_phase
     input  logic                       clk,
     input  logic                       rst_n,
     // clock 9, token of stage 8
-    input  logic                       phase_in_valid_s8,
     input  logic                       phase_in_restart_s8,
     input  count_t                     phase_in_count_s8,
     input  phase_t                     phase_in_pointer_s8,       // firing pointer in use
@@ -88,6 +87,8 @@ module wv_dist_phase
   assign cap_clip_high = cap_trimmed > amount_t'(upper);
   assign cap_amount = cap_clip_low ? lower : cap_clip_high ? upper : fine_t'(cap_trimmed);
 
+  // This stage loads in every clock and is read only in the clock after a
+  // token, which keeps the token valid off its 160 enables.
   logic    active_s9;
   count_t  position_s9;
   logic    newest_s9;
@@ -129,7 +130,7 @@ module wv_dist_phase
       cap_amount_s9    <= '0;
       cap_clip_low_s9  <= 1'b0;
       cap_clip_high_s9 <= 1'b0;
-    end else if (phase_in_valid_s8) begin
+    end else begin
       active_s9        <= active;
       position_s9      <= position;
       newest_s9        <= newest;

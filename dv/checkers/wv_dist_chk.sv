@@ -11,7 +11,7 @@ module wv_dist_chk
     input cmd_t                     command,         // stage 10, same clock as the plan
     input logic                     running,
     input logic                     forced,          // plan set by a transient event
-    input logic                     restart,
+    input logic                     restart_used,    // stage 9, one clock before the plan
     input fine_t                    sublen,
     input tick_t                    period,
     input fine_t    [NumPhases-1:0] amount,
@@ -39,11 +39,13 @@ module wv_dist_chk
 
   // Minimum times of the token, three clocks before its plan
   phase_t                     pointer_used_q;
+  logic                       restart;
   logic   [2:0][MinTimeW-1:0] min_on_q;
   logic   [2:0][MinTimeW-1:0] min_off_q;
 
   always_ff @(posedge clk) begin
     pointer_used_q <= pointer_used;
+    restart        <= restart_used;
     min_on_q       <= {min_on_q[1:0], min_on};
     min_off_q      <= {min_off_q[1:0], min_off};
   end
@@ -188,7 +190,11 @@ module wv_dist_chk
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && forced |=> $stable(residue) && $stable(saturated));
+    plan_valid && running && forced |=> $stable(
+      residue
+  ) && $stable(
+      saturated
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && !running |=> residue == '0 && !saturated);
@@ -224,7 +230,7 @@ bind wv_dist wv_dist_chk u_dist_chk (
     .command       (command_s10),
     .running       (running_s10),
     .forced        (forced_s10),
-    .restart       (restart_s10),
+    .restart_used  (restart_s9),
     .sublen        (sublen_s10),
     .period        (period_s10),
     .amount        (phase_amount_s10),
