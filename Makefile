@@ -49,16 +49,20 @@ synth:
 	@mkdir -p $(BUILD)/pnr
 	$(ORFS) synth
 
-# Slow-corner setup timing of the synthesis result, before placement
-SYNTH_NETLIST = $(BUILD)/pnr/results/ihp-sg13g2/wehrlite_vr/base/1_2_yosys.v
+# Slow-corner setup timing of the synthesis result, before placement, of the
+# whole design or of the unit named by PNR_TOP
+PNR_TOP  ?= wv_top
+PNR_NAME  = $(if $(filter wv_top,$(PNR_TOP)),wehrlite_vr,wehrlite_vr_$(PNR_TOP))
+SYNTH_NETLIST = $(BUILD)/pnr/results/ihp-sg13g2/$(PNR_NAME)/base/1_2_yosys.v
+STA_LOG  = $(BUILD)/pnr/sta_slow$(if $(filter wv_top,$(PNR_TOP)),,_$(PNR_TOP)).log
 
 $(SYNTH_NETLIST):
-	$(MAKE) synth
+	$(MAKE) synth PNR_TOP=$(PNR_TOP)
 
 sta: $(SYNTH_NETLIST)
-	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
-	  sta -no_splash -exit syn/sta.tcl | tee $(BUILD)/pnr/sta_slow.log
-	@grep -q '^worst slack max' $(BUILD)/pnr/sta_slow.log
+	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 STA_TOP=$(PNR_TOP) \
+	  sta -no_splash -exit syn/sta.tcl | tee $(STA_LOG)
+	@grep -q '^worst slack max' $(STA_LOG)
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

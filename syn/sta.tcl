@@ -1,7 +1,7 @@
 # Slow-corner setup timing of the synthesized netlist, before placement
 read_liberty $::env(PLATFORM_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 read_verilog $::env(NETLIST)
-link_design wv_top
+link_design $::env(STA_TOP)
 read_sdc syn/constraint.sdc
 
 # The reset trees are unbuffered until placement, so their recovery and
