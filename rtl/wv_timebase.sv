@@ -67,7 +67,10 @@ module wv_timebase
   logic div_last_step;
   logic div_last_index;
 
-  // A period change while stopped restarts a build in progress.
+  // A period change while stopped restarts a build in progress. The table
+  // is not cleared at the start, because every entry a count can read is
+  // written again before the table is valid, and a clear would hang the 576
+  // table flops on this compare.
   assign table_start = !running_q && (period != table_period_q
                                       || (table_state_q == TableIdle && !table_valid_q));
   assign div_trial = {div_remainder_q, div_shift_q[NumerW-1]};
@@ -93,7 +96,6 @@ module wv_timebase
         table_state_q   <= TableDivide;
         table_period_q  <= period;
         table_valid_q   <= 1'b0;
-        tb_starts       <= '0;
         div_count_q     <= count_t'(2);
         div_index_q     <= phase_t'(1);
         div_product_q   <= NumerW'(period);
