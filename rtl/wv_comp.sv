@@ -32,12 +32,14 @@ module wv_comp
   ontime_t umax_q;
   logic loaded_q;
   logic copy_en;
+  logic copy_token;  // copy_en without the valid, for the coefficient pick
   tick_t room_ticks;
   fine_t room_fine;
   ontime_t umax_next;
 
   // While the outputs are stopped an apply lands without a marked token, so
   // the copies follow the staging registers until switching starts.
+  assign copy_token = !loaded_q || !switching || sense_comp_vtok.tag.apply;
   assign copy_en = !loaded_q || !switching || (sense_comp_vtok.valid && sense_comp_vtok.tag.apply);
 
   // Chain room is P minus the minimum off time, never below zero
@@ -219,10 +221,10 @@ module wv_comp
   // Coefficients are picked here, off the multiplier path. A marked token
   // takes them straight from cfg because the copy lands on this same edge.
   assign entry_index = sense_comp_vtok.tag.bank;
-  assign entry_kp = copy_en ? cfg.bank[entry_index].kp : bank_q[entry_index].kp;
-  assign entry_ki = copy_en ? cfg.bank[entry_index].ki : bank_q[entry_index].ki;
-  assign entry_kd = copy_en ? cfg.bank[entry_index].kd : bank_q[entry_index].kd;
-  assign entry_code = copy_en ? cfg.bank[entry_index].shift : bank_q[entry_index].shift;
+  assign entry_kp = copy_token ? cfg.bank[entry_index].kp : bank_q[entry_index].kp;
+  assign entry_ki = copy_token ? cfg.bank[entry_index].ki : bank_q[entry_index].ki;
+  assign entry_kd = copy_token ? cfg.bank[entry_index].kd : bank_q[entry_index].kd;
+  assign entry_code = copy_token ? cfg.bank[entry_index].shift : bank_q[entry_index].shift;
   assign entry_shift = (entry_code > ShiftW'(ShiftMax)) ? '0 : ShiftW'(ShiftMax) - entry_code;
 
   always_ff @(posedge clk or negedge rst_n) begin
