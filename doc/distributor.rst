@@ -47,6 +47,13 @@ spacing of 5 ticks, so the extra clock adds no latency. Every stage is a
 plain register stage, and the machines read their own state from the plan
 before, so a new token can be taken every second clock.
 
+The data registers of clocks 8 and 9 have no enable. They load in every
+clock, and only the clock after a token reads them, under ``valid_s8`` or
+``valid_s9``. With enables, each of the two valid bits would drive well over
+a thousand flops, which does not time at 64 MHz before placement. The
+registers that hold state between tokens (the plan, the machines, the firing
+pointer, the residue and the active configuration) keep their enables.
+
 Plan rule
 ---------
 
@@ -273,7 +280,10 @@ is planned as if r, fp and every last[n] were zero and every st[n] were Off.
 A token already in the pipeline when the restart comes is planned and stored
 as usual. While a restart is pending or a restarted token is in the
 pipeline, ``dist_comb_residue`` reads zero and ``dist_comp_saturated`` is
-low, so the comb adds nothing of the old residue.
+low, so the comb adds nothing of the old residue. The mask is a register
+loaded from the next state of the pending flag and of the restart bits of
+clocks 8 to 10, so it is high in exactly those clocks, and no valid bit of
+the pipeline reaches the comb.
 
 A token that arrives while ``switching`` is low gets a plan with every phase
 n < N Off and every other phase Tri. It stores r = 0, fp = 0 and every phase
