@@ -17,6 +17,9 @@ module wv_timebase
     output logic                                  tb_sub_start,
     output logic                                  tb_period_start,
     output count_t                                tb_count,
+    output count_t                                tb_sense_count,          // copies of tb_count
+    output count_t                                tb_phase_count,
+    output count_t                                tb_dpwm_count,
     output tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
     output logic                                  tb_ready,
     output logic                                  tb_apply_done,
@@ -207,6 +210,20 @@ module wv_timebase
   end
 
   // APPLY BOUNDARY
+  count_t count_next;
+
+  always_comb begin
+    if (restart) begin
+      count_next = saturate_count(phase_tb_restart_count);
+    end else if (apply_now) begin
+      count_next = armed_count_q;
+    end else if (!running_q) begin
+      count_next = saturate_count(count);
+    end else begin
+      count_next = tb_count;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q       <= 1'b0;
@@ -223,13 +240,39 @@ module wv_timebase
         armed_count_q <= saturate_count(sense_tb_apply_count);
         armed_full_q  <= sense_tb_apply_full;
       end
-      if (restart) begin
-        tb_count <= saturate_count(phase_tb_restart_count);
-      end else if (apply_now) begin
-        tb_count <= armed_count_q;
-      end else if (!running_q) begin
-        tb_count <= saturate_count(count);
-      end
+      tb_count <= count_next;
+    end
+  end
+
+  // COUNT COPIES
+  // The sense unit, the phase manager and the DPWM each take their own copy
+  // of N, because each decodes it into hundreds of table and queue selects.
+  // The copies are kept through synthesis, which would merge them back into
+  // tb_count otherwise.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_sense_count <= count_t'(1);
+    end else begin
+      tb_sense_count <= count_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_phase_count <= count_t'(1);
+    end else begin
+      tb_phase_count <= count_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_dpwm_count <= count_t'(1);
+    end else begin
+      tb_dpwm_count <= count_next;
     end
   end
 

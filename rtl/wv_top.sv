@@ -178,6 +178,9 @@ module wv_top
   logic tb_sub_start;
   logic tb_period_start;
   count_t tb_count;
+  count_t tb_sense_count;
+  count_t tb_phase_count;
+  count_t tb_dpwm_count;
   cur_total_t sense_total_current;
   cur_t sense_light_current;
   cfg_t phase_cfg;  // configuration with the manager's N
@@ -202,7 +205,7 @@ module wv_top
       .ref_soft_start      (ref_soft_start),
       .tb_period_start     (tb_period_start),
       .tb_apply_done       (tb_apply_done),
-      .tb_count            (tb_count),
+      .tb_count            (tb_phase_count),
       .sense_total_current (sense_total_current),
       .nlt_phase_undershoot(nlt_phase_undershoot),
       .nlt_force_on        (nlt_force_on),
@@ -263,6 +266,9 @@ module wv_top
       .tb_sub_start        (tb_sub_start),
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
+      .tb_sense_count      (tb_sense_count),
+      .tb_phase_count      (tb_phase_count),
+      .tb_dpwm_count       (tb_dpwm_count),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
       .tb_apply_done       (tb_apply_done),
@@ -302,7 +308,7 @@ module wv_top
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
       .tb_period             (tb_period),
-      .tb_count              (tb_count),
+      .tb_count              (tb_sense_count),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
@@ -544,7 +550,7 @@ module wv_top
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
-      .tb_count              (tb_count),
+      .tb_count              (tb_dpwm_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan_kept),
       .dist_dpwm_forced      (dist_dpwm_forced),

@@ -12,6 +12,9 @@ module wv_timebase_chk
     input logic                                  tb_sub_start,
     input logic                                  tb_period_start,
     input count_t                                tb_count,
+    input count_t                                tb_sense_count,
+    input count_t                                tb_phase_count,
+    input count_t                                tb_dpwm_count,
     input tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
     input logic                                  tb_ready,
     input logic                                  tb_apply_done
@@ -57,9 +60,15 @@ module wv_timebase_chk
       tb_count
   ) |-> tb_period_start);
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running |-> tb_ready && $stable(tb_starts));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running |-> tb_ready && $stable(
+      tb_starts
+  ));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |=> !running);
+
+  // COUNT COPIES
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tb_sense_count == tb_count && tb_phase_count == tb_count && tb_dpwm_count == tb_count);
 
 endmodule
 
@@ -74,6 +83,9 @@ bind wv_timebase wv_timebase_chk u_timebase_chk (
     .tb_sub_start   (tb_sub_start),
     .tb_period_start(tb_period_start),
     .tb_count       (tb_count),
+    .tb_sense_count (tb_sense_count),
+    .tb_phase_count (tb_phase_count),
+    .tb_dpwm_count  (tb_dpwm_count),
     .tb_starts      (tb_starts),
     .tb_ready       (tb_ready),
     .tb_apply_done  (tb_apply_done)
