@@ -29,8 +29,10 @@ module wv_sense_vtrim
 
   // TRIM FIELDS
   // The marked token is trimmed with the new fields, so clock 0 reads them
-  // straight from cfg while the copy is taken.
+  // straight from cfg while the copy is taken. The pick leaves out launch,
+  // which comes late from the ADC strobe and is only needed by the copy.
   logic copy;
+  logic copy_pick;
   logic signed [VOffsetW-1:0] offset_q;
   logic [GainW-1:0] gain_q;
   logic [RippleStepsW-1:0] steps_q;
@@ -43,9 +45,10 @@ module wv_sense_vtrim
   logic loaded_q;
 
   assign copy = !run || !loaded_q || (launch && launch_tag.apply);
-  assign offset_now = copy ? cfg_v_offset : offset_q;
-  assign steps_now = copy ? cfg_ripple_steps : steps_q;
-  assign enable_now = copy ? cfg_ripple_enable : enable_q;
+  assign copy_pick = !run || !loaded_q || launch_tag.apply;
+  assign offset_now = copy_pick ? cfg_v_offset : offset_q;
+  assign steps_now = copy_pick ? cfg_ripple_steps : steps_q;
+  assign enable_now = copy_pick ? cfg_ripple_enable : enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -81,13 +84,15 @@ module wv_sense_vtrim
   count_t last_count_q;
   logic [RippleStepsW-1:0] last_steps_q;
   logic restart;
+  logic restart_pick;  // restart without launch, for the subtract
   raw_t d0;
   raw_t d;
 
-  assign restart = launch && have_last_q
-                 && ((launch_tag.count != last_count_q) || (steps_now != last_steps_q));
+  assign restart_pick = have_last_q
+                      && ((launch_tag.count != last_count_q) || (steps_now != last_steps_q));
+  assign restart = launch && restart_pick;
   assign d0 = raw_t'({2'b00, launch_data, 4'b0000}) - raw_t'(offset_now);
-  assign d = d0 - (restart ? raw_t'(0) : raw_t'(ripple_q[launch_tag.ripple_offset]));
+  assign d = d0 - (restart_pick ? raw_t'(0) : raw_t'(ripple_q[launch_tag.ripple_offset]));
 
   logic s1_valid_q;
   tag_t s1_tag_q;
