@@ -69,7 +69,7 @@ Number formats
      - 16 bits unsigned, 10 fraction bits
      - taps per tick
    * - clock high time
-     - 9 bits
+     - 13 bits unsigned, 4 fraction bits
      - fine LSB
    * - tap count before dither
      - 9 bits, 4 fraction bits
@@ -439,13 +439,16 @@ are zero and every phase is Off. An N change is described in the
 distributor's own section below.
 
 For the Mod phase the off edge is at ``off_tick = a >> 9`` ticks after the
-subcycle start, with fraction ``f = a & 511``::
+subcycle start, with fraction ``f = a & 511``. The high time ``ht`` keeps its
+4 fraction bits, so the launch edge and the delay are found in 1/16 fine LSB::
 
-   f <  high_time:  falling = 0,  x = f
-   f >= high_time:  falling = 1,  x = f - high_time
-   taps = min(511, (x * scale + 2^14) >> 15)          (1/16 tap)
+   16*f <  ht:  falling = 0,  x = 16*f
+   16*f >= ht:  falling = 1,  x = 16*f - ht
+   taps = min(511, (x * scale + 2^18) >> 19)          (1/16 tap)
 
-On and Off phases carry off_tick, falling and taps of zero.
+``ht`` must not exceed 8176 (511 fine LSB), so a fraction of 511 always
+launches on the falling edge. On and Off phases carry off_tick, falling and
+taps of zero.
 
 Dither
 ~~~~~~

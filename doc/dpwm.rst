@@ -258,8 +258,8 @@ Delay-line calibration
 ----------------------
 
 The calibration engine (``wv_cal``) measures the delay-line scale in taps per
-tick and the clock high time in fine LSB against the replica ring of the
-macro. It runs in the background from reset, whether the regulator switches
+tick and the clock high time in fine LSB, with 4 fraction bits, against the
+replica ring of the macro. It runs in the background from reset, whether the regulator switches
 or not, and hands its latest accepted values to the distributor. Its
 registers sit in the window at 0x400 (``wv_regs_cal``, see the interface
 notes).
@@ -314,9 +314,13 @@ The high time is counted in the same windows. Each window holds exactly 2W
 ring transitions, the closing one included and the opening one not, and for
 each of them the engine records whether it fell in the high half. A block is
 2^HIGH_CYCLES cycles. At its end, with n_high the transitions that fell in
-the high half and n = 4 * W * 2^HIGH_CYCLES all transitions of the block::
+the high half and n = 4 * W * 2^HIGH_CYCLES all transitions of the block,
+the high time in 1/16 fine LSB is::
 
-   high_time = floor(512 * n_high / n + 1/2)
+   high_time = floor(8192 * n_high / n + 1/2)
+
+n is a power of two, so this is a shift of n_high with rounding half up, and
+at W = 2^8 and a block of one cycle it is exact.
 
 The share approaches the high-time fraction as the ring transitions spread
 evenly over the clock period. A ring whose half period is close to a small
@@ -335,8 +339,8 @@ Acceptance
   reached its limit (2^20 - 1 clocks per window) and SCALE_MIN <= scale <=
   SCALE_MAX. An accepted scale moves into ``CAL_SCALE`` at once and adds one
   to ``CAL_ACCEPTED``.
-* A high time is accepted when HIGH_MIN <= high_time <= HIGH_MAX. It moves
-  into ``CAL_HIGH_TIME`` at the end of its block.
+* A high time is accepted when 16 * HIGH_MIN <= high_time <= 16 * HIGH_MAX.
+  It moves into ``CAL_HIGH_TIME`` at the end of its block.
 * The ring has stopped when no transition is seen for 256 clocks while
   ``ring_en`` is high. The engine then drops ``ring_en`` for 16 clocks and
   starts a new block. The scale of the cycle in progress and the high time
@@ -367,7 +371,8 @@ The distributor uses ``cal_dist_scale`` and ``cal_dist_high_time``.
   of one period therefore uses one pair of values, and a new value first
   places the off edges of subcycle 0 of a period.
 * With ``CAL_CTRL.OVERRIDE`` high they carry the staging registers ``SCALE``
-  and ``HIGH_TIME``, which the distributor copies only with an applied token
+  and ``HIGH_TIME``, the latter in whole fine LSB with 4 zero fraction bits
+  appended. The distributor copies them only with an applied token
   or while switching is stopped, as before calibration existed. Software that
   sets OVERRIDE while switching follows it with an apply.
 
@@ -413,14 +418,13 @@ a step of the tap delay the cycle in progress can return a scale off by up to
 been accepted, at most two cycles, one period and the V lead after the step
 (0.72 ms at the slow extreme).
 
-The high time is rounded to whole fine LSB, because the distributor takes it
-in that unit. An off edge launched on the falling clock edge therefore
-carries up to 0.5 LSB of that rounding and the spread of the ring
-transitions, on top of the 0.48 LSB of tap rounding at the slow extreme and
-the scale error times the sub-edge part (0.42 LSB at the budget limit for
-x < 282 LSB, 0.07 LSB at a constant drift). Where all of these line up the
-sum exceeds the 1 LSB of the linearity target. Off edges launched on the
-rising clock edge carry no high-time error.
+The high time reaches the distributor with 4 fraction bits, so its rounding
+moves an off edge launched on the falling clock edge by at most 1/32 LSB.
+Such an edge also carries the spread of the ring transitions, on top of the
+0.48 LSB of tap rounding at the slow extreme and the scale error times the
+sub-edge part (0.42 LSB at the budget limit for x below 282 fine LSB,
+0.07 LSB at a constant drift). Off edges launched on the rising clock edge
+carry no high-time error.
 
 Rules for verification
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -659,7 +659,8 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - RW
      - 256
      - staging
-     - Clock high time in fine LSB.
+     - Clock high time in whole fine LSB (half a tick). The distributor
+       takes it as HIGH_TIME * 16, in the unit of CAL_HIGH_TIME.
    * - 0x200 + 32b
      - KPb (b = 0 to 7)
      - [17:0]
@@ -923,14 +924,14 @@ phase manager and light load notes give the rules behind the fields.
      - RW
      - 205
      - direct
-     - Lowest plausible high time, fine LSB (40%).
+     - Lowest plausible high time, whole fine LSB (40%).
    * - 
      - 
      - HIGH_MAX [24:16]
      - RW
      - 307
      - direct
-     - Highest plausible high time, fine LSB (60%).
+     - Highest plausible high time, whole fine LSB (60%).
    * - 0x414
      - CAL_STATUS
      - VALID [0]
@@ -1159,11 +1160,13 @@ phase manager and light load notes give the rules behind the fields.
      - Latest accepted scale, taps per tick with 10 fraction bits.
    * - 0x41C
      - CAL_HIGH_TIME
-     - [8:0]
+     - [12:0]
      - RO
      - 0
      - 
-     - Latest accepted clock high time, fine LSB.
+     - Latest accepted clock high time, fine LSB with 4 fraction bits
+       (1/16 fine LSB). Software that freezes it in HIGH_TIME writes
+       (CAL_HIGH_TIME + 8) >> 4.
    * - 0x420
      - CAL_ACCEPTED
 
