@@ -396,12 +396,26 @@ static void check_states(const char *what, const char *want) {
   }
 }
 
+static void test_dist_fractional_high(void) {
+  // High time of 256.25 LSB: fraction 256 still launches on the rising edge
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 4100);
+  check("dist fractional high below", plan(4864, 2, 32, no_trim), 0);
+  check("dist fractional high rising", plan_falling[0], 0);
+  check("dist fractional high rising taps", plan_taps[0], 336);
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 42 << 10, 4100);
+  check("dist fractional high above", plan(4865, 2, 32, no_trim), 0);
+  check("dist fractional high falling", plan_falling[0], 1);
+  check("dist fractional high falling taps", plan_taps[0], 1);
+}
+
 static void test_dist_directed(void) {
   int trim[8] = {0};
 
-  // N = 2 at P = 64, S = 32 ticks (16384 fine), 42 taps per tick, high time half a tick
+  // N = 2 at P = 64, S = 32 ticks (16384 fine), 42 taps per tick, high time half a tick (4096)
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
   check("dist newest", plan(5000, 2, 32, no_trim), 0);
   check_states("dist newest states", "M0------");
   check("dist newest tick", plan_tick[0], 9);
@@ -458,7 +472,7 @@ static void test_dist_directed(void) {
 
   // one phase: cap at the minimum off time, residue bound and error
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
   check("dist N1 cap", plan(32768, 1, 64, no_trim), 1536);
   check_states("dist N1 cap states", "M-------");
   check("dist N1 pointer", wvm_dist_firing_pointer(), 0);
@@ -477,7 +491,7 @@ static void test_dist_directed(void) {
 
   // stopped switching clears residue and pointer
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
   plan(5000, 4, 16, no_trim);
   plan(20000, 4, 16, no_trim);
   check("dist stop", plan_switching(20000, 4, 16, 0, 0, no_trim), 0);
@@ -489,7 +503,7 @@ static void test_dist_directed(void) {
 
   // full N: the last position keeps the minimum off time
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
   plan(16384, 2, 32, no_trim);
   check("dist full N", plan(32768, 2, 32, no_trim), 1536);
   check_states("dist full N states", "M+------");
@@ -497,7 +511,7 @@ static void test_dist_directed(void) {
 
   // N falls with the newest phase in mid-chain: it waits one subcycle
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 256);
+  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
   plan(10752, 3, 21, no_trim);
   check("dist N3 chain", plan(15752, 3, 21, no_trim), 0);
   check_states("dist N3 chain states", "M+0-----");
@@ -547,7 +561,7 @@ static void test_dist_random(void) {
 
   wvm_comb_reset();
   wvm_dist_reset();
-  wvm_dist_config(3, 4, 100, 42 << 10, 260);
+  wvm_dist_config(3, 4, 100, 42 << 10, 4160);
   for (int n = 0; n < 8; n++) prev_state[n] = 0;
   int count = 3;
   int residue = 0;
@@ -618,7 +632,7 @@ static void test_dist_random(void) {
   int short_pulses = 0;
   wvm_comb_reset();
   wvm_dist_reset();
-  wvm_dist_config(4, 3, 64, 42 << 10, 256);
+  wvm_dist_config(4, 3, 64, 42 << 10, 4096);
   residue = 0;
   for (int token = 0; token < 8 * 500; token++) {
     int command = wvm_comb_step(1638, 8, 0, residue);
@@ -685,7 +699,7 @@ static void test_phase(void) {
     int trim[8] = {0}, high[8] = {0, 0, 1, 0, 0, 0, 0, 0};
     int st[8], tick[8], fall[8], taps[8], sat, err;
     wvm_dist_reset();
-    wvm_dist_config(3, 3, 64, 43008, 256);
+    wvm_dist_config(3, 3, 64, 43008, 4096);
     int r0 = wvm_dist_step(3000, 4, 16, 1, 1, trim, st, tick, fall, taps, &sat, &err);
     int fp = wvm_dist_firing_pointer();
     wvm_dist_force(1, 0, high);
@@ -717,6 +731,7 @@ int main(void) {
   test_comb();
   test_dither();
   test_dist_directed();
+  test_dist_fractional_high();
   test_dist_random();
 
   printf("%d checks, %d failed\n", checks, failures);

@@ -35,6 +35,7 @@ int wvm_comb_last_output(void);
 
 // Distributor
 void wvm_dist_reset(void);
+// high_time in 1/16 fine LSB
 void wvm_dist_config(int min_on, int min_off, int period, int scale, int high_time);
 // One plan. state: 0 Off, 1 On, 2 Mod, 3 Tri. Returns the new residue.
 // error is high when this plan reached the residue bound.

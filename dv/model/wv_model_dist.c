@@ -24,7 +24,7 @@ static int64_t min_on;
 static int64_t min_off;
 static int64_t period;
 static int64_t scale;
-static int64_t high_time;
+static int64_t high_time;  // 1/16 fine LSB
 
 // PLAN STATE
 static int phase_state[8];
@@ -64,7 +64,7 @@ void wvm_dist_config(int min_on_ticks, int min_off_ticks, int period_ticks, int 
   min_off = zext(min_off_ticks, 5);
   period = zext(period_ticks, 9);
   scale = zext(taps_scale, 16);
-  high_time = zext(high, 9);
+  high_time = zext(high, 13);
 }
 
 int wvm_dist_residue(void) { return (int)residue; }
@@ -188,14 +188,13 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
     last_position[n] = next_last[n];
     state[n] = next_state[n];
     if (next_state[n] != PH_MOD) continue;
-    int64_t fraction = amount[n] & 511;
-    int64_t x = fraction;
+    int64_t x = (amount[n] & 511) << 4;
     off_tick[n] = (int)(amount[n] >> 9);
-    if (fraction >= high_time) {
+    if (x >= high_time) {
       falling[n] = 1;
-      x = fraction - high_time;
+      x -= high_time;
     }
-    int64_t fine = (x * scale + (1 << 14)) >> 15;
+    int64_t fine = (x * scale + (1 << 18)) >> 19;
     taps[n] = (int)(fine < 511 ? fine : 511);
   }
   return (int)residue;
