@@ -16,6 +16,7 @@ module wv_cal
   localparam int unsigned TickCountW = 20;  // clocks per window
   localparam int unsigned PeriodW = CalWindowMax;  // ring periods within a window
   localparam int unsigned HighCountW = CalWindowMax + 2 + CalCyclesMax + 1;
+  localparam int unsigned HighValueW = HighCountW + HighFracW;
   localparam int unsigned CycleW = CalCyclesMax;
   localparam int unsigned QuotW = ScaleW + 1;  // one bit below the scale for rounding
   localparam int unsigned HighShiftW = 5;  // window plus cycles reaches 18
@@ -110,7 +111,7 @@ module wv_cal
 
   // Results
   logic       [    ScaleW-1:0] scale_q;
-  logic       [ FineFracW-1:0] high_time_q;
+  logic       [ HighTimeW-1:0] high_time_q;
   logic                        scale_seen_q;
   logic                        high_seen_q;
   logic                        fault_q;
@@ -192,8 +193,8 @@ module wv_cal
   logic                  scale_accept;
   logic                  scale_reject;
   logic [HighShiftW-1:0] high_shift;
-  logic [HighCountW-1:0] high_round;
-  logic [HighCountW-1:0] high_value;
+  logic [HighValueW-1:0] high_round;
+  logic [HighValueW-1:0] high_value;
   logic                  high_accept;
   logic                  high_reject;
   logic                  ring_stop;
@@ -208,14 +209,15 @@ module wv_cal
                       && scale_round[ScaleW-1:0] <= cfg.scale_max;
   assign scale_reject = checking && !scale_accept;
 
-  // high_time = round(512 * n_high / (4 * W * 2^cycles))
+  // high_time = round(8192 * n_high / (4 * W * 2^cycles)), in 1/16 fine LSB.
+  // The limits are whole fine LSB, and HIGH_MAX below 512 keeps an accepted
+  // value within HighTimeW.
   assign high_shift = HighShiftW'(window_q) + HighShiftW'(cycles_q) - HighShiftW'(7);
-  assign high_round = HighCountW'(1) << (high_shift - HighShiftW'(1));
-  assign high_value = (high_q + high_round) >> high_shift;
+  assign high_round = HighValueW'(1) << (high_shift - HighShiftW'(1));
+  assign high_value = ({high_q, HighFracW'(0)} + high_round) >> high_shift;
   assign high_accept = checking && block_end
-                     && high_value < HighCountW'(1 << FineFracW)
-                     && high_value[FineFracW-1:0] >= cfg.high_min
-                     && high_value[FineFracW-1:0] <= cfg.high_max;
+                     && high_value >= HighValueW'({cfg.high_min, HighFracW'(0)})
+                     && high_value <= HighValueW'({cfg.high_max, HighFracW'(0)});
   assign high_reject = checking && block_end && !high_accept;
 
   assign ring_stop = ring_en_q && !ring_toggle && idle_q == '1;
@@ -367,7 +369,7 @@ module wv_cal
       high_time_q <= '0;
       high_seen_q <= 1'b0;
     end else if (high_accept) begin
-      high_time_q <= high_value[FineFracW-1:0];
+      high_time_q <= high_value[HighTimeW-1:0];
       high_seen_q <= 1'b1;
     end
   end

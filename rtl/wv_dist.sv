@@ -13,7 +13,7 @@ module wv_dist
     input  logic                     nlt_dist_force_off,
     input  logic     [NumPhases-1:0] dpwm_dist_high,
     input  logic     [   ScaleW-1:0] cal_dist_scale,
-    input  logic     [FineFracW-1:0] cal_dist_high_time,
+    input  logic     [HighTimeW-1:0] cal_dist_high_time,
     input  logic                     cal_dist_track,
     output plan_t                    dist_dpwm_plan,
     output logic                     dist_dpwm_forced,     // plan from a forced token
@@ -37,7 +37,7 @@ module wv_dist
   logic  [ MinTimeW-1:0] min_off_q;
   tick_t                 period_q;
   logic  [   ScaleW-1:0] scale_q;
-  logic  [FineFracW-1:0] high_time_q;
+  logic  [HighTimeW-1:0] high_time_q;
 
   // The apply token itself plans with the values it brings. The values a
   // token plans with are selected without its valid bit, which reaches only
@@ -76,7 +76,7 @@ module wv_dist
   logic  [ MinTimeW-1:0] min_off_now;
   tick_t                 period_now;
   logic  [   ScaleW-1:0] scale_now;
-  logic  [FineFracW-1:0] high_time_now;
+  logic  [HighTimeW-1:0] high_time_now;
 
   assign min_on_now    = token_config ? cfg.min_on : min_on_q;
   assign min_off_now   = token_config ? cfg.min_off : min_off_q;

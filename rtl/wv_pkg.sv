@@ -65,6 +65,8 @@ package wv_pkg;
   localparam int unsigned TapFracW = 4;  // dither resolution, 1/16 tap
   localparam int unsigned TapFineW = TapW + TapFracW;
   localparam int unsigned ScaleW = 16;  // taps per tick, 10 fraction bits
+  localparam int unsigned HighFracW = 4;  // fraction bits of the clock high time
+  localparam int unsigned HighTimeW = FineFracW + HighFracW;  // 1/16 fine LSB
 
   // DELAY-LINE CALIBRATION
   localparam int unsigned CalWindowW = 4;  // log2 of the ring periods per code
@@ -204,7 +206,7 @@ package wv_pkg;
     ontime_t ontime_max;
     // DPWM
     logic [ScaleW-1:0] scale;
-    logic [FineFracW-1:0] high_time;  // measured clock high time, fine LSB
+    logic [FineFracW-1:0] high_time;  // clock high time, whole fine LSB
   } cfg_t;
 
   // Calibration registers, all direct
@@ -227,7 +229,7 @@ package wv_pkg;
     logic ring_stopped;  // latest fault was a stopped ring
     logic busy;
     logic [ScaleW-1:0] scale;
-    logic [FineFracW-1:0] high_time;
+    logic [HighTimeW-1:0] high_time;
     logic [CalCountW-1:0] accepted;
     logic [CalCountW-1:0] rejected;
   } cal_status_t;

@@ -71,7 +71,7 @@ module wv_regs_cal
         cal_status.busy, cal_status.ring_stopped, cal_status.fault, cal_status.valid
       };
       WordScale: setup_rdata[ScaleW-1:0] = cal_status.scale;
-      WordHighTime: setup_rdata[FineFracW-1:0] = cal_status.high_time;
+      WordHighTime: setup_rdata[HighTimeW-1:0] = cal_status.high_time;
       WordAccepted: setup_rdata[CalCountW-1:0] = cal_status.accepted;
       WordRejected: setup_rdata[CalCountW-1:0] = cal_status.rejected;
       default: setup_rdata = '0;

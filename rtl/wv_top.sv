@@ -120,7 +120,7 @@ module wv_top
   logic cal_prot_fault;
   logic cal_switch_ready;
   logic [ScaleW-1:0] cal_dist_scale;
-  logic [FineFracW-1:0] cal_dist_high_time;
+  logic [HighTimeW-1:0] cal_dist_high_time;
   logic cal_dist_track;
 
   wv_regs_cal u_regs_cal (
@@ -145,13 +145,14 @@ module wv_top
   );
 
   // With OVERRIDE set the distributor takes the staged SCALE and HIGH_TIME
-  // at an apply, as it did before calibration.
+  // at an apply, as it did before calibration. HIGH_TIME is whole fine LSB.
   assign cal_valid = cal_status.valid;
   assign cal_prot_fault = cal_status.fault;
   assign cal_switch_ready = cal_valid | regs_cal_cfg.reg_override;
   assign cal_dist_track = ~regs_cal_cfg.reg_override;
   assign cal_dist_scale = regs_cal_cfg.reg_override ? regs_cfg.scale : cal_status.scale;
-  assign cal_dist_high_time = regs_cal_cfg.reg_override ? regs_cfg.high_time : cal_status.high_time;
+  assign cal_dist_high_time = regs_cal_cfg.reg_override ? {regs_cfg.high_time, HighFracW'(0)}
+                                                         : cal_status.high_time;
 
   // Interrupt bits 9:8
   assign ext_regs_irq_set[1:0] = {cal_stop_event, cal_reject_event};

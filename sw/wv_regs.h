@@ -161,6 +161,7 @@
 #define WV_SCALE_VALUE_SHIFT           0u
 #define WV_SCALE_VALUE_MASK            0xFFFFu
 
+/* HIGH_TIME is whole fine LSB, CAL_HIGH_TIME carries 4 more fraction bits */
 #define WV_HIGH_TIME                   0x1C4u
 #define WV_HIGH_TIME_RESET             0x00000100u
 #define WV_HIGH_TIME_VALUE_SHIFT       0u
@@ -254,7 +255,8 @@
 #define WV_CAL_SCALE                   0x418u
 #define WV_CAL_SCALE_MASK              0xFFFFu
 #define WV_CAL_HIGH_TIME               0x41Cu
-#define WV_CAL_HIGH_TIME_MASK          0x1FFu
+#define WV_CAL_HIGH_TIME_MASK          0x1FFFu
+#define WV_CAL_HIGH_TIME_FRAC_BITS     4u
 #define WV_CAL_ACCEPTED                0x420u
 #define WV_CAL_REJECTED                0x424u
 #define WV_CAL_READ_RESET              0x00000000u

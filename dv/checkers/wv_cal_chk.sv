@@ -68,11 +68,11 @@ module wv_cal_chk
   high_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !checking) $changed(
       cal_status.high_time
-  ) |-> cal_status.high_time >= $past(
+  ) |-> cal_status.high_time >= {$past(
       cfg.high_min
-  ) && cal_status.high_time <= $past(
+  ), HighFracW'(0)} && cal_status.high_time <= {$past(
       cfg.high_max
-  ));
+  ), HighFracW'(0)});
 
   valid_sticky :
   assert property (@(posedge clk) disable iff (!rst_n || !checking) $past(

@@ -18,7 +18,8 @@ module wv_dist_chk
     input phase_t                   pointer_used,    // stage 9, one clock before the plan
     input phase_t                   pointer,
     input logic     [ MinTimeW-1:0] min_on,          // as the token found them
-    input logic     [ MinTimeW-1:0] min_off
+    input logic     [ MinTimeW-1:0] min_off,
+    input logic     [HighTimeW-1:0] high_time        // cal_dist_high_time
 );
 
   // POWER-UP
@@ -74,6 +75,10 @@ module wv_dist_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comb_dist_ctok.valid |-> comb_dist_ctok.tag.count inside {[1 : NumPhases]});
+
+  // A fraction of 511 launches on the falling edge only up to this high time
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    high_time <= HighTimeW'(((1 << FineFracW) - 1) << HighFracW));
 
   // PREVIOUS PLAN
   phase_state_e [NumPhases-1:0] previous_q;
@@ -237,5 +242,6 @@ bind wv_dist wv_dist_chk u_dist_chk (
     .pointer_used  (pointer_s9),
     .pointer       (pointer_q),
     .min_on        (min_on_now),
-    .min_off       (min_off_now)
+    .min_off       (min_off_now),
+    .high_time     (cal_dist_high_time)
 );

@@ -43,6 +43,7 @@
     logic [31:0] high_time;
     real ideal_scale;
     real ideal_high;
+    real high_error;
     real scale_error;
     reg_read(AddrCalScale, scale);
     reg_read(AddrCalHighTime, high_time);
@@ -51,8 +52,9 @@
     scale_error = (real'(scale) - ideal_scale) / ideal_scale;
     measure("cal_scale_rel_error", where, scale_error, ScaleBudget,
             scale_error <= ScaleBudget && scale_error >= -ScaleBudget);
-    measure("cal_high_time_error_lsb", where, real'(high_time) - ideal_high, 1.0,
-            real'(high_time) - ideal_high <= 1.0 && real'(high_time) - ideal_high >= -1.0);
+    high_error  = real'(high_time) / real'(1 << HighFracW) - ideal_high;
+    measure("cal_high_time_error_lsb", where, high_error, 1.0,
+            high_error <= 1.0 && high_error >= -1.0);
   endtask
 
   // Calibrated start at one phase: reset, calibrate, then bring up
@@ -249,8 +251,8 @@
     // A stretched ring still gives a plausible high time, which is accepted
     reg_read(AddrCalHighTime, value);
     checks++;
-    if (stuck ? value != high_before : (int'(value) - int'(high_before) > 1 ||
-                                        int'(high_before) - int'(value) > 1))
+    if (stuck ? value != high_before : (int'(value) - int'(high_before) > (1 << HighFracW) ||
+                                        int'(high_before) - int'(value) > (1 << HighFracW)))
       fail($sformatf("%s: CAL_HIGH_TIME moved from %0d to %0d", where, high_before, value));
 
     // switching goes on with the last good values

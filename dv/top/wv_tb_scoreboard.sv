@@ -172,7 +172,7 @@ module wv_tb_scoreboard
   cfg_t staged;  // what software has staged, kept by the configuration layer
   bit follow_cal;  // the distributor takes the calibration engine's values
   int cal_scale;  // engine outputs, kept current by the testbench
-  int cal_high_time;
+  int cal_high_time;  // 1/16 fine LSB
   int v_timeout;  // sense copy of V_TIMEOUT
   int v_latency;  // sense copy of V_LATENCY
   int latency_limit;  // clocks, the target unless a test is outside the V_TIMEOUT bound
@@ -288,7 +288,7 @@ module wv_tb_scoreboard
     wvm_comp_limits(32'h3ffff, 64, 3);
     wvm_comb_reset();
     wvm_dist_reset();
-    wvm_dist_config(3, 3, 64, 43008, 256);
+    wvm_dist_config(3, 3, 64, 43008, 256 << HighFracW);
     wvm_dither_reset();
     outstanding = 0;
     token_start_last = -100;
@@ -681,7 +681,7 @@ module wv_tb_scoreboard
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply ||
         (follow_cal && comb_dist_ctok.tag.subcycle == 0);
     next.scale = follow_cal ? cal_scale : int'(staged.scale);
-    next.high_time = follow_cal ? cal_high_time : int'(staged.high_time);
+    next.high_time = follow_cal ? cal_high_time : int'(staged.high_time) << HighFracW;
     low_since_arrival = !switching;
     next.force_on = force_on_now;
     next.force_off = force_off_now;

@@ -306,7 +306,7 @@ module tb_bal_cut;
     cfg.scale = ScaleW'(43008);
     cfg.high_time = FineFracW'(256);
     wvm_dist_reset();
-    wvm_dist_config(MinOn, MinOff, Period, 43008, 256);
+    wvm_dist_config(MinOn, MinOff, Period, 43008, 256 << HighFracW);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);

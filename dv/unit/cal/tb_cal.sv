@@ -146,7 +146,7 @@ module tb_cal;
     bit scale_ok;  // counts and division fit, limits not yet applied
     int scale;
     bit block_end;
-    int high_time;
+    int high_time;  // 1/16 fine LSB
     longint count_hi;
     longint count_lo;
   } record_t;
@@ -262,10 +262,10 @@ module tb_cal;
     r.high_time = 0;
     if (r.block_end) begin
       shift = blk_window + blk_cycles - 7;
-      rounded = (m_high + (longint'(1) << (shift - 1))) >> shift;
+      rounded = ((m_high << HighFracW) + (longint'(1) << (shift - 1))) >> shift;
       r.high_time = int'(rounded);
       high_true = 512.0 * real'(high_ps) / TickPs;
-      rel = real'(r.high_time) - high_true;
+      rel = real'(r.high_time) / real'(1 << HighFracW) - high_true;
       if (rel < 0.0) rel = -rel;
       if (accuracy_round && rel > worst_high_error) worst_high_error = rel;
       if (!accuracy_round && rel > worst_high_free) worst_high_free = rel;
@@ -409,8 +409,8 @@ module tb_cal;
           r = m_records.pop_front();
           scale_ok = r.scale_ok && r.scale >= (limits[0] & 'hffff)
                    && r.scale <= ((limits[0] >> 16) & 'hffff);
-          high_ok = r.block_end && r.high_time < 512 && r.high_time >= (limits[1] & 'h1ff)
-                  && r.high_time <= ((limits[1] >> 16) & 'h1ff);
+          high_ok = r.block_end && r.high_time >= (limits[1] & 'h1ff) << HighFracW
+                  && r.high_time <= ((limits[1] >> 16) & 'h1ff) << HighFracW;
           reject_count = 0;
           if (scale_ok) begin
             m_accepted++;
@@ -453,7 +453,7 @@ module tb_cal;
             "rejected %0d, expected %0d", status.rejected, m_rejected));
       check(status.scale == 16'(m_scale), $sformatf("scale %0d, expected %0d", status.scale, m_scale
             ));
-      check(status.high_time == 9'(m_high_time), $sformatf(
+      check(status.high_time == HighTimeW'(m_high_time), $sformatf(
             "high time %0d, expected %0d", status.high_time, m_high_time));
       check(status.valid == (m_scale_seen && m_high_seen), $sformatf(
             "valid %b, expected %b", status.valid, m_scale_seen && m_high_seen));

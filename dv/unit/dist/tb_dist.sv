@@ -40,7 +40,7 @@ module tb_dist;
   ctok_t                    ctok;
   trim_t    [NumPhases-1:0] trim;
   logic     [   ScaleW-1:0] scale;
-  logic     [FineFracW-1:0] high_time;
+  logic     [HighTimeW-1:0] high_time;
   plan_t                    plan;
   residue_t                 residue;
   logic                     saturated;
@@ -332,9 +332,9 @@ module tb_dist;
     case ($urandom_range(
         0, 7
     ))
-      0: high_time = 9'(pick(0, 1));
-      1: high_time = '1;
-      default: high_time = 9'(pick(230, 282));
+      0: high_time = HighTimeW'(pick(0, 17));
+      1: high_time = HighTimeW'(pick(8160, 8176));  // up to 511 fine LSB
+      default: high_time = HighTimeW'(pick(3680, 4512));  // 230 to 282 fine LSB
     endcase
   endtask
 
@@ -781,7 +781,7 @@ module tb_dist;
     restart = 1'b0;
     switching = 1'b0;
     scale = 16'(42 << 10);
-    high_time = 9'd256;
+    high_time = HighTimeW'(4096);
     period = 64;
     count = 1;
     subcycle = 0;

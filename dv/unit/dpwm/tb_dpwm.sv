@@ -657,7 +657,7 @@ module tb_dpwm;
     cfg.min_on = MinTimeW'(min_on);
     cfg.min_off = MinTimeW'(min_off);
     wvm_dist_reset();
-    wvm_dist_config(min_on, min_off, p, int'(cfg.scale), int'(cfg.high_time));
+    wvm_dist_config(min_on, min_off, p, int'(cfg.scale), int'(cfg.high_time) << HighFracW);
     foreach (raw_was_on[i]) raw_was_on[i] = 0;
     clocks(2);
     switching = 1'b1;
@@ -691,7 +691,7 @@ module tb_dpwm;
     foreach (raw_was_on[i]) raw_was_on[i] = 0;
     wvm_dist_reset();
     wvm_dist_config(int'(cfg.min_on), int'(cfg.min_off), period_ticks, int'(cfg.scale),
-                    int'(cfg.high_time));
+                    int'(cfg.high_time) << HighFracW);
     rst_req = 1'b0;
     rst_n   = 1'b1;
 
