@@ -211,20 +211,26 @@ bound.
 Fine fraction
 ~~~~~~~~~~~~~
 
-The Mod phase carries its off edge in the plan, with ``ht`` and ``scale`` the
-active copies of the clock high time and the delay-line scale::
+The Mod phase carries its off edge in the plan, with ``scale`` the active
+copy of the delay-line scale and ``ht`` that of the clock high time in
+1/16 fine LSB::
 
    off_tick = a >> 9
    f        = a & 511
-   f <  ht:   falling = 0,  x = f
-   f >= ht:   falling = 1,  x = f - ht
-   taps     = min(511, (x*scale + 2^14) >> 15)
+   16*f <  ht:   falling = 0,  x = 16*f
+   16*f >= ht:   falling = 1,  x = 16*f - ht
+   taps     = min(511, (x*scale + 2^18) >> 19)
 
-On, Off and Tri phases carry zero in off_tick, falling and taps.
+On, Off and Tri phases carry zero in off_tick, falling and taps. Keeping the
+fraction of ``ht`` removes the half LSB that a whole-LSB high time would add
+to every falling-edge launch. ``ht`` stays at or below 8176, so the clip
+value 511 always launches on the falling edge, and the checker asserts that
+bound.
 
 The tap count is computed from the final amount, trim and clip included, but
 without a multiplier after the clip. Clock 8 forms the products of scale with
-the fraction of c, with ht and with the fraction of every trim. Clock 9 adds
+the fraction of c, with ht and with the fraction of every trim (at most
+13 by 16 bits each). Clock 9 adds
 them into the tap count of every fraction that the Mod phase can end with
 (the fraction of c plus the trim fraction, the trim fraction alone for a
 capped amount, and the clip values 1 and 511), and clock 10 only selects.
@@ -331,8 +337,8 @@ Ports
      - taps per tick, 10 fraction bits
    * - cal_dist_high_time
      - in
-     - 9 bits
-     - clock high time, fine LSB
+     - 13 bits
+     - clock high time, fine LSB with 4 fraction bits
    * - cal_dist_track
      - in
      - logic

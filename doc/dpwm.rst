@@ -328,7 +328,7 @@ ratio of whole clock periods spreads them slowly, and the change of code
 between windows and the length of the block are there to break such cases
 up. With a ring shaped like the testbench macro (t_ring = 8 taps) at 0.75 to
 1.25 of its nominal delay, a 45% to 55% clock and the reset settings, the high
-time stays within 1 LSB of the true value, rounding included (0.61 LSB worst
+time stays within 1 LSB of the true value, rounding included (0.30 LSB worst
 in ``cal_random``). Rings of other fixed delays and shorter blocks were seen
 up to 2.3 LSB off, and the engine cannot tell such a case from a good one.
 
@@ -624,7 +624,7 @@ limits, a sticky VALID, and counters that move only with their events.
        with the high time within 1 LSB of the true value. Register reset
        values, masks, read-only words and unmapped words
      - pass (seed 5). Worst scale error 3.7e-4, worst high-time error
-       0.61 LSB on the macro-shaped rings and 2.3 LSB on the others
+       0.30 LSB on the macro-shaped rings and 2.3 LSB on the others
    * - cal_faults
      - scale above SCALE_MAX, high time below HIGH_MIN, CODE_HI below
        CODE_LO, a ring stopped in mid-window and restarted, ENABLE cleared in
