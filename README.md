@@ -49,7 +49,8 @@ line.
 - Background delay-line calibration against the replica ring: taps per tick
   from the difference of two window counts and one serial division, the
   clock high time from the share of ring transitions in the high half of the
-  clock, plausibility limits and a stopped-ring watchdog. Switching starts
+  clock (kept to 1/16 fine LSB up to the falling-edge delay), plausibility
+  limits and a stopped-ring watchdog. Switching starts
   once the first measurement is valid, or at once when software overrides
   it with the SCALE and HIGH_TIME registers.
 - Active balance: one integrator per phase against the mean of the fresh
@@ -127,11 +128,11 @@ customer's.
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.9 to 2.6 mV (unmet) | `test-top_loadline` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
-| DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.89 LSB worst | `test-top_cal_linearity_p64` |
-| the same at P = 256 | within 1 LSB | 1.03 LSB worst (unmet at drift 1.25, 55%) | `test-top_cal_linearity_p256` |
-| calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.61 LSB | `test-top_cal_linearity_p64`, `_p256` |
-| DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.38 LSB worst | `test-top_cal_drift` |
-| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 1.31 LSB worst (unmet) | `test-top_cal_drift` |
+| DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
+| the same at P = 256 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p256` |
+| calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.36 LSB | `test-top_cal_linearity_p64`, `_p256` |
+| DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.54 LSB worst | `test-top_cal_drift` |
+| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 0.91 LSB worst | `test-top_cal_drift` |
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
@@ -146,7 +147,7 @@ customer's.
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
 | delay-line scale while the tap drifts at 1.5e-3 per ms | within 1.5e-3 | 9.2e-4 worst | `test-cal_drift` |
-| clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.61 fine LSB worst | `test-cal_random` |
+| clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.30 fine LSB worst | `test-cal_random` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.41 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
@@ -224,12 +225,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - A one-clock `rst_n` pulse at power-up from random state trips the
   reset-control checker (`test-top_short_reset_powerup`). Short pulses in
   mid-switching give a full reset (`test-top_short_reset`).
-- After calibration, one falling-edge command at P = 256, the macro at 1.25
-  and a 55% clock is 1.03 LSB off (`test-top_cal_linearity_p256`), and after
-  a 10% step of the macro delay falling-edge commands are up to 1.31 LSB off
-  until the next high-time block (`test-top_cal_drift`). The clock high time
-  reaches the distributor in whole fine LSB, which adds up to 0.5 LSB on a
-  falling-edge launch.
 - When software raises the phase manager's minimum count above the N in
   force while an add decision completes, the add wins for one period before
   the clamp (found in the phase-manager unit test, not yet fixed).
