@@ -230,10 +230,10 @@ bound.
 The tap count is computed from the final amount, trim and clip included, but
 without a multiplier after the clip. Clock 8 forms the products of scale with
 the fraction of c, with ht and with the fraction of every trim (at most
-13 by 16 bits each). Clock 9 adds
-them into the tap count of every fraction that the Mod phase can end with
-(the fraction of c plus the trim fraction, the trim fraction alone for a
-capped amount, and the clip values 1 and 511), and clock 10 only selects.
+13 by 16 bits each). Clock 9 adds them into the tap count of every fraction
+that the Mod phase can end with (the fraction of c plus the trim fraction,
+the trim fraction alone for a capped amount, and the clip values 1 and 511),
+and clock 10 only selects.
 
 Active configuration
 --------------------

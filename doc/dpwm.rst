@@ -259,8 +259,8 @@ Delay-line calibration
 
 The calibration engine (``wv_cal``) measures the delay-line scale in taps per
 tick and the clock high time in fine LSB, with 4 fraction bits, against the
-replica ring of the macro. It runs in the background from reset, whether the regulator switches
-or not, and hands its latest accepted values to the distributor. Its
+replica ring of the macro. It runs in the background from reset, whether the
+regulator switches or not, and hands its latest accepted values to the distributor. Its
 registers sit in the window at 0x400 (``wv_regs_cal``, see the interface
 notes).
 
@@ -320,7 +320,7 @@ the high time in 1/16 fine LSB is::
    high_time = floor(8192 * n_high / n + 1/2)
 
 n is a power of two, so this is a shift of n_high with rounding half up, and
-at W = 2^8 and a block of one cycle it is exact.
+it is exact while WINDOW + HIGH_CYCLES is at most 11.
 
 The share approaches the high-time fraction as the ring transitions spread
 evenly over the clock period. A ring whose half period is close to a small
@@ -372,9 +372,9 @@ The distributor uses ``cal_dist_scale`` and ``cal_dist_high_time``.
   places the off edges of subcycle 0 of a period.
 * With ``CAL_CTRL.OVERRIDE`` high they carry the staging registers ``SCALE``
   and ``HIGH_TIME``, the latter in whole fine LSB with 4 zero fraction bits
-  appended. The distributor copies them only with an applied token
-  or while switching is stopped, as before calibration existed. Software that
-  sets OVERRIDE while switching follows it with an apply.
+  appended. The distributor copies them only with an applied token or while
+  switching is stopped, as before calibration existed. Software that sets
+  OVERRIDE while switching follows it with an apply.
 
 Switching does not start before ``CAL_STATUS.VALID`` or ``CAL_CTRL.OVERRIDE``
 is set. Until then ``CTRL.ENABLE`` is held off at the timebase and the
