@@ -261,9 +261,9 @@ Delay-line calibration
 ----------------------
 
 The calibration engine (``wv_cal``) measures the delay-line scale in taps per
-tick and the clock high time in fine LSB against the replica ring of the
-macro. It runs in the background from reset, whether the regulator switches
-or not, and hands its latest accepted values to the distributor. Its
+tick and the clock high time in fine LSB, with 4 fraction bits, against the
+replica ring of the macro. It runs in the background from reset, whether the
+regulator switches or not, and hands its latest accepted values to the distributor. Its
 registers sit in the window at 0x400 (``wv_regs_cal``, see the interface
 notes).
 
@@ -317,9 +317,13 @@ The high time is counted in the same windows. Each window holds exactly 2W
 ring transitions, the closing one included and the opening one not, and for
 each of them the engine records whether it fell in the high half. A block is
 2^HIGH_CYCLES cycles. At its end, with n_high the transitions that fell in
-the high half and n = 4 * W * 2^HIGH_CYCLES all transitions of the block::
+the high half and n = 4 * W * 2^HIGH_CYCLES all transitions of the block,
+the high time in 1/16 fine LSB is::
 
-   high_time = floor(512 * n_high / n + 1/2)
+   high_time = floor(8192 * n_high / n + 1/2)
+
+n is a power of two, so this is a shift of n_high with rounding half up, and
+it is exact while WINDOW + HIGH_CYCLES is at most 11.
 
 The share approaches the high-time fraction as the ring transitions spread
 evenly over the clock period. A ring whose half period is close to a small
@@ -327,7 +331,7 @@ ratio of whole clock periods spreads them slowly, and the change of code
 between windows and the length of the block are there to break such cases
 up. With a ring shaped like the testbench macro (t_ring = 8 taps) at 0.75 to
 1.25 of its nominal delay, a 45% to 55% clock and the reset settings, the high
-time stays within 1 LSB of the true value, rounding included (0.61 LSB worst
+time stays within 1 LSB of the true value, rounding included (0.30 LSB worst
 in ``cal_random``). Rings of other fixed delays and shorter blocks were seen
 up to 2.3 LSB off, and the engine cannot tell such a case from a good one.
 
@@ -338,7 +342,7 @@ Acceptance
   reached its limit (2^20 - 1 clocks per window) and SCALE_MIN <= scale <=
   SCALE_MAX. An accepted scale moves into ``CAL_SCALE`` at once and adds one
   to ``CAL_ACCEPTED``.
-* A high time is accepted when HIGH_MIN <= high_time <= HIGH_MAX and the
+* A high time is accepted when 16 * HIGH_MIN <= high_time <= 16 * HIGH_MAX and the
   scales of its block spread by no more than 1/64 of the largest
   (max - min <= max >> 6, over every cycle whose division completed without
   overflow, before the scale limits). It moves into ``CAL_HIGH_TIME`` at the
@@ -380,9 +384,10 @@ The distributor uses ``cal_dist_scale`` and ``cal_dist_high_time``.
   of one period therefore uses one pair of values, and a new value first
   places the off edges of subcycle 0 of a period.
 * With ``CAL_CTRL.OVERRIDE`` high they carry the staging registers ``SCALE``
-  and ``HIGH_TIME``, which the distributor copies only with an applied token
-  or while switching is stopped, as before calibration existed. Software that
-  sets OVERRIDE while switching follows it with an apply.
+  and ``HIGH_TIME``, the latter in whole fine LSB with 4 zero fraction bits
+  appended. The distributor copies them only with an applied token or while
+  switching is stopped, as before calibration existed. Software that sets
+  OVERRIDE while switching follows it with an apply.
 
 Switching does not start before ``CAL_STATUS.VALID`` or ``CAL_CTRL.OVERRIDE``
 is set. Until then ``CTRL.ENABLE`` is held off at the timebase and the
@@ -426,14 +431,13 @@ a step of the tap delay the cycle in progress can return a scale off by up to
 been accepted, at most two cycles, one period and the V lead after the step
 (0.72 ms at the slow extreme).
 
-The high time is rounded to whole fine LSB, because the distributor takes it
-in that unit. An off edge launched on the falling clock edge therefore
-carries up to 0.5 LSB of that rounding and the spread of the ring
-transitions, on top of the 0.48 LSB of tap rounding at the slow extreme and
-the scale error times the sub-edge part (0.42 LSB at the budget limit for
-x < 282 LSB, 0.07 LSB at a constant drift). Where all of these line up the
-sum exceeds the 1 LSB of the linearity target. Off edges launched on the
-rising clock edge carry no high-time error.
+The high time reaches the distributor with 4 fraction bits, so its rounding
+moves an off edge launched on the falling clock edge by at most 1/32 LSB.
+Such an edge also carries the spread of the ring transitions, on top of the
+0.48 LSB of tap rounding at the slow extreme and the scale error times the
+sub-edge part (0.42 LSB at the budget limit for x below 282 fine LSB,
+0.07 LSB at a constant drift). Off edges launched on the rising clock edge
+carry no high-time error.
 
 Rules for verification
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -633,7 +637,7 @@ limits, a sticky VALID, and counters that move only with their events.
        with the high time within 1 LSB of the true value. Register reset
        values, masks, read-only words and unmapped words
      - pass (seed 5). Worst scale error 3.7e-4, worst high-time error
-       0.61 LSB on the macro-shaped rings and 2.3 LSB on the others
+       0.30 LSB on the macro-shaped rings and 2.3 LSB on the others
    * - cal_faults
      - scale above SCALE_MAX, high time below HIGH_MIN, CODE_HI below
        CODE_LO, a ring stopped in mid-window and restarted, ENABLE cleared in

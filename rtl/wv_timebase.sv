@@ -17,6 +17,9 @@ module wv_timebase
     output logic                                  tb_sub_start,
     output logic                                  tb_period_start,
     output count_t                                tb_count,
+    output count_t                                tb_sense_count,          // copies of tb_count
+    output count_t                                tb_phase_count,
+    output count_t                                tb_dpwm_count,
     output tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
     output logic                                  tb_ready,
     output logic                                  tb_apply_done,
@@ -67,7 +70,10 @@ module wv_timebase
   logic div_last_step;
   logic div_last_index;
 
-  // A period change while stopped restarts a build in progress.
+  // A period change while stopped restarts a build in progress. The table
+  // is not cleared at the start, because every entry a count can read is
+  // written again before the table is valid, and a clear would hang the 576
+  // table flops on this compare.
   assign table_start = !running_q && (period != table_period_q
                                       || (table_state_q == TableIdle && !table_valid_q));
   assign div_trial = {div_remainder_q, div_shift_q[NumerW-1]};
@@ -93,7 +99,6 @@ module wv_timebase
         table_state_q   <= TableDivide;
         table_period_q  <= period;
         table_valid_q   <= 1'b0;
-        tb_starts       <= '0;
         div_count_q     <= count_t'(2);
         div_index_q     <= phase_t'(1);
         div_product_q   <= NumerW'(period);
@@ -205,6 +210,20 @@ module wv_timebase
   end
 
   // APPLY BOUNDARY
+  count_t count_next;
+
+  always_comb begin
+    if (restart) begin
+      count_next = saturate_count(phase_tb_restart_count);
+    end else if (apply_now) begin
+      count_next = armed_count_q;
+    end else if (!running_q) begin
+      count_next = saturate_count(count);
+    end else begin
+      count_next = tb_count;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       armed_q       <= 1'b0;
@@ -221,13 +240,39 @@ module wv_timebase
         armed_count_q <= saturate_count(sense_tb_apply_count);
         armed_full_q  <= sense_tb_apply_full;
       end
-      if (restart) begin
-        tb_count <= saturate_count(phase_tb_restart_count);
-      end else if (apply_now) begin
-        tb_count <= armed_count_q;
-      end else if (!running_q) begin
-        tb_count <= saturate_count(count);
-      end
+      tb_count <= count_next;
+    end
+  end
+
+  // COUNT COPIES
+  // The sense unit, the phase manager and the DPWM each take their own copy
+  // of N, because each decodes it into hundreds of table and queue selects.
+  // The copies are kept through synthesis, which would merge them back into
+  // tb_count otherwise.
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_sense_count <= count_t'(1);
+    end else begin
+      tb_sense_count <= count_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_phase_count <= count_t'(1);
+    end else begin
+      tb_phase_count <= count_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_dpwm_count <= count_t'(1);
+    end else begin
+      tb_dpwm_count <= count_next;
     end
   end
 

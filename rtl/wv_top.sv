@@ -120,7 +120,7 @@ module wv_top
   logic cal_prot_fault;
   logic cal_switch_ready;
   logic [ScaleW-1:0] cal_dist_scale;
-  logic [FineFracW-1:0] cal_dist_high_time;
+  logic [HighTimeW-1:0] cal_dist_high_time;
   logic cal_dist_track;
 
   wv_regs_cal u_regs_cal (
@@ -145,13 +145,14 @@ module wv_top
   );
 
   // With OVERRIDE set the distributor takes the staged SCALE and HIGH_TIME
-  // at an apply, as it did before calibration.
+  // at an apply, as it did before calibration. HIGH_TIME is whole fine LSB.
   assign cal_valid = cal_status.valid;
   assign cal_prot_fault = cal_status.fault;
   assign cal_switch_ready = cal_valid | regs_cal_cfg.reg_override;
   assign cal_dist_track = ~regs_cal_cfg.reg_override;
   assign cal_dist_scale = regs_cal_cfg.reg_override ? regs_cfg.scale : cal_status.scale;
-  assign cal_dist_high_time = regs_cal_cfg.reg_override ? regs_cfg.high_time : cal_status.high_time;
+  assign cal_dist_high_time = regs_cal_cfg.reg_override ? {regs_cfg.high_time, HighFracW'(0)}
+                                                         : cal_status.high_time;
 
   // Interrupt bits 9:8
   assign ext_regs_irq_set[1:0] = {cal_stop_event, cal_reject_event};
@@ -179,6 +180,9 @@ module wv_top
   logic tb_sub_start;
   logic tb_period_start;
   count_t tb_count;
+  count_t tb_sense_count;
+  count_t tb_phase_count;
+  count_t tb_dpwm_count;
   cur_total_t sense_total_current;
   cur_t sense_light_current;
   cfg_t phase_cfg;  // configuration with the manager's N
@@ -204,7 +208,7 @@ module wv_top
       .ref_soft_start      (ref_soft_start),
       .tb_period_start     (tb_period_start),
       .tb_apply_done       (tb_apply_done),
-      .tb_count            (tb_count),
+      .tb_count            (tb_phase_count),
       .sense_total_current (sense_total_current),
       .nlt_phase_undershoot(nlt_phase_undershoot),
       .nlt_force_on        (nlt_force_on),
@@ -266,6 +270,9 @@ module wv_top
       .tb_sub_start        (tb_sub_start),
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
+      .tb_sense_count      (tb_sense_count),
+      .tb_phase_count      (tb_phase_count),
+      .tb_dpwm_count       (tb_dpwm_count),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
       .tb_apply_done       (tb_apply_done),
@@ -306,7 +313,7 @@ module wv_top
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
       .tb_period             (tb_period),
-      .tb_count              (tb_count),
+      .tb_count              (tb_sense_count),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
@@ -554,7 +561,7 @@ module wv_top
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
-      .tb_count              (tb_count),
+      .tb_count              (tb_dpwm_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan_kept),
       .dist_dpwm_forced      (dist_dpwm_forced),
