@@ -18,6 +18,7 @@ module wv_timebase
     output logic                                  tb_period_start,
     output count_t                                tb_count,
     output count_t                                tb_sense_count,          // copies of tb_count
+    output count_t                                tb_edges_count,
     output count_t                                tb_phase_count,
     output count_t                                tb_dpwm_count,
     output tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
@@ -245,8 +246,9 @@ module wv_timebase
   end
 
   // COUNT COPIES
-  // The sense unit, the phase manager and the DPWM each take their own copy
-  // of N, because each decodes it into hundreds of table and queue selects.
+  // The sense unit (two, one for its edge map), the phase manager and the
+  // DPWM take their own copies of N, because each decodes it into hundreds
+  // of table and queue selects.
   // The copies are kept through synthesis, which would merge them back into
   // tb_count otherwise.
   (* keep *)
@@ -255,6 +257,15 @@ module wv_timebase
       tb_sense_count <= count_t'(1);
     end else begin
       tb_sense_count <= count_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_edges_count <= count_t'(1);
+    end else begin
+      tb_edges_count <= count_next;
     end
   end
 

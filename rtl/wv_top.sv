@@ -179,6 +179,7 @@ module wv_top
   logic tb_period_start;
   count_t tb_count;
   count_t tb_sense_count;
+  count_t tb_edges_count;
   count_t tb_phase_count;
   count_t tb_dpwm_count;
   cur_total_t sense_total_current;
@@ -267,6 +268,7 @@ module wv_top
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
       .tb_sense_count      (tb_sense_count),
+      .tb_edges_count      (tb_edges_count),
       .tb_phase_count      (tb_phase_count),
       .tb_dpwm_count       (tb_dpwm_count),
       .tb_starts           (tb_starts),
@@ -309,6 +311,7 @@ module wv_top
       .tb_period_start       (tb_period_start),
       .tb_period             (tb_period),
       .tb_count              (tb_sense_count),
+      .tb_edges_count        (tb_edges_count),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),

@@ -13,6 +13,7 @@ module wv_timebase_chk
     input logic                                  tb_period_start,
     input count_t                                tb_count,
     input count_t                                tb_sense_count,
+    input count_t                                tb_edges_count,
     input count_t                                tb_phase_count,
     input count_t                                tb_dpwm_count,
     input tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
@@ -68,7 +69,8 @@ module wv_timebase_chk
 
   // COUNT COPIES
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    tb_sense_count == tb_count && tb_phase_count == tb_count && tb_dpwm_count == tb_count);
+    tb_sense_count == tb_count && tb_edges_count == tb_count
+      && tb_phase_count == tb_count && tb_dpwm_count == tb_count);
 
 endmodule
 
@@ -84,6 +86,7 @@ bind wv_timebase wv_timebase_chk u_timebase_chk (
     .tb_period_start(tb_period_start),
     .tb_count       (tb_count),
     .tb_sense_count (tb_sense_count),
+    .tb_edges_count (tb_edges_count),
     .tb_phase_count (tb_phase_count),
     .tb_dpwm_count  (tb_dpwm_count),
     .tb_starts      (tb_starts),

@@ -42,6 +42,7 @@ module tb_timebase;
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
       .tb_sense_count      (),
+      .tb_edges_count      (),
       .tb_phase_count      (),
       .tb_dpwm_count       (),
       .tb_starts           (tb_starts),
