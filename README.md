@@ -98,7 +98,7 @@ The whole design is well above the 40,000 cells that one layout run is
 sized for, so `make pnr` takes it one unit at a time (`make pnr
 PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
-whole design.
+whole design, or one unit with the same `PNR_TOP`.
 
 Verilator 5.052, slang, Yosys with read_slang, gcc and Python with SciPy are
 needed. `.ci/run` installs the packages it can and fails if a tool is
@@ -161,17 +161,21 @@ timed, because the reset trees are unbuffered until placement.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 219,962 | `make synth` |
-| cell area | (none stated) | 2.379 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner | 0 ns or more | -24.50 ns, total -30,172 ns (unmet) | `make sta` |
+| cells | (none stated) | 214,531 | `make synth` |
+| cell area | (none stated) | 2.330 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner | 0 ns or more | -2.88 ns, total -25.7 ns over 21 endpoints (unmet) | `make sta` |
+| distributor alone, worst setup slack at 64 MHz, slow corner | 0 ns or more | +2.00 ns, 37,048 cells | `make sta PNR_TOP=wv_dist` |
 
-The worst paths run from the distributor's stage-8 valid flop to the comb's
-command register, and from the comb's command register into the balance-trim
-products of the distributor's fine stage. Both start on nets with a very
-large fanout (22.6 ns and 12.2 ns on the launching flop's output alone),
-which synthesis leaves unbuffered. Before the calibration, balance,
-transient-path and phase-manager units were added the same flow gave
-128,703 cells and +1.98 ns.
+Synthesis leaves high-fanout nets unbuffered, so before placement a register
+that drives a few hundred enables or selects costs 5 to 20 ns on its output
+alone. The RTL keeps such nets small. The distributor's data stages load
+without an enable, its residue mask is registered, the compensator, the V
+trim and the distributor pick their token-time settings without the token's
+valid, and the timebase gives the sense unit (twice), the phase manager and
+the DPWM their own copies of N. All 21 failing endpoints start at the sense
+unit's copy of N, which still drives 168 loads (6.5 ns), mostly the per-phase
+current selects of the current sampler and the total current that the phase
+manager filters.
 
 ## Known issues
 
@@ -234,11 +238,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   force while an add decision completes, the add wins for one period before
   the clamp (found in the phase-manager unit test, not yet fixed).
 - Setup timing fails 64 MHz at the slow corner before placement by
-  24.5 ns (`make sta`), on the distributor-to-comb residue and command paths
-  and the balance-trim products, whose launching nets have a very large
-  fanout. No pipelining or fanout split has been tried on them yet. `make
-  pnr` was not run on this version, so routed timing at the slow and fast
-  corners, hold slack and the gate-level test are not measured.
+  2.88 ns (`make sta`), from the sense unit's copy of N into the current
+  sampler and the phase manager's current filter. A separate copy of N for
+  the current sampler has not been tried yet. `make pnr` was not run on this
+  version, so routed timing at the slow and fast corners, hold slack and the
+  gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
 - Not built: protection and full telemetry. `fault` is held low, `alert_n`
