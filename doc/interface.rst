@@ -909,22 +909,6 @@ The delay-line calibration registers are direct. The engine takes
 describe, so a write there is never refused and never disturbs a measurement
 in progress.
 
-Transient path window
-~~~~~~~~~~~~~~~~~~~~~
-
-The configuration of the transient path is staged like the loop's own and
-goes into force at an apply (at the boundary, or at once while stopped).
-Words of the window not listed are unmapped. The transient path note gives
-the rules behind the fields. Thresholds and release levels are distances
-from the reference in ADC LSB (0.5 mV).
-
-Phase manager window
-~~~~~~~~~~~~~~~~~~~~
-
-Every register of the phase manager is direct. Words of the window not
-listed, PH_ADD7 (0x63C) and PH_SHED0 (0x640) included, are unmapped. The
-phase manager and light load notes give the rules behind the fields.
-
 .. list-table::
    :header-rows: 1
    :widths: 9 18 12 8 14 8 31
@@ -1040,7 +1024,58 @@ phase manager and light load notes give the rules behind the fields.
      - The ring is enabled and a cycle is in progress.
    * - 0x418
      - CAL_SCALE
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Latest accepted scale, taps per tick with 10 fraction bits.
+   * - 0x41C
+     - CAL_HIGH_TIME
+     - [12:0]
+     - RO
+     - 0
+     - 
+     - Latest accepted clock high time, fine LSB with 4 fraction bits
+       (1/16 fine LSB). Software that freezes it in HIGH_TIME writes
+       (CAL_HIGH_TIME + 8) >> 4.
+   * - 0x420
+     - CAL_ACCEPTED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Accepted scale measurements.
+   * - 0x424
+     - CAL_REJECTED
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Rejected scales and high times, and stopped rings.
 
+Every other address of the window is unmapped. CAL_ACCEPTED and CAL_REJECTED
+stop at 65535 and are cleared only by rst_n.
+
+Transient path window
+~~~~~~~~~~~~~~~~~~~~~
+
+The configuration of the transient path is staged like the loop's own and
+goes into force at an apply (at the boundary, or at once while stopped).
+Words of the window not listed are unmapped. The transient path note gives
+the rules behind the fields. Thresholds and release levels are distances
+from the reference in ADC LSB (0.5 mV).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
    * - 0x500
      - NLT_CTRL
      - UNDER_EN [0]
@@ -1143,7 +1178,46 @@ phase manager and light load notes give the rules behind the fields.
      - The lockout after an event is running.
    * - 0x544
      - NLT_UNDER_EVENTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Undershoot events started.
+   * - 0x548
+     - NLT_OVER_EVENTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Overshoot events started.
+   * - 0x54C
+     - NLT_TIMEOUTS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Events whose length reached their UNDER_MAX or OVER_MAX.
 
+The three counters stop at 65535 and are cleared only by rst_n.
+
+Phase manager window
+~~~~~~~~~~~~~~~~~~~~
+
+Every register of the phase manager is direct. Words of the window not
+listed, PH_ADD7 (0x63C) and PH_SHED0 (0x640) included, are unmapped. The
+phase manager and light load notes give the rules behind the fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
    * - 0x600
      - PH_CTRL
      - AUTO [0]
@@ -1234,24 +1308,15 @@ phase manager and light load notes give the rules behind the fields.
      - RO
      - 0
      - 
-     - Latest accepted scale, taps per tick with 10 fraction bits.
-   * - 0x41C
-     - CAL_HIGH_TIME
-     - [12:0]
-     - RO
-     - 0
-     - 
-     - Latest accepted clock high time, fine LSB with 4 fraction bits
-       (1/16 fine LSB). Software that freezes it in HIGH_TIME writes
-       (CAL_HIGH_TIME + 8) >> 4.
-   * - 0x420
-     - CAL_ACCEPTED
-
-     - Undershoot events started.
-   * - 0x548
-     - NLT_OVER_EVENTS
-
      - Latest light-load average of phase 0, 1/16 I-ADC LSB.
+   * - 0x618
+     - PH_DIODE_DROP
+     - [7:0]
+     - RW
+     - 0
+     - direct
+     - Freewheel drop of the power stage while it is tri-stated, Vin LSB
+       (4 mV). Zero suits a stage that conducts through its low-side FET.
    * - 0x620 + 4n
      - PH_ADDn (n = 0 to 6)
      - [17:0]
@@ -1272,14 +1337,6 @@ phase manager and light load notes give the rules behind the fields.
      - RO
      - 0
      - 
-     - Accepted scale measurements.
-   * - 0x424
-     - CAL_REJECTED
-
-     - Overshoot events started.
-   * - 0x54C
-     - NLT_TIMEOUTS
-
      - Decisions to add a phase.
    * - 0x684
      - PH_SHEDS
@@ -1287,15 +1344,6 @@ phase manager and light load notes give the rules behind the fields.
      - RO
      - 0
      - 
-     - Rejected scales and high times, and stopped rings.
-
-Every other address of the window is unmapped. CAL_ACCEPTED and CAL_REJECTED
-stop at 65535 and are cleared only by rst_n.
-
-     - Events whose length reached their UNDER_MAX or OVER_MAX.
-
-The three counters stop at 65535 and are cleared only by rst_n.
-
      - Decisions to shed a phase.
    * - 0x688
      - PH_RESTARTS
