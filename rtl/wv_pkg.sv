@@ -11,6 +11,14 @@ package wv_pkg;
   localparam int unsigned MinTimeW = 5;  // minimum on and off times in ticks
   localparam int unsigned LeadW = 7;  // V request lead in ticks
 
+  // Register copies of N for the units that decode it into wide selects
+  localparam int unsigned CountCopies = 5;
+  localparam int unsigned CopySense = 0;  // V scheduler and pairing
+  localparam int unsigned CopyEdges = 1;  // sense edge map
+  localparam int unsigned CopyPhase = 2;  // phase manager
+  localparam int unsigned CopyDpwm = 3;
+  localparam int unsigned CopyCurrent = 4;  // current sampler
+
   // ON-TIME AND COMMAND (fine LSB = 1/512 tick)
   localparam int unsigned FineFracW = 9;
   localparam int unsigned FineW = TickW + FineFracW;  // 18, a whole period at P = 256

@@ -2,29 +2,26 @@
 module wv_timebase
   import wv_pkg::*;
 (
-    input  logic                                  clk,
-    input  logic                                  rst_n,
-    input  logic                                  enable,
-    input  tick_t                                 period,
-    input  count_t                                count,
-    input  logic                                  sense_tb_apply_arm,
-    input  count_t                                sense_tb_apply_count,
-    input  logic                                  sense_tb_apply_full,
-    input  logic                                  phase_tb_restart,
-    input  count_t                                phase_tb_restart_count,
-    output tick_t                                 tb_tick,
-    output phase_t                                tb_subcycle,
-    output logic                                  tb_sub_start,
-    output logic                                  tb_period_start,
-    output count_t                                tb_count,
-    output count_t                                tb_sense_count,          // copies of tb_count
-    output count_t                                tb_edges_count,
-    output count_t                                tb_phase_count,
-    output count_t                                tb_dpwm_count,
-    output tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
-    output logic                                  tb_ready,
-    output logic                                  tb_apply_done,
-    output tick_t                                 tb_period
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    enable,
+    input  tick_t                                   period,
+    input  count_t                                  count,
+    input  logic                                    sense_tb_apply_arm,
+    input  count_t                                  sense_tb_apply_count,
+    input  logic                                    sense_tb_apply_full,
+    input  logic                                    phase_tb_restart,
+    input  count_t                                  phase_tb_restart_count,
+    output tick_t                                   tb_tick,
+    output phase_t                                  tb_subcycle,
+    output logic                                    tb_sub_start,
+    output logic                                    tb_period_start,
+    output count_t                                  tb_count,
+    output count_t [CountCopies-1:0]                tb_count_copy,
+    output tick_t  [  NumPhases-1:0][NumPhases-1:0] tb_starts,
+    output logic                                    tb_ready,
+    output logic                                    tb_apply_done,
+    output tick_t                                   tb_period
 );
 
   // j*P for j up to 7 and P up to 256
@@ -251,39 +248,14 @@ module wv_timebase
   // of table and queue selects.
   // The copies are kept through synthesis, which would merge them back into
   // tb_count otherwise.
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_sense_count <= count_t'(1);
-    end else begin
-      tb_sense_count <= count_next;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_edges_count <= count_t'(1);
-    end else begin
-      tb_edges_count <= count_next;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_phase_count <= count_t'(1);
-    end else begin
-      tb_phase_count <= count_next;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tb_dpwm_count <= count_t'(1);
-    end else begin
-      tb_dpwm_count <= count_next;
+  for (genvar copy = 0; copy < CountCopies; copy++) begin : g_count_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        tb_count_copy[copy] <= count_t'(1);
+      end else begin
+        tb_count_copy[copy] <= count_next;
+      end
     end
   end
 

@@ -180,10 +180,7 @@ module wv_top
   logic tb_sub_start;
   logic tb_period_start;
   count_t tb_count;
-  count_t tb_sense_count;
-  count_t tb_edges_count;
-  count_t tb_phase_count;
-  count_t tb_dpwm_count;
+  count_t [CountCopies-1:0] tb_count_copy;
   cur_total_t sense_total_current;
   cur_t sense_light_current;
   cfg_t phase_cfg;  // configuration with the manager's N
@@ -209,7 +206,7 @@ module wv_top
       .ref_soft_start      (ref_soft_start),
       .tb_period_start     (tb_period_start),
       .tb_apply_done       (tb_apply_done),
-      .tb_count            (tb_phase_count),
+      .tb_count            (tb_count_copy[CopyPhase]),
       .sense_total_current (sense_total_current),
       .nlt_phase_undershoot(nlt_phase_undershoot),
       .nlt_force_on        (nlt_force_on),
@@ -271,10 +268,7 @@ module wv_top
       .tb_sub_start        (tb_sub_start),
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
-      .tb_sense_count      (tb_sense_count),
-      .tb_edges_count      (tb_edges_count),
-      .tb_phase_count      (tb_phase_count),
-      .tb_dpwm_count       (tb_dpwm_count),
+      .tb_count_copy       (tb_count_copy),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
       .tb_apply_done       (tb_apply_done),
@@ -315,8 +309,9 @@ module wv_top
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
       .tb_period             (tb_period),
-      .tb_count              (tb_sense_count),
-      .tb_edges_count        (tb_edges_count),
+      .tb_count              (tb_count_copy[CopySense]),
+      .tb_edges_count        (tb_count_copy[CopyEdges]),
+      .tb_current_count      (tb_count_copy[CopyCurrent]),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
@@ -564,7 +559,7 @@ module wv_top
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
       .tb_period_start       (tb_period_start),
-      .tb_count              (tb_dpwm_count),
+      .tb_count              (tb_count_copy[CopyDpwm]),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (dist_dpwm_plan_kept),
       .dist_dpwm_forced      (dist_dpwm_forced),

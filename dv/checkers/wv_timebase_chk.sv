@@ -2,23 +2,20 @@
 module wv_timebase_chk
   import wv_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  enable,
-    input tick_t                                 table_period,
-    input logic                                  running,
-    input tick_t                                 tb_tick,
-    input phase_t                                tb_subcycle,
-    input logic                                  tb_sub_start,
-    input logic                                  tb_period_start,
-    input count_t                                tb_count,
-    input count_t                                tb_sense_count,
-    input count_t                                tb_edges_count,
-    input count_t                                tb_phase_count,
-    input count_t                                tb_dpwm_count,
-    input tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
-    input logic                                  tb_ready,
-    input logic                                  tb_apply_done
+    input logic                                    clk,
+    input logic                                    rst_n,
+    input logic                                    enable,
+    input tick_t                                   table_period,
+    input logic                                    running,
+    input tick_t                                   tb_tick,
+    input phase_t                                  tb_subcycle,
+    input logic                                    tb_sub_start,
+    input logic                                    tb_period_start,
+    input count_t                                  tb_count,
+    input count_t [CountCopies-1:0]                tb_count_copy,
+    input tick_t  [  NumPhases-1:0][NumPhases-1:0] tb_starts,
+    input logic                                    tb_ready,
+    input logic                                    tb_apply_done
 );
 
   // POWER-UP
@@ -69,8 +66,7 @@ module wv_timebase_chk
 
   // COUNT COPIES
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    tb_sense_count == tb_count && tb_edges_count == tb_count
-      && tb_phase_count == tb_count && tb_dpwm_count == tb_count);
+    tb_count_copy == {CountCopies{tb_count}});
 
 endmodule
 
@@ -85,10 +81,7 @@ bind wv_timebase wv_timebase_chk u_timebase_chk (
     .tb_sub_start   (tb_sub_start),
     .tb_period_start(tb_period_start),
     .tb_count       (tb_count),
-    .tb_sense_count (tb_sense_count),
-    .tb_edges_count (tb_edges_count),
-    .tb_phase_count (tb_phase_count),
-    .tb_dpwm_count  (tb_dpwm_count),
+    .tb_count_copy  (tb_count_copy),
     .tb_starts      (tb_starts),
     .tb_ready       (tb_ready),
     .tb_apply_done  (tb_apply_done)
