@@ -326,6 +326,73 @@ package wv_pkg;
     logic [StampW-1:0] stamp;
   } prot_log_t;
 
+  // TELEMETRY
+  localparam int unsigned TelemVoltW = 16;  // clamped Vout sample, 1/16 ADC LSB
+  localparam int unsigned TelemProdW = 34;  // v * (i >>> 1)
+  localparam int unsigned TelemPowerShift = 7;
+  localparam int unsigned TelemPowerW = TelemProdW - TelemPowerShift;  // ADC LSB times I-ADC LSB
+  localparam int unsigned TelemAvgLog2W = 5;
+  localparam int unsigned TelemAvgLog2Max = 16;
+  localparam int unsigned TelemEnergyW = 64;  // POUT LSB times one clock
+  localparam int unsigned TelemCountW = 16;
+  localparam int unsigned PgWindowW = 10;  // ADC LSB
+  localparam int unsigned PgDelayW = 16;  // units of 64 clocks
+  localparam int unsigned PgDelayUnitLog2 = 6;
+  localparam int unsigned TelemIrqW = 8;
+
+  typedef logic [TelemVoltW-1:0] tvolt_t;
+  typedef logic signed [TelemPowerW-1:0] tpower_t;
+
+  // Bits of the telemetry interrupt sources, IRQ_STATUS bits 31 to 24
+  typedef enum int unsigned {
+    TmAvgReady   = 0,
+    TmVoutHigh   = 1,
+    TmVoutLow    = 2,
+    TmIoutHigh   = 3,
+    TmPoutHigh   = 4,
+    TmEnergyWrap = 5,
+    TmPgRise     = 6,
+    TmPgFall     = 7
+  } telem_irq_e;
+
+  typedef struct packed {
+    logic [TelemAvgLog2W-1:0] avg_log2;
+    tvolt_t vout_high;
+    tvolt_t vout_low;
+    cur_total_t iout_high;
+    tpower_t pout_high;
+    logic [PgWindowW-1:0] pg_low;
+    logic [PgWindowW-1:0] pg_high;
+    logic [PgDelayW-1:0] pg_delay;
+  } telem_cfg_t;
+
+  // One-clock commands, acting on the edge of the write
+  typedef struct packed {
+    logic avg_restart;   // AVG_LOG2 changed
+    logic clear_peaks;
+    logic clear_energy;
+    logic snapshot;
+  } telem_cmd_t;
+
+  // Readings that software reads directly
+  typedef struct packed {
+    logic power_good;
+    logic in_window;
+    logic energy_wrap;
+    logic avg_valid;
+    tvolt_t vout_avg;
+    cur_total_t iout_avg;
+    tpower_t pout_avg;
+    logic [TelemCountW-1:0] avg_blocks;
+    tvolt_t vout_peak;
+    tvolt_t vout_min;
+    cur_total_t iout_peak;
+    cur_total_t iout_min;
+    tpower_t pout_peak;
+    tpower_t pout_min;
+    logic [TelemEnergyW-1:0] energy;  // snapshot
+  } telem_read_t;
+
   // REGISTER WINDOWS OF THE UNITS
   // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
   // of 64 words. Each window belongs to one unit's register block, which

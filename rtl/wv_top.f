@@ -31,5 +31,12 @@ rtl/wv_sense_vpair.sv
 rtl/wv_sense_vsched.sv
 rtl/wv_sense_vtrim.sv
 rtl/wv_sync_2ff.sv
+rtl/wv_telem_mult.sv
+rtl/wv_telem_extreme.sv
+rtl/wv_telem_avg.sv
+rtl/wv_telem_energy.sv
+rtl/wv_telem_pg.sv
+rtl/wv_regs_telem.sv
+rtl/wv_telem.sv
 rtl/wv_timebase.sv
 rtl/wv_top.sv

@@ -595,29 +595,50 @@ module wv_top
   assign observe.vin       = sense_vin;
   assign observe.temp      = sense_temp;
 
+  // TELEMETRY
+  // Protection drives prot_telem_fault. It is not in this build.
+  logic prot_telem_fault;
+
+  assign prot_telem_fault = 1'b0;
+
+  wv_telem u_telem (
+      .clk                       (clk),
+      .rst_n                     (core_rst_n),
+      .regs_ext_bus              (regs_ext_bus),
+      .regs_telem_rsp            (regs_ext_rsp[SlotTelem]),
+      .telem_regs_irq            (ext_regs_irq_set[23:16]),
+      .sense_telem_vtok          (sense_nlt_vtok),
+      .sense_telem_current       (sense_total_current),
+      .sense_telem_current_update(sense_current_update),
+      .ref_telem_reference       (ref_comp_reference),
+      .ref_switching             (ref_switching),
+      .ref_soft_start            (ref_soft_start),
+      .prot_telem_fault          (prot_telem_fault),
+      .power_good                (power_good)
+  );
+
   // UNITS NOT YET PRESENT
   // Register windows and interrupt bits of units not in this build
-  assign ext_regs_irq_set[23:8]      = '0;  // protection, telemetry
+  assign ext_regs_irq_set[15:8]      = '0;  // protection
   assign regs_ext_rsp[SlotProt]      = '0;
   assign regs_ext_rsp[SlotFaultLog]  = '0;
-  assign regs_ext_rsp[SlotTelem]     = '0;
   assign regs_ext_rsp[SlotSpare]     = '0;
   assign ext_regs_irq_set[5:4]       = {phase_irq_diode, phase_irq_count};  // 13:12
 
   // Protection owns the fault and alert lines and the stage-fault pins.
   assign fault             = 1'b0;
   assign alert_n           = 1'b1;
-  assign power_good        = ref_switching & ref_settled;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // stage_fault_n and cal_prot_fault: consumed by protection
   // bal_prot_limit: consumed by protection
   // nlt_over: testbench
+  // ref_settled: observation point, power-good now comes from telemetry
   // dpwm_edge_write, sense_light_update: observation points for the testbench
   // dpwm_sense_on_edge: only phase 0 feeds the light-load average
   logic unused_inputs;
   assign unused_inputs = ^{stage_fault_n, cal_prot_fault, dpwm_edge_write, bal_prot_limit,
-                           regs_ext_bus, nlt_over, sense_light_update,
+                           regs_ext_bus, nlt_over, sense_light_update, ref_settled,
                            dpwm_sense_on_edge[NumPhases-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 
