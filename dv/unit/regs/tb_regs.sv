@@ -38,6 +38,7 @@ interface wv_regs_tb_if (
   status_t status;
   observe_t observe;
   logic regs_irq;
+  logic [ExtIrqW-1:0] ext_irq;
 endinterface
 
 class regs_env;
@@ -104,6 +105,7 @@ class regs_env;
   logic switching = 1'b0;
   status_t status = '0;
   observe_t observe = '0;
+  logic [ExtIrqW-1:0] ext_irq = '0;  // pulses of the unit blocks
 
   function new(virtual wv_regs_tb_if bus);
     vif = bus;
@@ -124,6 +126,7 @@ class regs_env;
     vif.switching = switching;
     vif.status = status;
     vif.observe = observe;
+    vif.ext_irq = ext_irq;
   endfunction
 
   // RESULT BOOKKEEPING
@@ -178,7 +181,7 @@ class regs_env;
   bit m_pending;
   bit m_refused;
   int m_period_active;
-  bit [4:0] m_irq;
+  bit [31:0] m_irq;
   bit m_target_written;
   bit [2:0] m_level;
 
@@ -229,7 +232,7 @@ class regs_env;
     if (!mapped(addr)) return '0;
     case (map_access[addr])
       AccessStaging, AccessDirect: word = m_word[addr];
-      AccessW1c: word = 32'(m_irq);
+      AccessW1c: word = m_irq;
       AccessCtrl: word = {30'd0, m_pending, m_enable};
       default: begin
         offset = addr - AddrCounters;
@@ -354,8 +357,8 @@ class regs_env;
     if (!m_core_reset) begin
       check(vif.regs_apply_req === m_pending, $sformatf(
             "regs_apply_req %b, expected %b", vif.regs_apply_req, m_pending));
-      check(vif.regs_irq === |(m_irq & m_word[AddrIrqEnable][4:0]), $sformatf(
-            "regs_irq %b, status %b enable %b", vif.regs_irq, m_irq, m_word[AddrIrqEnable][4:0]));
+      check(vif.regs_irq === |(m_irq & m_word[AddrIrqEnable]), $sformatf(
+            "regs_irq %b, status %h enable %h", vif.regs_irq, m_irq, m_word[AddrIrqEnable]));
       check(vif.regs_cfg === model_cfg(), "regs_cfg differs from the register map");
     end
     if (access) begin
@@ -376,8 +379,8 @@ class regs_env;
     bit apply_refuse;
     bit apply_accept;
     bit apply_done;
-    bit [4:0] irq_set;
-    bit [4:0] irq_clear;
+    bit [31:0] irq_set;
+    bit [31:0] irq_clear;
     bit [2:0] level_now;
     bit hold_done;
     bit latched;
@@ -404,7 +407,7 @@ class regs_env;
                 & map_mask[m_cap_addr];
             if (m_cap_addr == AddrTarget && (pstrb[0] || pstrb[1])) m_target_written = 1'b1;
           end
-          AccessW1c: if (pstrb[0]) irq_clear = pwdata[4:0];
+          AccessW1c: irq_clear = pwdata & byte_mask;
           AccessCtrl: begin
             apply_write = pstrb[0] && pwdata[1];
           end
@@ -428,7 +431,8 @@ class regs_env;
       if (apply_refuse) m_refused = 1'b1;
 
       level_now = {status.target_clamped, status.residue_error, status.sense_fault};
-      irq_set   = {level_now & ~m_level, apply_refuse, apply_done};
+      irq_set   = {vif.ext_irq & map_mask[AddrIrqStatus][31:8], 3'b000, level_now & ~m_level,
+                   apply_refuse, apply_done};
       if (|(irq_set & irq_clear)) seen_set_clear++;
       if (apply_refuse) seen_refuse++;
       if (apply_done) seen_done++;
@@ -1063,6 +1067,7 @@ class regs_env;
       if ($urandom_range(0, 99) < 2) status.sense_fault = !status.sense_fault;
       if ($urandom_range(0, 99) < 2) status.residue_error = !status.residue_error;
       if ($urandom_range(0, 99) < 2) status.target_clamped = !status.target_clamped;
+      ext_irq = ($urandom_range(0, 99) < 5) ? ExtIrqW'($urandom) : '0;
       if ($urandom_range(0, 99) < 10) begin
         status.v_unblanked = 16'($urandom);
         status.v_missed = status.v_missed + 1;
@@ -1226,7 +1231,7 @@ module tb_regs;
       .regs_irq          (bus.regs_irq),
       .regs_ext_bus      (regs_ext_bus),
       .regs_ext_rsp      ('0),
-      .ext_regs_irq_set  ('0)
+      .ext_regs_irq_set  (bus.ext_irq)
   );
 
   initial begin
