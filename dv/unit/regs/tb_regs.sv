@@ -431,8 +431,13 @@ class regs_env;
       if (apply_refuse) m_refused = 1'b1;
 
       level_now = {status.target_clamped, status.residue_error, status.sense_fault};
-      irq_set   = {vif.ext_irq & map_mask[AddrIrqStatus][31:8], 3'b000, level_now & ~m_level,
-                   apply_refuse, apply_done};
+      irq_set = {
+        vif.ext_irq & map_mask[AddrIrqStatus][31:8],
+        3'b000,
+        level_now & ~m_level,
+        apply_refuse,
+        apply_done
+      };
       if (|(irq_set & irq_clear)) seen_set_clear++;
       if (apply_refuse) seen_refuse++;
       if (apply_done) seen_done++;
