@@ -325,3 +325,35 @@ the same interval.
        window, low within one period plus 12 clocks of Vout leaving the
        window by more than 2 mV, and low on every clock where
        ``prot_telem_fault`` is high
+
+Verification
+------------
+
+The unit test (``make test-telem_random test-telem_random_b``, two seeds)
+runs ``wv_telem`` with its register window against a cycle model written
+from this note. Every clock it compares the pin, the interrupt pulses and
+one register of the window read through the setup-phase path. The model
+sums the samples in 64-bit integers, so the averages are checked against a
+plain reference.
+
+* Random tokens, with values past both clamps and currents at both ends of
+  their range, random current updates, reference moves, switching, soft
+  start, faults and register writes, for 400,000 clocks per seed, with
+  asynchronous resets in the middle of a clock.
+* A clear that meets a sample at the extremes (peak and minimum both take
+  the sample), also met at random about 400 times per seed.
+* Energy over fixed intervals of 50, 1000 and 4096 clocks at constant
+  power, read through a snapshot, against the product of power and time.
+* A wrap forced near the top of the accumulator, with the flag and
+  interrupt, and a clear on the clock of the wrap that leaves neither.
+* Power-good through a delay of 128 clocks, a fault drop and the wait after
+  it.
+
+The checker ``wv_telem_chk`` holds the multiplier handshake and product,
+the peak at or above the minimum after every sample, the wrap flag rules,
+``power_good`` low in every clock of a fault and after a stop or soft start,
+and the edge interrupts of the pin.
+
+The accuracy against the plant and the ``IRQ_STATUS`` bits of telemetry at
+the top level are left to the top-level tests, which had not been run on
+this unit when this note was written.

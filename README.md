@@ -19,6 +19,7 @@ line.
               └──────► wv_bal (phase currents) ──► trims to wv_dist, limit cuts to wv_dpwm
  ring_out ──► wv_cal (replica ring windows, ring_en, ring_code) ──► scale and high time to wv_dist
  APB4 ──► wv_regs (staging copies, apply, status, irq, unit windows)   wv_reset_ctrl (rst_n hold, core reset)
+ trimmed V token, total current, reference ──► wv_telem (averages, extremes, energy) ──► power_good
 ```
 
 ## Features
@@ -68,9 +69,15 @@ line.
   loop token, a 64-word window for each unit, and a clock-aligned core reset
   that first lets every pulse finish its minimum on time.
 
+- Telemetry: block averages of Vout, Iout and Pout over a programmed power
+  of two of samples, Pout from one 18 by 18 multiplier, peak and minimum of
+  each with level interrupts, a 64-bit energy accumulator (4.07 hours at
+  1.2 V and 1024 A before it wraps) read through a snapshot, and
+  `power_good` from a window around the reference with a programmed delay.
+
 Not in this release: protection (fault and alert lines, stage-fault pins,
-fault log) and telemetry beyond the live values. Their ports are present
-and held inactive, as doc/interface.rst states.
+fault log). Its ports are present and held inactive, as doc/interface.rst
+states, and the fault input of telemetry's power-good is tied low.
 
 ## Layout
 
@@ -241,7 +248,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   corners, hold slack and the gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: protection and full telemetry. `fault` is held low, `alert_n`
-  high, `stage_fault_n` is not read, and `power_good` follows soft-start
-  completion only. The calibration fault and the balance limit events are
+- Not built: protection. `fault` is held low, `alert_n` high,
+  `stage_fault_n` is not read, and `power_good` is not dropped by a fault
+  until protection drives `prot_telem_fault`. Telemetry has been run in its
+  unit test only. Its accuracy against the plant, in the telemetry notes, is
+  not yet measured at the top level. The calibration fault and the balance limit events are
   formed for protection but nothing acts on them yet.
