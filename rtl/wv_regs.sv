@@ -84,8 +84,7 @@ module wv_regs
   // INTERRUPT BITS
   // Bits 31 to 8 belong to the unit blocks. IrqExtMask names the ones in use.
   localparam int unsigned IrqW = 32;
-  // calibration 9:8, transient path 11:10, phase manager 13:12, balance 15:14,
-  // telemetry 31:24
+  // calibration 9:8, transient path 11:10, phase manager 13:12, balance 15:14, telemetry 31:24
   localparam logic [ExtIrqW-1:0] IrqExtMask = ExtIrqW'(24'hff00ff);
   localparam logic [IrqW-1:0] IrqMask = {IrqExtMask, 3'b000, 5'b11111};
   localparam int unsigned IrqApplyDone = 0;
