@@ -9,7 +9,7 @@ VFLAGS    := --binary --timing --assert -j $(VJOBS) -O2 -Wno-fatal \
              --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
 JOBS      ?= $(shell nproc)
-MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase
+MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase telem
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants synth sta pnr clean
 all: lint test elab
