@@ -235,6 +235,9 @@ module wv_top
   assign phase_status.level = phase_level;
   assign phase_status.light_current = sense_light_current;
 
+  // Interrupt bits 13:12
+  assign ext_regs_irq_set[5:4] = {phase_irq_diode, phase_irq_count};
+
   // TIME BASE
   logic run;
   logic sense_tb_apply_arm;
@@ -661,25 +664,37 @@ module wv_top
   assign observe.vin       = sense_vin;
   assign observe.temp      = sense_temp;
 
-  // UNITS NOT YET PRESENT
-  // Register windows and interrupt bits of units not in this build
-  assign ext_regs_irq_set[23:16]     = '0;  // telemetry
-  assign regs_ext_rsp[SlotTelem]     = '0;
-  assign regs_ext_rsp[SlotSpare]     = '0;
-  assign ext_regs_irq_set[5:4]       = {phase_irq_diode, phase_irq_count};  // 13:12
+  // TELEMETRY
+  wv_telem u_telem (
+      .clk                       (clk),
+      .rst_n                     (core_rst_n),
+      .regs_ext_bus              (regs_ext_bus),
+      .regs_telem_rsp            (regs_ext_rsp[SlotTelem]),
+      .telem_regs_irq            (ext_regs_irq_set[23:16]),
+      .sense_telem_vtok          (sense_nlt_vtok),
+      .sense_telem_current       (sense_total_current),
+      .sense_telem_current_update(sense_current_update),
+      .ref_telem_reference       (ref_comp_reference),
+      .ref_switching             (ref_switching),
+      .ref_soft_start            (ref_soft_start),
+      .prot_telem_fault          (prot_telem_fault),
+      .power_good                (power_good)
+  );
 
-  assign power_good        = ref_switching & ref_settled;
+  // SPARE WINDOW
+  assign regs_ext_rsp[SlotSpare] = '0;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // prot_telem_fault, prot_telem_warning, prot_fault_kind and
-  // prot_fault_phase: consumed by telemetry
+  // prot_telem_warning, prot_fault_kind, prot_fault_phase: not read by
+  // telemetry in this build
   // nlt_over: testbench
+  // ref_settled: observation point, power-good now comes from telemetry
   // dpwm_edge_write, sense_light_update: observation points for the testbench
   // dpwm_sense_on_edge: only phase 0 feeds the light-load average
   logic unused_inputs;
-  assign unused_inputs = ^{prot_telem_fault, prot_telem_warning, prot_fault_kind,
-                           prot_fault_phase, dpwm_edge_write,
-                           regs_ext_bus, nlt_over, sense_light_update,
+  assign unused_inputs = ^{prot_telem_warning, prot_fault_kind, prot_fault_phase,
+                           dpwm_edge_write, regs_ext_bus, nlt_over, sense_light_update,
+                           ref_settled,
                            dpwm_sense_on_edge[NumPhases-1:1]};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -21,6 +21,7 @@ line.
  APB4 ──► wv_regs (staging copies, apply, status, irq, unit windows)   wv_reset_ctrl (rst_n hold, core reset)
  stage_fault_n, V, I, Vin, temp ──► wv_prot (fault sequence, fault log) ──► stop to wv_timebase and wv_ref,
                                      stop, low and block to wv_dpwm; fault, alert_n
+ trimmed V token, total current, reference ──► wv_telem (averages, extremes, energy) ──► power_good
 ```
 
 ## Features
@@ -80,8 +81,11 @@ line.
   phase, value and timestamp. The stage-fault pins latch at reset, and OVP
   is reported only until software gives it an action.
 
-Not in this release: telemetry beyond the live values. `power_good`
-follows soft-start completion only, as doc/interface.rst states.
+- Telemetry: block averages of Vout, Iout and Pout over a programmed power
+  of two of samples, Pout from one 18 by 18 multiplier, peak and minimum of
+  each with level interrupts, a 64-bit energy accumulator (4.07 hours at
+  1.2 V and 1024 A before it wraps) read through a snapshot, and
+  `power_good` from a window around the reference with a programmed delay.
 
 ## Layout
 
@@ -257,9 +261,5 @@ Failing tests stay in the suite and are listed, with their reasons, in
   gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- Not built: full telemetry. `power_good` follows soft-start completion
-  only, and the protection levels for telemetry (`prot_telem_fault`,
-  `prot_telem_warning`) are formed but not used yet.
-- The top-level protection tests are not written yet. Protection is tested
-  in its unit testbench (`test-prot_directed`, `test-prot_random`) against
-  a stand-in for the output stage.
+- The top-level protection and telemetry tests are listed with their
+  results in `dv/known_issues.txt` and the table above.
