@@ -33,6 +33,18 @@ static double stats_high[PHASES_MAX];
 static double stats_load_area;
 static double stats_tri[PHASES_MAX];
 
+// OBSERVATION WINDOW
+// Kept apart from the statistics above, so a telemetry window can span the
+// clears of another measurement.
+static double window_time;
+static double window_vout_area;
+static double window_iout_area;
+static double window_pout_area;
+static double window_vout_min;
+static double window_vout_max;
+static double window_iout_min;
+static double window_iout_max;
+
 enum { DRIVE_LOW, DRIVE_HIGH, DRIVE_TRI, DRIVE_DIODE_LOW, DRIVE_DIODE_HIGH, DRIVE_IDLE };
 
 static double output_voltage(const double *i, double vc) {
@@ -88,6 +100,8 @@ static void advance(const int *mode, double dt) {
   derivative(drive, tmp, vcap + dt * v3, k4, &v4);
 
   double vout_before = output_voltage(current, vcap);
+  double current_before[PHASES_MAX];
+  for (int n = 0; n < phases; n++) current_before[n] = current[n];
   for (int n = 0; n < phases; n++) {
     current[n] += dt / 6.0 * (k1[n] + 2.0 * k2[n] + 2.0 * k3[n] + k4[n]);
     if (drive[n] == DRIVE_DIODE_LOW && current[n] < 0.0) current[n] = 0.0;
@@ -109,6 +123,22 @@ static void advance(const int *mode, double dt) {
     if (mode[n] == DRIVE_TRI) stats_tri[n] += ticks;
   }
   stats_load_area += load * ticks;
+
+  // Trapezoids of Vout, the inductor current sum and their product
+  double iout_before = 0.0;
+  double iout_after = 0.0;
+  for (int n = 0; n < phases; n++) {
+    iout_before += current_before[n];
+    iout_after += current[n];
+  }
+  window_time += ticks;
+  window_vout_area += 0.5 * (vout_before + vout_after) * ticks;
+  window_iout_area += 0.5 * (iout_before + iout_after) * ticks;
+  window_pout_area += 0.5 * (vout_before * iout_before + vout_after * iout_after) * ticks;
+  if (vout_after < window_vout_min) window_vout_min = vout_after;
+  if (vout_after > window_vout_max) window_vout_max = vout_after;
+  if (iout_after < window_iout_min) window_iout_min = iout_after;
+  if (iout_after > window_iout_max) window_iout_max = iout_after;
 }
 
 void wvp_config(int count, double capacitance, double resistance, double input, double vout) {
@@ -127,6 +157,7 @@ void wvp_config(int count, double capacitance, double resistance, double input, 
     current[n] = 0.0;
   }
   wvp_stats_clear();
+  wvp_window_clear();
 }
 
 void wvp_phase(int phase, double l, double r) {
@@ -257,4 +288,31 @@ double wvp_stats_load_mean(void) { return stats_time > 0.0 ? stats_load_area / s
 
 double wvp_stats_tri_ticks(int phase) {
   return (phase >= 0 && phase < PHASES_MAX) ? stats_tri[phase] : 0.0;
+}
+
+void wvp_window_clear(void) {
+  window_time = 0.0;
+  window_vout_area = 0.0;
+  window_iout_area = 0.0;
+  window_pout_area = 0.0;
+  window_vout_min = DBL_MAX;
+  window_vout_max = -DBL_MAX;
+  window_iout_min = DBL_MAX;
+  window_iout_max = -DBL_MAX;
+}
+
+double wvp_window_ticks(void) { return window_time; }
+double wvp_window_vout(void) { return window_time > 0.0 ? window_vout_area / window_time : 0.0; }
+double wvp_window_iout(void) { return window_time > 0.0 ? window_iout_area / window_time : 0.0; }
+double wvp_window_pout(void) { return window_time > 0.0 ? window_pout_area / window_time : 0.0; }
+double wvp_window_energy(void) { return window_pout_area * TICK; }
+double wvp_window_vout_min(void) { return window_vout_min; }
+double wvp_window_vout_max(void) { return window_vout_max; }
+double wvp_window_iout_min(void) { return window_iout_min; }
+double wvp_window_iout_max(void) { return window_iout_max; }
+
+double wvp_iout(void) {
+  double sum = 0.0;
+  for (int n = 0; n < phases; n++) sum += current[n];
+  return sum;
 }

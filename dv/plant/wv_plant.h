@@ -35,6 +35,20 @@ double wvp_stats_total_mean(void);
 double wvp_stats_load_mean(void);
 double wvp_stats_tri_ticks(int phase);
 
+// OBSERVATION WINDOW since its own clear: means of Vout, the inductor
+// current sum and their product, the energy in joules, and the extremes
+void wvp_window_clear(void);
+double wvp_window_ticks(void);
+double wvp_window_vout(void);
+double wvp_window_iout(void);
+double wvp_window_pout(void);
+double wvp_window_energy(void);
+double wvp_window_vout_min(void);
+double wvp_window_vout_max(void);
+double wvp_window_iout_min(void);
+double wvp_window_iout_max(void);
+double wvp_iout(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -229,6 +229,50 @@ static void load_ramp_case(void) {
   check(fabs(wvp_load() - 4.0) < 1e-9, "ramp_step_A", wvp_load(), 4.0, 1e-9);
 }
 
+// OBSERVATION WINDOW
+// At a DC point the window means must equal the DC solution, the energy
+// must equal Vout times the load times the time, and a clear of the
+// statistics must leave the window running.
+static void window_case(int phases, int period, double vin, double on_ticks, double amps) {
+  double conductance = 0.0;
+  wvp_config(phases, 2e-3, 0.2e-3, vin, vin * on_ticks / period);
+  for (int n = 0; n < phases; n++) {
+    wvp_phase(n, 150e-9, 0.5e-3);
+    conductance += 1.0 / 0.5e-3;
+  }
+  wvp_set_load(amps);
+  run_periods(phases, period, on_ticks, 256000 / period * 4, 0);
+  wvp_window_clear();
+  run_periods(phases, period, on_ticks, 8, 0);
+  wvp_stats_clear();
+  run_periods(phases, period, on_ticks, 8, 0);
+
+  double vout = on_ticks / period * vin - amps / conductance;
+  double seconds = 16.0 * period * TICK;
+  char what[96];
+  snprintf(what, sizeof what, "window_ticks n=%d p=%d", phases, period);
+  check(fabs(wvp_window_ticks() - 16.0 * period) < 1e-6, what, wvp_window_ticks(), 16.0 * period,
+        1e-6);
+  snprintf(what, sizeof what, "window_vout_mV n=%d p=%d", phases, period);
+  check(fabs(wvp_window_vout() - vout) < 20e-6, what, 1e3 * wvp_window_vout(), 1e3 * vout, 0.02);
+  snprintf(what, sizeof what, "window_iout_A n=%d p=%d", phases, period);
+  check(fabs(wvp_window_iout() - amps) < 0.002 * amps, what, wvp_window_iout(), amps,
+        0.002 * amps);
+  snprintf(what, sizeof what, "window_pout_W n=%d p=%d", phases, period);
+  check(fabs(wvp_window_pout() - vout * amps) < 0.003 * vout * amps, what, wvp_window_pout(),
+        vout * amps, 0.003 * vout * amps);
+  snprintf(what, sizeof what, "window_energy_uJ n=%d p=%d", phases, period);
+  check(fabs(wvp_window_energy() - vout * amps * seconds) < 0.003 * vout * amps * seconds, what,
+        1e6 * wvp_window_energy(), 1e6 * vout * amps * seconds, 3e3 * vout * amps * seconds);
+  snprintf(what, sizeof what, "window_extremes n=%d p=%d", phases, period);
+  int ordered = wvp_window_vout_min() <= wvp_window_vout() &&
+                wvp_window_vout() <= wvp_window_vout_max() &&
+                wvp_window_iout_min() <= wvp_window_iout() &&
+                wvp_window_iout() <= wvp_window_iout_max() &&
+                wvp_window_vout_min() <= wvp_stats_min() && wvp_window_vout_max() >= wvp_stats_max();
+  check(ordered, what, wvp_window_vout_max() - wvp_window_vout_min(), 0.0, 0.0);
+}
+
 int main(void) {
   dc_case(1, 64, 12.0, 4.37, 20.0, 0);
   dc_case(1, 256, 10.8, 19.21, 15.0, 0);
@@ -241,6 +285,8 @@ int main(void) {
   dcm_average_case(256, 6.0, 1.0);
   dcm_average_case(64, 3.0, 1.2);
   load_ramp_case();
+  window_case(1, 256, 12.0, 19.5, 15.0);
+  window_case(4, 64, 12.0, 4.5, 80.0);
 
   if (ticks_run > TICK_LIMIT)
     printf("RESULT FAIL watchdog after %ld ticks\n", ticks_run);
