@@ -44,6 +44,8 @@ module wv_tb_apb (
   logic [3:0] request_strobe;
   logic [31:0] response_data;
   bit response_error;
+  int request_repeat;
+  int stream_errors;  // transfers of the latest request that ended with PSLVERR
 
   // The setup phase starts just after the next rising edge. The response is
   // sampled in the middle of the access phase, because the completer may
@@ -56,36 +58,40 @@ module wv_tb_apb (
       wait (requested > served);
       @(posedge clk);
       #1;
-      psel = 1;
-      penable = 0;
-      pwrite = request_write;
-      paddr = request_address;
-      pwdata = request_write ? request_data : $urandom;
-      pstrb = request_write ? request_strobe : 4'h0;
-      pprot = 3'($urandom);
-      @(posedge clk);
-      #1;
-      penable = 1;
-      waits   = 0;
-      forever begin
-        @(negedge clk);
-        if (pready === 1'b1) break;
-        waits++;
-        if (waits > WaitLimit) begin
-          errors++;
-          $display("ERROR %0t apb: no pready after %0d clocks", $time, WaitLimit);
-          break;
+      stream_errors = 0;
+      for (int repeat_index = 0; repeat_index < request_repeat; repeat_index++) begin
+        psel = 1;
+        penable = 0;
+        pwrite = request_write;
+        paddr = request_address;
+        pwdata = request_write ? request_data : $urandom;
+        pstrb = request_write ? request_strobe : 4'h0;
+        pprot = 3'($urandom);
+        @(posedge clk);
+        #1;
+        penable = 1;
+        waits   = 0;
+        forever begin
+          @(negedge clk);
+          if (pready === 1'b1) break;
+          waits++;
+          if (waits > WaitLimit) begin
+            errors++;
+            $display("ERROR %0t apb: no pready after %0d clocks", $time, WaitLimit);
+            break;
+          end
         end
+        response_data  = prdata;
+        response_error = pslverr === 1'b1;
+        if (response_error) stream_errors++;
+        if (pslverr === 1'bx || (!request_write && !response_error && $isunknown(prdata))) begin
+          errors++;
+          $display("ERROR %0t apb: unknown response at 0x%03h", $time, request_address);
+        end
+        transfers++;
+        @(posedge clk);
+        #1;
       end
-      response_data  = prdata;
-      response_error = pslverr === 1'b1;
-      if (pslverr === 1'bx || (!request_write && !response_error && $isunknown(prdata))) begin
-        errors++;
-        $display("ERROR %0t apb: unknown response at 0x%03h", $time, request_address);
-      end
-      transfers++;
-      @(posedge clk);
-      #1;
       psel = 0;
       penable = 0;
       served++;
@@ -100,6 +106,7 @@ module wv_tb_apb (
     request_address = address;
     request_data = data;
     request_strobe = strobe;
+    request_repeat = 1;
     requested++;
     ticket = requested;
     wait (served >= ticket);
@@ -120,6 +127,22 @@ module wv_tb_apb (
 
   task automatic read(input logic [11:0] address, output logic [31:0] data, output bit error);
     transfer(0, address, 32'h0, 4'h0, data, error);
+  endtask
+
+  // Back-to-back writes of one word, a setup phase in the clock after every
+  // access phase, so the access phases end on every second clock edge.
+  task automatic write_stream(input logic [11:0] address, input logic [31:0] data,
+                              input int count, output int error_count);
+    int ticket;
+    request_write = 1;
+    request_address = address;
+    request_data = data;
+    request_strobe = 4'hf;
+    request_repeat = count;
+    requested++;
+    ticket = requested;
+    wait (served >= ticket);
+    error_count = stream_errors;
   endtask
 
 endmodule
