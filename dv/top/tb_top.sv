@@ -2087,6 +2087,7 @@ module tb_top;
 `ifdef TOP_GROUP_CAL
   `include "wv_tb_cal_tests.svh"
 `endif
+  `include "wv_tb_telem_tests.svh"
 
   initial begin
     rst_n = 0;
@@ -2763,6 +2764,16 @@ module tb_top;
     known.push_back("top_phase_skip");
     known.push_back("top_phase_light_current");
     known.push_back("top_phase_prebias");
+`endif
+`ifdef TOP_GROUP_TELEM
+    known.push_back("top_telem_registers");
+    known.push_back("top_telem_accuracy");
+    known.push_back("top_telem_extremes");
+    known.push_back("top_telem_energy");
+    known.push_back("top_telem_irq");
+    known.push_back("top_telem_irq_clear");
+    known.push_back("top_telem_power_good");
+    known.push_back("top_telem_fault");
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

@@ -214,3 +214,14 @@ test-top_phase_light_current: $(BUILD)/top_phase/tb
 
 test-top_phase_prebias: $(BUILD)/top_phase/tb
 	$(call TOP_RUN,top_phase_prebias,1800,90,phase)
+
+# TELEMETRY, INTERRUPTS AND POWER GOOD
+$(BUILD)/top_telem/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,telem,TOP_GROUP_TELEM)
+
+TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extremes:103 \
+                   top_telem_energy:104 top_telem_irq:105 top_telem_irq_clear:106 \
+                   top_telem_power_good:107 top_telem_fault:108
+TESTS += $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))
+$(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_telem/tb
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))),telem)
