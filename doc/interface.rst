@@ -140,8 +140,9 @@ Ports
    * - power_good
      - out
      - 1
-     - High while switching and the reference has reached its target after
-       soft start.
+     - High once Vout has stayed within ``PG_WINDOW`` of the reference for
+       ``PG_DELAY`` after soft start. Low at once while protection reports
+       a fault (see the telemetry notes).
    * - fault
      - out
      - 1
@@ -247,8 +248,7 @@ Outputs held in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Protection is not part of this release. ``fault`` is held low and
-``alert_n`` high, ``stage_fault_n`` is not read, and ``power_good`` follows
-soft-start completion only. The calibration fault is formed
+``alert_n`` high, and ``stage_fault_n`` is not read. The calibration fault is formed
 (``cal_prot_fault``) but drives no output until protection takes it.
 
 APB port
@@ -457,9 +457,73 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - A balance integrator reached its clip in an update.
+   * - 
+     - 
+     - [23:16]
+     - W1C
+     - 0
+     - direct
+     - Fault and warning sources of protection, listed with the protection
+       window.
+   * - 
+     - 
+     - TM_AVG_READY [24]
+     - W1C
+     - 0
+     - direct
+     - New telemetry averages were published.
+   * - 
+     - 
+     - TM_VOUT_HIGH [25]
+     - W1C
+     - 0
+     - direct
+     - A new Vout peak above ``VOUT_LEVEL.HIGH``.
+   * - 
+     - 
+     - TM_VOUT_LOW [26]
+     - W1C
+     - 0
+     - direct
+     - A new Vout minimum below ``VOUT_LEVEL.LOW``.
+   * - 
+     - 
+     - TM_IOUT_HIGH [27]
+     - W1C
+     - 0
+     - direct
+     - A new Iout peak above ``IOUT_LEVEL``.
+   * - 
+     - 
+     - TM_POUT_HIGH [28]
+     - W1C
+     - 0
+     - direct
+     - A new Pout peak above ``POUT_LEVEL``.
+   * - 
+     - 
+     - TM_ENERGY_WRAP [29]
+     - W1C
+     - 0
+     - direct
+     - The energy accumulator wrapped.
+   * - 
+     - 
+     - TM_PG_RISE [30]
+     - W1C
+     - 0
+     - direct
+     - ``power_good`` rose.
+   * - 
+     - 
+     - TM_PG_FALL [31]
+     - W1C
+     - 0
+     - direct
+     - ``power_good`` fell.
    * - 0x010
      - IRQ_ENABLE
-     - [4:0], [15:8]
+     - [4:0], [15:8], [31:24]
      - RW
      - 0
      - direct
@@ -1336,6 +1400,219 @@ is not switching. Their use is described in the balance unit's note.
 Every other address of the window is unmapped. BAL_TRIMn and BAL_CORRn read
 sign-extended to 32 bits.
 
+Telemetry window
+~~~~~~~~~~~~~~~~
+
+Every telemetry register is direct, because telemetry does not feed the
+loop. A write acts on the edge that ends its access phase and is never
+refused for a pending apply. The telemetry notes give the rules, the
+scales and the outcome where a clear meets a sample. Signed readings and
+levels are marked, readings read sign-extended to 32 bits, and levels read
+back as written with the bits above them at zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 9 18 12 8 14 8 31
+
+   * - address
+     - register
+     - field
+     - access
+     - reset
+     - kind
+     - meaning
+   * - 0xA00
+     - TELEM_CTRL
+     - AVG_LOG2 [4:0]
+     - RW
+     - 8
+     - direct
+     - log2 of the samples per average, 0 to 16 (above 16 acts as 16). A write that changes it restarts the block in progress.
+   * - 0xA04
+     - TELEM_CMD
+     - CLEAR_PEAKS [0]
+     - W1S
+     - 0
+     - direct
+     - Writing 1 clears the six peak and minimum registers. Reads 0.
+   * - 
+     - 
+     - CLEAR_ENERGY [1]
+     - W1S
+     - 0
+     - direct
+     - Writing 1 sets the energy accumulator to zero and clears ENERGY_WRAP. Reads 0.
+   * - 
+     - 
+     - SNAPSHOT [2]
+     - W1S
+     - 0
+     - direct
+     - Writing 1 copies the energy accumulator into ENERGY_LO and ENERGY_HI, before a clear in the same write. Reads 0.
+   * - 0xA08
+     - TELEM_STATUS
+     - POWER_GOOD [0]
+     - RO
+     - 0
+     - 
+     - Level of the ``power_good`` pin.
+   * - 
+     - 
+     - IN_WINDOW [1]
+     - RO
+     - 0
+     - 
+     - The latest sample was within PG_WINDOW of the reference.
+   * - 
+     - 
+     - ENERGY_WRAP [2]
+     - RO
+     - 0
+     - 
+     - The energy accumulator wrapped since the last CLEAR_ENERGY.
+   * - 
+     - 
+     - AVG_VALID [3]
+     - RO
+     - 0
+     - 
+     - Averages have been published since rst_n.
+   * - 0xA10
+     - VOUT_LEVEL
+     - HIGH [15:0]
+     - RW
+     - 65535
+     - direct
+     - TM_VOUT_HIGH level, 1/16 ADC LSB.
+   * - 
+     - 
+     - LOW [31:16]
+     - RW
+     - 0
+     - direct
+     - TM_VOUT_LOW level, 1/16 ADC LSB.
+   * - 0xA14
+     - IOUT_LEVEL
+     - [18:0]
+     - RW
+     - 0x3FFFF
+     - direct
+     - TM_IOUT_HIGH level, signed, 1/16 I-ADC LSB.
+   * - 0xA18
+     - POUT_LEVEL
+     - [26:0]
+     - RW
+     - 0x3FFFFFF
+     - direct
+     - TM_POUT_HIGH level, signed, POUT LSB.
+   * - 0xA20
+     - PG_WINDOW
+     - LOW [9:0]
+     - RW
+     - 100
+     - direct
+     - Power-good window below the reference, ADC LSB.
+   * - 
+     - 
+     - HIGH [25:16]
+     - RW
+     - 100
+     - direct
+     - Power-good window above the reference, ADC LSB.
+   * - 0xA24
+     - PG_DELAY
+     - [15:0]
+     - RW
+     - 0
+     - direct
+     - Time the window must hold before ``power_good`` rises, in units of 64 clocks (1 us).
+   * - 0xA40
+     - VOUT_AVG
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Averaged Vout, 1/16 ADC LSB.
+   * - 0xA44
+     - IOUT_AVG
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Averaged Iout, 1/16 I-ADC LSB, signed.
+   * - 0xA48
+     - POUT_AVG
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Averaged Pout, ADC LSB times I-ADC LSB, signed.
+   * - 0xA4C
+     - AVG_BLOCKS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Averages published, stops at 65535, cleared only by rst_n.
+   * - 0xA50
+     - VOUT_PEAK
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Highest Vout sample since the last clear.
+   * - 0xA54
+     - VOUT_MIN
+     - [15:0]
+     - RO
+     - 0xFFFF
+     - 
+     - Lowest Vout sample since the last clear.
+   * - 0xA58
+     - IOUT_PEAK
+     - [31:0]
+     - RO
+     - 0xFFFC0000
+     - 
+     - Highest Iout sample since the last clear, signed.
+   * - 0xA5C
+     - IOUT_MIN
+     - [31:0]
+     - RO
+     - 0x0003FFFF
+     - 
+     - Lowest Iout sample since the last clear, signed.
+   * - 0xA60
+     - POUT_PEAK
+     - [31:0]
+     - RO
+     - 0xFC000000
+     - 
+     - Highest Pout sample since the last clear, signed.
+   * - 0xA64
+     - POUT_MIN
+     - [31:0]
+     - RO
+     - 0x03FFFFFF
+     - 
+     - Lowest Pout sample since the last clear, signed.
+   * - 0xA68
+     - ENERGY_LO
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Energy snapshot, bits 31:0, POUT LSB times one clock.
+   * - 0xA6C
+     - ENERGY_HI
+     - [31:0]
+     - RO
+     - 0
+     - 
+     - Energy snapshot, bits 63:32.
+
+Every other address of the window is unmapped.
+
 Apply
 -----
 
@@ -1376,17 +1653,24 @@ apply.
 Interrupts
 ----------
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. APPLY_DONE
-and APPLY_REFUSED are set by the apply logic. BAL_LIMIT is set on every clock
-with a limit event of any phase, and BAL_CLIP at the end of an update in
-which an integrator's clamp acted. SENSE_FAULT, RESIDUE_ERROR and
-TARGET_CLAMPED are set on a clock where the unit's level is high and was low
-on the previous clock, or on the first clock after core reset if it is high
-then. CAL_REJECT and CAL_RING_STOP are set on the clock where the
-calibration engine rejects a value or finds the ring stopped, once per event.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Every
+IRQ_STATUS bit is sticky. Software clears a bit by writing 1 to it, and a
+source that fires on the clock of that write leaves the bit set, for every
+bit of the register. Each source sets its bit as follows.
 
-then.
-PH_COUNT and PH_DIODE are set by the phase manager, as its notes describe.
+* APPLY_DONE and APPLY_REFUSED are set by the apply logic.
+* SENSE_FAULT, RESIDUE_ERROR and TARGET_CLAMPED are set on a clock where the
+  unit's level is high and was low on the previous clock, or on the first
+  clock after core reset if it is high then.
+* CAL_REJECT and CAL_RING_STOP are set on the clock where the calibration
+  engine rejects a value or finds the ring stopped, once per event.
+* NLT_UNDER and NLT_OVER are set when a transient event starts.
+* PH_COUNT and PH_DIODE are set by the phase manager, as its notes describe.
+* BAL_LIMIT is set on every clock with a limit event of any phase, and
+  BAL_CLIP at the end of an update in which an integrator's clamp acted.
+* Bits 23 to 16 are set by protection, as its window describes.
+* TM_AVG_READY to TM_PG_FALL (bits 24 to 31) are set by telemetry, as its
+  notes describe.
 
 Resets
 ------
@@ -1487,6 +1771,17 @@ follows.
      - The read returns the count as it was in the setup phase. An
        increment on the edge that ends the setup phase shows in the next
        read.
+   * - CLEAR_PEAKS against a sample reaching the extremes on the same clock
+     - Tracking restarts with that sample. Peak and minimum both take its
+       value, and its level interrupts compare it with the cleared values.
+   * - CLEAR_ENERGY against the energy addition of the same clock
+     - The clear wins. The accumulator reads zero, and that addition
+       neither counts nor sets ENERGY_WRAP.
+   * - SNAPSHOT and CLEAR_ENERGY in one write
+     - The snapshot takes the accumulator before the clear, so no energy
+       is lost between the two.
+   * - AVG_LOG2 change against a block in progress
+     - The block is discarded and the next sample starts a new one.
    * - ENABLE write against a pending apply
      - Independent. ENABLE acts at once and the apply stays pending until
        its boundary, or takes effect at once when the timebase stops.

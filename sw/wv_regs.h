@@ -47,7 +47,15 @@
 #define WV_IRQ_PH_DIODE_SHIFT          13u
 #define WV_IRQ_BAL_LIMIT_SHIFT         14u
 #define WV_IRQ_BAL_CLIP_SHIFT          15u
-#define WV_IRQ_ALL_MASK                0xFF1Fu
+#define WV_IRQ_TM_AVG_READY_SHIFT      24u
+#define WV_IRQ_TM_VOUT_HIGH_SHIFT      25u
+#define WV_IRQ_TM_VOUT_LOW_SHIFT       26u
+#define WV_IRQ_TM_IOUT_HIGH_SHIFT      27u
+#define WV_IRQ_TM_POUT_HIGH_SHIFT      28u
+#define WV_IRQ_TM_ENERGY_WRAP_SHIFT    29u
+#define WV_IRQ_TM_PG_RISE_SHIFT        30u
+#define WV_IRQ_TM_PG_FALL_SHIFT        31u
+#define WV_IRQ_ALL_MASK                0xFF00FF1Fu
 
 /* SWITCHING, staged */
 #define WV_PHASE                       0x040u
@@ -391,5 +399,79 @@
 #define WV_PH_SHEDS                    0x684u
 #define WV_PH_RESTARTS                 0x688u
 #define WV_PH_DIODE_ENTRIES            0x68Cu
+
+/* TELEMETRY, window 0xA00, direct */
+#define WV_TELEM_CTRL                  0xA00u
+#define WV_TELEM_CTRL_RESET            0x00000008u
+#define WV_TELEM_CTRL_AVG_LOG2_SHIFT   0u
+#define WV_TELEM_CTRL_AVG_LOG2_MASK    0x1Fu
+
+/* commands, write 1 to act, read 0 */
+#define WV_TELEM_CMD                   0xA04u
+#define WV_TELEM_CMD_RESET             0x00000000u
+#define WV_TELEM_CMD_CLEAR_PEAKS_SHIFT 0u
+#define WV_TELEM_CMD_CLEAR_ENERGY_SHIFT 1u
+#define WV_TELEM_CMD_SNAPSHOT_SHIFT    2u
+
+#define WV_TELEM_STATUS                0xA08u
+#define WV_TELEM_STATUS_RESET          0x00000000u
+#define WV_TELEM_STATUS_POWER_GOOD_SHIFT 0u
+#define WV_TELEM_STATUS_IN_WINDOW_SHIFT 1u
+#define WV_TELEM_STATUS_ENERGY_WRAP_SHIFT 2u
+#define WV_TELEM_STATUS_AVG_VALID_SHIFT 3u
+
+#define WV_VOUT_LEVEL                  0xA10u
+#define WV_VOUT_LEVEL_RESET            0x0000FFFFu
+#define WV_VOUT_LEVEL_HIGH_SHIFT       0u
+#define WV_VOUT_LEVEL_HIGH_MASK        0xFFFFu
+#define WV_VOUT_LEVEL_LOW_SHIFT        16u
+#define WV_VOUT_LEVEL_LOW_MASK         0xFFFFu
+
+/* signed levels, read back without sign extension */
+#define WV_IOUT_LEVEL                  0xA14u
+#define WV_IOUT_LEVEL_RESET            0x0003FFFFu
+#define WV_IOUT_LEVEL_MASK             0x7FFFFu
+
+#define WV_POUT_LEVEL                  0xA18u
+#define WV_POUT_LEVEL_RESET            0x03FFFFFFu
+#define WV_POUT_LEVEL_MASK             0x7FFFFFFu
+
+#define WV_PG_WINDOW                   0xA20u
+#define WV_PG_WINDOW_RESET             0x00640064u
+#define WV_PG_WINDOW_LOW_SHIFT         0u
+#define WV_PG_WINDOW_LOW_MASK          0x3FFu
+#define WV_PG_WINDOW_HIGH_SHIFT        16u
+#define WV_PG_WINDOW_HIGH_MASK         0x3FFu
+
+#define WV_PG_DELAY                    0xA24u
+#define WV_PG_DELAY_RESET              0x00000000u
+#define WV_PG_DELAY_MASK               0xFFFFu
+
+/* readings, read only; IOUT and POUT are sign-extended */
+#define WV_VOUT_AVG                    0xA40u
+#define WV_VOUT_AVG_MASK               0xFFFFu
+#define WV_IOUT_AVG                    0xA44u
+#define WV_POUT_AVG                    0xA48u
+#define WV_AVG_BLOCKS                  0xA4Cu
+#define WV_AVG_BLOCKS_MASK             0xFFFFu
+#define WV_AVG_RESET                   0x00000000u
+
+#define WV_VOUT_PEAK                   0xA50u
+#define WV_VOUT_PEAK_RESET             0x00000000u
+#define WV_VOUT_MIN                    0xA54u
+#define WV_VOUT_MIN_RESET              0x0000FFFFu
+#define WV_IOUT_PEAK                   0xA58u
+#define WV_IOUT_PEAK_RESET             0xFFFC0000u
+#define WV_IOUT_MIN                    0xA5Cu
+#define WV_IOUT_MIN_RESET              0x0003FFFFu
+#define WV_POUT_PEAK                   0xA60u
+#define WV_POUT_PEAK_RESET             0xFC000000u
+#define WV_POUT_MIN                    0xA64u
+#define WV_POUT_MIN_RESET              0x03FFFFFFu
+
+/* energy snapshot, taken by TELEM_CMD.SNAPSHOT */
+#define WV_ENERGY_LO                   0xA68u
+#define WV_ENERGY_HI                   0xA6Cu
+#define WV_ENERGY_RESET                0x00000000u
 
 #endif
