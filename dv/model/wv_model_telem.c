@@ -9,36 +9,39 @@
 #define P_MAX ((1 << 26) - 1)
 #define LOG2_MAX 16
 
-// BLOCK AVERAGES
-static int avg_log2_field;  // as written, 0 to 31
-static int avg_log2;  // in force, at most 16
-static int64_t sum_v;
-static int64_t sum_i;
-static int64_t sum_prod;
-static int block_samples;
-static int vout_avg;
-static int iout_avg;
-static int pout_avg;
-static int avg_blocks;
-static int avg_valid;
+// One instance per timing of the current strobe, selected before each call
+#define INSTANCES 8
 
-// EXTREMES AND LEVELS
-static int vout_peak;
-static int vout_min;
-static int iout_peak;
-static int iout_min;
-static int pout_peak;
-static int pout_min;
-static int vout_level_high;
-static int vout_level_low;
-static int iout_level;
-static int pout_level;
+typedef struct {
+  int avg_log2_field;  // as written, 0 to 31
+  int avg_log2;  // in force, at most 16
+  int64_t sum_v;
+  int64_t sum_i;
+  int64_t sum_prod;
+  int block_samples;
+  int vout_avg;
+  int iout_avg;
+  int pout_avg;
+  int avg_blocks;
+  int avg_valid;
+  int vout_peak;
+  int vout_min;
+  int iout_peak;
+  int iout_min;
+  int pout_peak;
+  int pout_min;
+  int vout_level_high;
+  int vout_level_low;
+  int iout_level;
+  int pout_level;
+  uint64_t energy;
+  uint64_t energy_snapshot;
+  int energy_wrap;
+  int latest_p;
+} telem_state_t;
 
-// ENERGY
-static uint64_t energy;
-static uint64_t energy_snapshot;
-static int energy_wrap;
-static int latest_p;
+static telem_state_t states[INSTANCES];
+static telem_state_t *st = &states[0];
 
 static int64_t floor_shift(int64_t value, int shift) {
   // arithmetic shift right, floor for negative values
@@ -47,52 +50,52 @@ static int64_t floor_shift(int64_t value, int shift) {
 }
 
 static void clear_extremes(void) {
-  vout_peak = 0;
-  vout_min = V_MAX;
-  iout_peak = I_MIN;
-  iout_min = I_MAX;
-  pout_peak = P_MIN;
-  pout_min = P_MAX;
+  st->vout_peak = 0;
+  st->vout_min = V_MAX;
+  st->iout_peak = I_MIN;
+  st->iout_min = I_MAX;
+  st->pout_peak = P_MIN;
+  st->pout_min = P_MAX;
 }
 
 static void restart_block(void) {
-  sum_v = 0;
-  sum_i = 0;
-  sum_prod = 0;
-  block_samples = 0;
+  st->sum_v = 0;
+  st->sum_i = 0;
+  st->sum_prod = 0;
+  st->block_samples = 0;
 }
 
 void wvm_telem_reset(void) {
-  avg_log2_field = 8;
-  avg_log2 = 8;
+  st->avg_log2_field = 8;
+  st->avg_log2 = 8;
   restart_block();
-  vout_avg = 0;
-  iout_avg = 0;
-  pout_avg = 0;
-  avg_blocks = 0;
-  avg_valid = 0;
+  st->vout_avg = 0;
+  st->iout_avg = 0;
+  st->pout_avg = 0;
+  st->avg_blocks = 0;
+  st->avg_valid = 0;
   clear_extremes();
-  vout_level_high = V_MAX;
-  vout_level_low = 0;
-  iout_level = I_MAX;
-  pout_level = P_MAX;
-  energy = 0;
-  energy_snapshot = 0;
-  energy_wrap = 0;
-  latest_p = 0;
+  st->vout_level_high = V_MAX;
+  st->vout_level_low = 0;
+  st->iout_level = I_MAX;
+  st->pout_level = P_MAX;
+  st->energy = 0;
+  st->energy_snapshot = 0;
+  st->energy_wrap = 0;
+  st->latest_p = 0;
 }
 
 void wvm_telem_avg_log2(int value) {
-  if (value != avg_log2_field) restart_block();
-  avg_log2_field = value;
-  avg_log2 = value > LOG2_MAX ? LOG2_MAX : value;
+  if (value != st->avg_log2_field) restart_block();
+  st->avg_log2_field = value;
+  st->avg_log2 = value > LOG2_MAX ? LOG2_MAX : value;
 }
 
 void wvm_telem_levels(int vout_high, int vout_low, int iout, int pout) {
-  vout_level_high = vout_high;
-  vout_level_low = vout_low;
-  iout_level = iout;
-  pout_level = pout;
+  st->vout_level_high = vout_high;
+  st->vout_level_low = vout_low;
+  st->iout_level = iout;
+  st->pout_level = pout;
 }
 
 int wvm_telem_power(int volt, int current) {
@@ -110,31 +113,31 @@ int wvm_telem_sample(int volt, int current, int clear_peaks) {
   // Levels compare with the extremes in force before the sample, the
   // cleared values when a clear meets it.
   if (clear_peaks) clear_extremes();
-  if (v > vout_peak && v > vout_level_high) events |= WVM_TELEM_VOUT_HIGH;
-  if (v < vout_min && v < vout_level_low) events |= WVM_TELEM_VOUT_LOW;
-  if (current > iout_peak && current > iout_level) events |= WVM_TELEM_IOUT_HIGH;
-  if (p > pout_peak && p > pout_level) events |= WVM_TELEM_POUT_HIGH;
-  if (v > vout_peak) vout_peak = v;
-  if (v < vout_min) vout_min = v;
-  if (current > iout_peak) iout_peak = current;
-  if (current < iout_min) iout_min = current;
-  if (p > pout_peak) pout_peak = p;
-  if (p < pout_min) pout_min = p;
+  if (v > st->vout_peak && v > st->vout_level_high) events |= WVM_TELEM_VOUT_HIGH;
+  if (v < st->vout_min && v < st->vout_level_low) events |= WVM_TELEM_VOUT_LOW;
+  if (current > st->iout_peak && current > st->iout_level) events |= WVM_TELEM_IOUT_HIGH;
+  if (p > st->pout_peak && p > st->pout_level) events |= WVM_TELEM_POUT_HIGH;
+  if (v > st->vout_peak) st->vout_peak = v;
+  if (v < st->vout_min) st->vout_min = v;
+  if (current > st->iout_peak) st->iout_peak = current;
+  if (current < st->iout_min) st->iout_min = current;
+  if (p > st->pout_peak) st->pout_peak = p;
+  if (p < st->pout_min) st->pout_min = p;
 
-  sum_v += v;
-  sum_i += current;
-  sum_prod += prod;
-  block_samples++;
-  if (block_samples == (1 << avg_log2)) {
-    vout_avg = (int)(sum_v >> avg_log2);
-    iout_avg = (int)floor_shift(sum_i, avg_log2);
-    pout_avg = (int)floor_shift(sum_prod, avg_log2 + 7);
-    if (avg_blocks < 65535) avg_blocks++;
-    avg_valid = 1;
+  st->sum_v += v;
+  st->sum_i += current;
+  st->sum_prod += prod;
+  st->block_samples++;
+  if (st->block_samples == (1 << st->avg_log2)) {
+    st->vout_avg = (int)(st->sum_v >> st->avg_log2);
+    st->iout_avg = (int)floor_shift(st->sum_i, st->avg_log2);
+    st->pout_avg = (int)floor_shift(st->sum_prod, st->avg_log2 + 7);
+    if (st->avg_blocks < 65535) st->avg_blocks++;
+    st->avg_valid = 1;
     events |= WVM_TELEM_AVG_READY;
     restart_block();
   }
-  latest_p = p;
+  st->latest_p = p;
   return events;
 }
 
@@ -144,45 +147,49 @@ void wvm_telem_clear_peaks(void) { clear_extremes(); }
 // clock's addition, and a clear drops the addition.
 int wvm_telem_energy_clock(int switching, int clear, int snapshot) {
   int wrapped = 0;
-  if (snapshot) energy_snapshot = energy;
+  if (snapshot) st->energy_snapshot = st->energy;
   if (clear) {
-    energy = 0;
-    energy_wrap = 0;
+    st->energy = 0;
+    st->energy_wrap = 0;
   } else if (switching) {
-    uint64_t add = latest_p > 0 ? (uint64_t)latest_p : 0;
-    uint64_t next = energy + add;
-    if (next < energy) {
-      energy_wrap = 1;
+    uint64_t add = st->latest_p > 0 ? (uint64_t)st->latest_p : 0;
+    uint64_t next = st->energy + add;
+    if (next < st->energy) {
+      st->energy_wrap = 1;
       wrapped = 1;
     }
-    energy = next;
+    st->energy = next;
   }
   return wrapped;
 }
 
-void wvm_telem_energy_preset(long long value) { energy = (uint64_t)value; }
-void wvm_telem_latest_power(int p) { latest_p = p; }
-int wvm_telem_latest(void) { return latest_p; }
+void wvm_telem_energy_preset(long long value) { st->energy = (uint64_t)value; }
+void wvm_telem_latest_power(int p) { st->latest_p = p; }
+int wvm_telem_latest(void) { return st->latest_p; }
 
 int wvm_telem_read(int which) {
   switch (which) {
-    case WVM_TELEM_VOUT_AVG: return vout_avg;
-    case WVM_TELEM_IOUT_AVG: return iout_avg;
-    case WVM_TELEM_POUT_AVG: return pout_avg;
-    case WVM_TELEM_AVG_BLOCKS: return avg_blocks;
-    case WVM_TELEM_VOUT_PEAK: return vout_peak;
-    case WVM_TELEM_VOUT_MIN: return vout_min;
-    case WVM_TELEM_IOUT_PEAK: return iout_peak;
-    case WVM_TELEM_IOUT_MIN: return iout_min;
-    case WVM_TELEM_POUT_PEAK: return pout_peak;
-    case WVM_TELEM_POUT_MIN: return pout_min;
-    case WVM_TELEM_ENERGY_LO: return (int)(uint32_t)(energy_snapshot & 0xffffffffu);
-    case WVM_TELEM_ENERGY_HI: return (int)(uint32_t)(energy_snapshot >> 32);
-    case WVM_TELEM_ENERGY_WRAP: return energy_wrap;
-    case WVM_TELEM_AVG_VALID: return avg_valid;
-    case WVM_TELEM_BLOCK_SAMPLES: return block_samples;
+    case WVM_TELEM_VOUT_AVG: return st->vout_avg;
+    case WVM_TELEM_IOUT_AVG: return st->iout_avg;
+    case WVM_TELEM_POUT_AVG: return st->pout_avg;
+    case WVM_TELEM_AVG_BLOCKS: return st->avg_blocks;
+    case WVM_TELEM_VOUT_PEAK: return st->vout_peak;
+    case WVM_TELEM_VOUT_MIN: return st->vout_min;
+    case WVM_TELEM_IOUT_PEAK: return st->iout_peak;
+    case WVM_TELEM_IOUT_MIN: return st->iout_min;
+    case WVM_TELEM_POUT_PEAK: return st->pout_peak;
+    case WVM_TELEM_POUT_MIN: return st->pout_min;
+    case WVM_TELEM_ENERGY_LO: return (int)(uint32_t)(st->energy_snapshot & 0xffffffffu);
+    case WVM_TELEM_ENERGY_HI: return (int)(uint32_t)(st->energy_snapshot >> 32);
+    case WVM_TELEM_ENERGY_WRAP: return st->energy_wrap;
+    case WVM_TELEM_AVG_VALID: return st->avg_valid;
+    case WVM_TELEM_BLOCK_SAMPLES: return st->block_samples;
     default: return 0;
   }
 }
 
-long long wvm_telem_energy(void) { return (long long)energy; }
+long long wvm_telem_energy(void) { return (long long)st->energy; }
+
+void wvm_telem_select(int instance) {
+  st = &states[instance < 0 ? 0 : (instance >= INSTANCES ? INSTANCES - 1 : instance)];
+}

@@ -34,6 +34,9 @@ enum {
   WVM_TELEM_BLOCK_SAMPLES
 };
 
+// Every call acts on the selected instance (0 to 7), so one bench can run
+// several models side by side.
+void wvm_telem_select(int instance);
 void wvm_telem_reset(void);
 // Write of TELEM_CTRL.AVG_LOG2; a change discards the block in progress.
 void wvm_telem_avg_log2(int value);
