@@ -1781,7 +1781,8 @@ follows.
      - The snapshot takes the accumulator before the clear, so no energy
        is lost between the two.
    * - AVG_LOG2 change against a block in progress
-     - The block is discarded and the next sample starts a new one.
+     - The block is discarded, with a sample that reaches the sums on the
+       edge of the write, and the next sample starts a new one.
    * - ENABLE write against a pending apply
      - Independent. ENABLE acts at once and the apply stays pending until
        its boundary, or takes effect at once when the timebase stops.

@@ -84,7 +84,9 @@ and sets ``IRQ_STATUS.TM_AVG_READY``. The readings hold between
 publications and are zero after rst_n until the first one.
 
 A write that changes ``AVG_LOG2`` discards the block in progress, and the
-next sample starts a new one under the new value. Nothing else restarts a
+next sample starts a new one under the new value. A sample that reaches the
+sums on the edge of that write (its edge 3, see Timing) is discarded with
+the block. Nothing else restarts a
 block, so a block can span a stop and a restart of switching.
 
 At eight phases and P = 64 a sample comes every 8 clocks, so a block of
