@@ -39,6 +39,16 @@ int main(void) {
   wvm_telem_avg_log2(20);
   check(wvm_telem_read(WVM_TELEM_BLOCK_SAMPLES), 0, "changed AVG_LOG2 drops the block");
 
+  // a sample that meets an AVG_LOG2 change goes with the discarded block
+  wvm_telem_reset();
+  wvm_telem_avg_log2(1);
+  wvm_telem_sample(10, 0, 0);
+  wvm_telem_avg_log2(0);
+  check(wvm_telem_sample_sums(30, 0, 0, 0), 0, "discarded sample publishes nothing");
+  check(wvm_telem_read(WVM_TELEM_VOUT_PEAK), 30, "discarded sample still reaches the extremes");
+  check(wvm_telem_sample(20, 0, 0), 1, "next sample starts the new block");
+  check(wvm_telem_read(WVM_TELEM_VOUT_AVG), 20, "new block holds the next sample only");
+
   // extremes, levels and the clear that meets a sample
   wvm_telem_reset();
   wvm_telem_levels(150, 50, 10, 1000000);

@@ -105,6 +105,10 @@ int wvm_telem_power(int volt, int current) {
 }
 
 int wvm_telem_sample(int volt, int current, int clear_peaks) {
+  return wvm_telem_sample_sums(volt, current, clear_peaks, 1);
+}
+
+int wvm_telem_sample_sums(int volt, int current, int clear_peaks, int add_to_sums) {
   int v = volt < 0 ? 0 : (volt > V_MAX ? V_MAX : volt);
   int64_t prod = (int64_t)v * floor_shift(current, 1);
   int p = (int)floor_shift(prod, 7);
@@ -124,6 +128,10 @@ int wvm_telem_sample(int volt, int current, int clear_peaks) {
   if (p > st->pout_peak) st->pout_peak = p;
   if (p < st->pout_min) st->pout_min = p;
 
+  if (!add_to_sums) {
+    st->latest_p = p;
+    return events;
+  }
   st->sum_v += v;
   st->sum_i += current;
   st->sum_prod += prod;

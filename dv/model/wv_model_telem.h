@@ -45,6 +45,9 @@ void wvm_telem_levels(int vout_high, int vout_low, int iout, int pout);
 int wvm_telem_power(int volt, int current);
 // One sample, with a CLEAR_PEAKS that meets it. Returns the interrupt pulses.
 int wvm_telem_sample(int volt, int current, int clear_peaks);
+// The same, with add_to_sums low for a sample that meets an AVG_LOG2 change
+// and is discarded with its block
+int wvm_telem_sample_sums(int volt, int current, int clear_peaks, int add_to_sums);
 void wvm_telem_clear_peaks(void);
 // One clock of the energy accumulator. Returns 1 when the addition wrapped.
 int wvm_telem_energy_clock(int switching, int clear, int snapshot);

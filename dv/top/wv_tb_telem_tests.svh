@@ -11,6 +11,298 @@ import "DPI-C" function real wvp_window_vout_max();
 import "DPI-C" function real wvp_window_iout_min();
 import "DPI-C" function real wvp_window_iout_max();
 
+// TELEMETRY MODEL
+import "DPI-C" function void wvm_telem_select(input int index);
+import "DPI-C" function void wvm_telem_reset();
+import "DPI-C" function void wvm_telem_avg_log2(input int value);
+import "DPI-C" function void wvm_telem_levels(
+  input int vout_high,
+  input int vout_low,
+  input int iout,
+  input int pout
+);
+import "DPI-C" function int wvm_telem_sample(
+  input int volt,
+  input int current,
+  input int clear_peaks
+);
+import "DPI-C" function int wvm_telem_sample_sums(
+  input int volt,
+  input int current,
+  input int clear_peaks,
+  input int add_to_sums
+);
+import "DPI-C" function void wvm_telem_clear_peaks();
+import "DPI-C" function int wvm_telem_energy_clock(
+  input int switching,
+  input int clear,
+  input int snapshot
+);
+import "DPI-C" function int wvm_telem_read(input int which);
+import "DPI-C" function longint wvm_telem_energy();
+import "DPI-C" function int wvm_itrim(
+  input int adc,
+  input int i_offset,
+  input int i_gain
+);
+
+// TELEMETRY WINDOW
+localparam logic [11:0] AddrTelemCtrl = 12'ha00;
+localparam logic [11:0] AddrTelemCmd = 12'ha04;
+localparam logic [11:0] AddrTelemStatus = 12'ha08;
+localparam logic [11:0] AddrVoutLevel = 12'ha10;
+localparam logic [11:0] AddrIoutLevel = 12'ha14;
+localparam logic [11:0] AddrPoutLevel = 12'ha18;
+localparam logic [11:0] AddrPgWindow = 12'ha20;
+localparam logic [11:0] AddrPgDelay = 12'ha24;
+localparam logic [11:0] AddrVoutAvg = 12'ha40;
+localparam logic [11:0] AddrIoutAvg = 12'ha44;
+localparam logic [11:0] AddrPoutAvg = 12'ha48;
+localparam logic [11:0] AddrAvgBlocks = 12'ha4c;
+localparam logic [11:0] AddrVoutPeak = 12'ha50;
+localparam logic [11:0] AddrEnergyLo = 12'ha68;
+localparam logic [11:0] AddrEnergyHi = 12'ha6c;
+
+// Model reading codes, in register order from VOUT_AVG
+localparam int ReadVoutAvg = 0;
+localparam int ReadAvgBlocks = 3;
+localparam int ReadVoutPeak = 4;
+localparam int ReadEnergyLo = 10;
+localparam int ReadEnergyHi = 11;
+localparam int ReadEnergyWrap = 12;
+localparam int ReadAvgValid = 13;
+
+localparam real AmpsPerTelemLsb = 0.125 / 16.0;
+localparam real VoltsPerTelemLsb = 0.5e-3 / 16.0;
+localparam real WattsPerPoutLsb = 0.5e-3 * 0.125;
+localparam real JoulesPerEnergyLsb = 0.5e-3 * 0.125 * 15.625e-9;
+
+// The top level shows no net with the total current that telemetry takes,
+// so the bench rebuilds it from the I-ADC pins and runs one model per delay
+// from the pin strobe, 1 to TelemLags clocks. A reading passes when one
+// delay matches every reading of the check.
+localparam int TelemLags = 8;
+localparam int TelemHistory = 16;
+
+int telem_phase_current[NumPhases];
+int telem_total_history[TelemHistory];  // total after each edge, by edge number
+longint telem_edge = 0;
+bit telem_stage1_valid;
+bit telem_stage2_valid;
+int telem_stage1_volt;
+int telem_stage2_volt;
+int telem_stage1_current[TelemLags];
+int telem_stage2_current[TelemLags];
+int telem_events[TelemLags][5];  // model interrupt pulses by kind
+int telem_samples;
+int telem_clear_met_sample;  // CLEAR_PEAKS writes that met a sample's third edge
+bit telem_model_live = 0;
+int telem_avg_log2 = 8;  // TELEM_CTRL.AVG_LOG2 as written
+
+// Plant window aligned with the model's blocks and with the energy writes
+int telem_plant_arm = 0;  // 1: clear at the next publication, 2: record at the one after
+real telem_plant_vout;
+real telem_plant_iout;
+real telem_plant_pout;
+real telem_plant_ticks;
+bit telem_energy_arm = 0;
+real telem_plant_energy;
+real telem_plant_energy_ticks;
+
+function automatic int telem_sign_extend(input logic [31:0] value, input int width);
+  logic [31:0] shifted;
+  shifted = value << (32 - width);
+  return int'($signed(shifted) >>> (32 - width));
+endfunction
+
+task automatic telem_model_reset();
+  for (int k = 0; k < TelemLags; k++) begin
+    wvm_telem_select(k);
+    wvm_telem_reset();
+    for (int e = 0; e < 5; e++) telem_events[k][e] = 0;
+  end
+  for (int n = 0; n < NumPhases; n++) telem_phase_current[n] = 0;
+  telem_avg_log2 = 8;
+  for (int h = 0; h < TelemHistory; h++) telem_total_history[h] = 0;
+  telem_stage1_valid = 0;
+  telem_stage2_valid = 0;
+  telem_samples = 0;
+  telem_clear_met_sample = 0;
+endtask
+
+always @(posedge clk) begin
+  bit write_edge;
+  logic [31:0] data;
+  bit clear_peaks;
+  bit clear_energy;
+  bit snapshot;
+  bit log2_change;
+  int total;
+  telem_edge++;
+  if (dut.core_rst_n !== 1'b1) begin
+    telem_model_reset();
+  end else if (telem_model_live) begin
+    write_edge = psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && pready === 1'b1 &&
+        pslverr !== 1'b1;
+    data = pwdata;
+    clear_peaks = write_edge && paddr == AddrTelemCmd && pstrb[0] && data[0];
+    clear_energy = write_edge && paddr == AddrTelemCmd && pstrb[0] && data[1];
+    snapshot = write_edge && paddr == AddrTelemCmd && pstrb[0] && data[2];
+    log2_change = write_edge && paddr == AddrTelemCtrl && pstrb[0] &&
+        int'(data[4:0]) != telem_avg_log2;
+
+    // energy of this clock, with the p in force before this edge
+    for (int k = 0; k < TelemLags; k++) begin
+      wvm_telem_select(k);
+      void'(wvm_telem_energy_clock(int'(dut.ref_switching === 1'b1), int'(clear_energy),
+                                   int'(snapshot)));
+    end
+    if (clear_energy && telem_energy_arm) wvp_window_clear();
+    if (snapshot && telem_energy_arm) begin
+      telem_plant_energy = wvp_window_energy();
+      telem_plant_energy_ticks = wvp_window_ticks();
+    end
+
+    // AVG_LOG2 write, which takes a sample on the same edge with its block
+    if (log2_change) begin
+      telem_avg_log2 = int'(data[4:0]);
+      for (int k = 0; k < TelemLags; k++) begin
+        wvm_telem_select(k);
+        wvm_telem_avg_log2(telem_avg_log2);
+      end
+    end
+
+    // third edge of a sample
+    if (telem_stage2_valid) begin
+      int events;
+      telem_samples++;
+      if (clear_peaks) telem_clear_met_sample++;
+      for (int k = 0; k < TelemLags; k++) begin
+        wvm_telem_select(k);
+        events = wvm_telem_sample_sums(telem_stage2_volt, telem_stage2_current[k],
+                                       int'(clear_peaks), int'(!log2_change));
+        for (int e = 0; e < 5; e++) if (events[e]) telem_events[k][e]++;
+      end
+      if (events[0]) begin
+        if (telem_plant_arm == 2) begin
+          telem_plant_vout = wvp_window_vout();
+          telem_plant_iout = wvp_window_iout();
+          telem_plant_pout = wvp_window_pout();
+          telem_plant_ticks = wvp_window_ticks();
+          telem_plant_arm = 0;
+        end
+        if (telem_plant_arm == 1) begin
+          wvp_window_clear();
+          telem_plant_arm = 2;
+        end
+      end
+    end else if (clear_peaks) begin
+      for (int k = 0; k < TelemLags; k++) begin
+        wvm_telem_select(k);
+        wvm_telem_clear_peaks();
+      end
+    end
+
+    // sample pipeline, edge 1 and edge 2
+    telem_stage2_valid = telem_stage1_valid;
+    telem_stage2_volt = telem_stage1_volt;
+    telem_stage2_current = telem_stage1_current;
+    telem_stage1_valid = dut.sense_comp_vtok.valid === 1'b1 &&
+        dut.sense_comp_vtok.tag.sample_ok === 1'b1;
+    telem_stage1_volt = int'(dut.sense_comp_vtok.volt);
+    for (int k = 0; k < TelemLags; k++)
+      telem_stage1_current[k] = telem_total_history[int'((telem_edge - 1 - k) % TelemHistory)];
+
+    // total current rebuilt from the pins
+    if (iadc_strobe === 1'b1 && iadc_valid === 1'b1)
+      telem_phase_current[int'(iadc_phase)] = wvm_itrim(
+          int'(iadc_data), int'(staged.i_offset[int'(iadc_phase)]),
+          int'(staged.i_gain[int'(iadc_phase)]));
+    total = 0;
+    for (int n = 0; n < NumPhases; n++) if (n < int'(dut.tb_count)) total += telem_phase_current[n];
+    telem_total_history[int'(telem_edge % TelemHistory)] = total;
+  end
+end
+
+// Levels the model needs, written through this task so the model follows
+task automatic telem_levels(input int vout_high, input int vout_low, input int iout_level,
+                            input int pout_level);
+  reg_write(AddrVoutLevel, {16'(vout_low), 16'(vout_high)});
+  reg_write(AddrIoutLevel, 32'(iout_level) & 32'h7ffff);
+  reg_write(AddrPoutLevel, 32'(pout_level) & 32'h7ffffff);
+  for (int k = 0; k < TelemLags; k++) begin
+    wvm_telem_select(k);
+    wvm_telem_levels(vout_high, vout_low, iout_level, pout_level);
+  end
+endtask
+
+// READINGS AGAINST THE MODEL
+// Each register is read through APB and compared with every model instance.
+// The set of delays that matched every reading so far is kept.
+bit telem_lag_ok[TelemLags];
+int telem_compares;
+
+function automatic void telem_lags_reset();
+  for (int k = 0; k < TelemLags; k++) telem_lag_ok[k] = 1;
+  telem_compares = 0;
+endfunction
+
+task automatic telem_compare(input logic [11:0] address, input int which, input int width,
+                             input bit is_signed, input string where);
+  logic [31:0] value;
+  bit error;
+  int seen;
+  int expected;
+  string line;
+  apb.read(address, value, error);
+  checks++;
+  if (error) fail($sformatf("%s: read of 0x%03h ended with PSLVERR", where, address));
+  seen = is_signed ? telem_sign_extend(value, width) : int'(value);
+  line = "";
+  for (int k = 0; k < TelemLags; k++) begin
+    wvm_telem_select(k);
+    expected = wvm_telem_read(which);
+    if (expected != seen) telem_lag_ok[k] = 0;
+    if (k == 0 || k == 3) line = {line, $sformatf(" lag%0d=%0d", k + 1, expected)};
+  end
+  telem_compares++;
+  $display("INFO telemetry %s 0x%03h reads %0d, model%s", where, address, seen, line);
+endtask
+
+task automatic telem_compare_verdict(input string where);
+  string lags;
+  bit any;
+  any = 0;
+  lags = "";
+  for (int k = 0; k < TelemLags; k++) begin
+    if (telem_lag_ok[k]) begin
+      any = 1;
+      lags = {lags, $sformatf(" %0d", k + 1)};
+    end
+  end
+  expect_true(telem_compares > 0, {where, ": nothing compared with the model"});
+  expect_true(any, $sformatf("%s: no current delay of 1 to %0d clocks matches every reading",
+                             where, TelemLags));
+  $display("INFO telemetry %s: %0d readings match the model at current delays%s", where,
+           telem_compares, lags);
+endtask
+
+// Readings whose model value does not depend on the current are compared
+// with instance 0 alone.
+task automatic telem_compare_exact(input logic [11:0] address, input int which, input int width,
+                                   input string where);
+  logic [31:0] value;
+  bit error;
+  int expected;
+  apb.read(address, value, error);
+  wvm_telem_select(0);
+  expected = wvm_telem_read(which);
+  checks++;
+  if (error || int'(value & ((width == 32) ? 32'hffff_ffff : ((32'h1 << width) - 1))) != expected)
+    fail($sformatf("%s: 0x%03h reads %0d (err %0d), model %0d", where, address, value, error,
+                   expected));
+endtask
+
 // APB HELPERS
 // Reads and writes that expect a given completion instead of failing on
 // PSLVERR.
@@ -333,6 +625,305 @@ task automatic test_telem_irq_clear();
   irq_clear_race(SourceNltOver, "NLT_OVER", 8);
 endtask
 
+// REGISTERS
+typedef struct {
+  logic [11:0] address;
+  logic [31:0] reset;
+  logic [31:0] writable;  // bits that read back as written
+  bit read_only;
+} telem_entry_t;
+
+task automatic test_telem_registers();
+  telem_entry_t entries[$];
+  logic [31:0] value;
+  logic [31:0] pattern;
+  bit error;
+  logic [11:0] unmapped[$];
+  setup_plant(12.0, 0.8);
+  reset_block();
+
+  entries.push_back('{AddrTelemCtrl, 32'h8, 32'h1f, 0});
+  entries.push_back('{AddrTelemCmd, 32'h0, 32'h0, 0});
+  entries.push_back('{AddrTelemStatus, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrVoutLevel, 32'h0000_ffff, 32'hffff_ffff, 0});
+  entries.push_back('{AddrIoutLevel, 32'h3_ffff, 32'h7_ffff, 0});
+  entries.push_back('{AddrPoutLevel, 32'h3ff_ffff, 32'h7ff_ffff, 0});
+  entries.push_back('{AddrPgWindow, 32'h0064_0064, 32'h03ff_03ff, 0});
+  entries.push_back('{AddrPgDelay, 32'h0, 32'hffff, 0});
+  entries.push_back('{AddrVoutAvg, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrIoutAvg, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrPoutAvg, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrAvgBlocks, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrVoutPeak, 32'h0, 32'h0, 1});
+  entries.push_back('{12'ha54, 32'h0000_ffff, 32'h0, 1});
+  entries.push_back('{12'ha58, 32'hfffc_0000, 32'h0, 1});
+  entries.push_back('{12'ha5c, 32'h0003_ffff, 32'h0, 1});
+  entries.push_back('{12'ha60, 32'hfc00_0000, 32'h0, 1});
+  entries.push_back('{12'ha64, 32'h03ff_ffff, 32'h0, 1});
+  entries.push_back('{AddrEnergyLo, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrEnergyHi, 32'h0, 32'h0, 1});
+
+  // reset values
+  telem_expect_read(AddrIrqStatus, 32'hff00_0000, 32'h0, "IRQ_STATUS telemetry bits at reset");
+  telem_expect_read(AddrIrqEnable, 32'hff00_0000, 32'h0, "IRQ_ENABLE telemetry bits at reset");
+  foreach (entries[k]) begin
+    apb.read(entries[k].address, value, error);
+    checks++;
+    if (error || value != entries[k].reset)
+      fail($sformatf("reset value of 0x%03h reads 0x%08h (err %0d), expected 0x%08h",
+                     entries[k].address, value, error, entries[k].reset));
+  end
+
+  // access types: RO refuses, RW reads back with reserved bits at zero,
+  // TELEM_CMD takes the write and reads zero
+  foreach (entries[k]) begin
+    if (entries[k].read_only) begin
+      apb.write(entries[k].address, 32'hffff_ffff, error);
+      checks++;
+      if (!error) fail($sformatf("write to read-only 0x%03h completed", entries[k].address));
+      apb.read(entries[k].address, value, error);
+      checks++;
+      if (value != entries[k].reset)
+        fail($sformatf("read-only 0x%03h reads 0x%08h after a write", entries[k].address, value));
+    end else begin
+      for (int trial = 0; trial < 3; trial++) begin
+        pattern = trial == 0 ? 32'hffff_ffff : (trial == 1 ? 32'h0 : $urandom);
+        apb.write(entries[k].address, pattern, error);
+        checks++;
+        if (error) fail($sformatf("write of 0x%08h to 0x%03h ended with PSLVERR", pattern,
+                                  entries[k].address));
+        apb.read(entries[k].address, value, error);
+        checks++;
+        if (error || value != (pattern & entries[k].writable))
+          fail($sformatf("0x%03h reads 0x%08h after writing 0x%08h, expected 0x%08h",
+                         entries[k].address, value, pattern, pattern & entries[k].writable));
+      end
+      apb.write(entries[k].address, entries[k].reset, error);
+    end
+  end
+
+  // byte strobes on a level
+  apb.write_strobe(AddrPgWindow, 32'h0155_0133, 4'b0100, error);
+  telem_expect_read(AddrPgWindow, 32'hffff_ffff, 32'h0055_0064, "PG_WINDOW after a byte-2 write");
+  apb.write(AddrPgWindow, 32'h0064_0064, error);
+
+  // the telemetry enable bits and W1C of the telemetry status bits
+  pattern = $urandom;
+  apb.write(AddrIrqEnable, pattern, error);
+  telem_expect_read(AddrIrqEnable, 32'hff00_0000, pattern, "IRQ_ENABLE bits 31 to 24");
+  apb.write(AddrIrqEnable, 32'h0, error);
+  apb.write(AddrIrqStatus, 32'hff00_0000, error);
+  expect_true(!error, "W1C write of the telemetry IRQ bits ended with PSLVERR");
+  telem_expect_read(AddrIrqStatus, 32'hff00_0000, 32'h0, "IRQ_STATUS after a clear at reset");
+
+  // unmapped words of the window
+  unmapped = '{12'ha0c, 12'ha1c, 12'ha28, 12'ha3c, 12'ha70, 12'hafc};
+  foreach (unmapped[k]) begin
+    apb.read(unmapped[k], value, error);
+    checks++;
+    if (!error || value != 0)
+      fail($sformatf("read of unmapped 0x%03h: err %0d data 0x%08h", unmapped[k], error, value));
+    apb.write(unmapped[k], 32'hffff_ffff, error);
+    checks++;
+    if (!error) fail($sformatf("write to unmapped 0x%03h completed", unmapped[k]));
+  end
+
+  // the window answers while the regulator runs, and a staging write
+  // pending an apply does not hold a telemetry write back
+  stage_case(2, 64, 25600, 2);
+  bring_up(20000);
+  apb.write(AddrOntimeMax, 32'(staged.ontime_max), error);
+  apb.write(AddrCtrl, 32'h3, error);
+  apb.write(AddrPgDelay, 32'h5, error);
+  expect_true(!error, "telemetry write while an apply is pending ended with PSLVERR");
+  telem_expect_read(AddrPgDelay, 32'hffff, 32'h5, "PG_DELAY written while an apply is pending");
+  apply_and_wait();
+endtask
+
+// ACCURACY AGAINST THE PLANT AND THE MODEL
+// One block of 4096 samples at each point, with the ripple table on. The
+// plant window is aligned with the block by the model's publication.
+task automatic accuracy_case(input int count, input int period, input int target, input real amps);
+  string where;
+  logic [31:0] value;
+  real vout_read;
+  real iout_read;
+  real pout_read;
+  real bound;
+  int waited;
+  where = $sformatf("n=%0d p=%0d vout=%0.3f load=%0.0f A", count, period,
+                    real'(target) / 16.0 * VoltsPerLsb, amps);
+  start_case(count, period, 12.0, target, 2);
+  telem_model_live = 1;
+  telem_lags_reset();
+  power.wvp_set_load(amps);
+  reg_write(AddrTelemCtrl, 32'd12);
+  ticks(60000 + 150 * period);
+
+  // arm on the next publication, record at the one after
+  telem_plant_arm = 1;
+  waited = 0;
+  while (telem_plant_arm != 0 && waited < 2_000_000) begin
+    ticks(1000);
+    waited += 1000;
+  end
+  expect_true(telem_plant_arm == 0, {where, ": no two publications of the model"});
+  ticks(20);
+
+  telem_compare(AddrVoutAvg, ReadVoutAvg, 16, 0, where);
+  telem_compare(AddrIoutAvg, ReadVoutAvg + 1, 32, 1, where);
+  telem_compare(AddrPoutAvg, ReadVoutAvg + 2, 32, 1, where);
+  telem_compare(AddrAvgBlocks, ReadAvgBlocks, 16, 0, where);
+  telem_compare_verdict(where);
+  telem_expect_read(AddrTelemStatus, 32'h8, 32'h8, {where, ": AVG_VALID"});
+
+  reg_read(AddrVoutAvg, value);
+  vout_read = real'(value) * VoltsPerTelemLsb;
+  reg_read(AddrIoutAvg, value);
+  iout_read = real'(int'(value)) * AmpsPerTelemLsb;
+  reg_read(AddrPoutAvg, value);
+  pout_read = real'(int'(value)) * WattsPerPoutLsb;
+  $display("INFO telemetry %s: plant %0.5f V %0.3f A %0.3f W over %0.0f ticks, read %0.5f V %0.3f A %0.3f W",
+           where, telem_plant_vout, telem_plant_iout, telem_plant_pout, telem_plant_ticks,
+           vout_read, iout_read, pout_read);
+  measure("vout_avg_error_mV", where, (vout_read - telem_plant_vout) * 1.0e3, 1.0,
+          vout_read - telem_plant_vout <= 1.0e-3 && vout_read - telem_plant_vout >= -1.0e-3);
+  bound = 0.03 * telem_plant_iout + 0.25 * count;
+  measure("iout_avg_error_A", where, iout_read - telem_plant_iout, bound,
+          iout_read - telem_plant_iout <= bound && iout_read - telem_plant_iout >= -bound);
+  bound = 0.03 * telem_plant_pout + 0.25 * count * telem_plant_vout;
+  measure("pout_avg_error_W", where, pout_read - telem_plant_pout, bound,
+          pout_read - telem_plant_pout <= bound && pout_read - telem_plant_pout >= -bound);
+  telem_model_live = 0;
+endtask
+
+task automatic test_telem_accuracy();
+  accuracy_case(4, 64, 25600, 40.0);
+  accuracy_case(8, 64, 32000, 100.0);
+  accuracy_case(2, 100, 25600, 15.0);
+endtask
+
+// PEAK AND MINIMUM THROUGH A LOAD STEP
+task automatic telem_compare_extremes(input string where);
+  for (int r = 0; r < 6; r++)
+    telem_compare(AddrVoutPeak + 12'(4 * r), ReadVoutPeak + r, r < 2 ? 16 : (r < 4 ? 19 : 27),
+                  r >= 2, where);
+endtask
+
+task automatic test_telem_extremes();
+  logic [31:0] peak;
+  logic [31:0] minimum;
+  string where;
+  int met;
+  where = "n=4 p=64 load 10 to 60 A";
+  start_case(4, 64, 12.0, 25600, 2);
+  telem_model_live = 1;
+  telem_lags_reset();
+  power.wvp_set_load(10.0);
+  ticks(40000);
+
+  // clear, step up and back down, then stop so nothing moves while reading
+  telem_energy_arm = 0;
+  reg_write(AddrTelemCmd, 32'h1);
+  wvp_window_clear();
+  ticks(5000);
+  power.wvp_set_load(60.0);
+  ticks(15000);
+  power.wvp_set_load(10.0);
+  ticks(15000);
+  write_ctrl(1'b0, 1'b0);
+  ticks(400);
+  telem_compare_extremes({where, ", stopped"});
+  reg_read(AddrVoutPeak, peak);
+  reg_read(AddrVoutPeak + 12'h4, minimum);
+  $display("INFO telemetry extremes: VOUT_PEAK %0.3f mV, VOUT_MIN %0.3f mV, plant %0.3f to %0.3f mV",
+           real'(peak) * VoltsPerTelemLsb * 1.0e3, real'(minimum) * VoltsPerTelemLsb * 1.0e3,
+           wvp_window_vout_min() * 1.0e3, wvp_window_vout_max() * 1.0e3);
+  measure("vout_peak_above_plant_mV", where,
+          (real'(peak) * VoltsPerTelemLsb - wvp_window_vout_max()) * 1.0e3, 1.0,
+          real'(peak) * VoltsPerTelemLsb <= wvp_window_vout_max() + 1.0e-3);
+  measure("vout_min_below_plant_mV", where,
+          (wvp_window_vout_min() - real'(minimum) * VoltsPerTelemLsb) * 1.0e3, 1.0,
+          real'(minimum) * VoltsPerTelemLsb >= wvp_window_vout_min() - 1.0e-3);
+  expect_true(peak > minimum, {where, ": VOUT_PEAK not above VOUT_MIN after a load step"});
+
+  // A clear that meets a sample restarts tracking with it. The clear is
+  // swept over every clock of the subcycle and each is read back at once,
+  // before the next sample.
+  write_ctrl(1'b1, 1'b0);
+  bring_up(20000);
+  power.wvp_set_load(20.0);
+  ticks(20000);
+  met = telem_clear_met_sample;
+  for (int offset = 0; offset < 24; offset++) begin
+    @(posedge clk iff (dut.sense_comp_vtok.valid === 1'b1));
+    ticks(offset % 16);
+    reg_write(AddrTelemCmd, 32'h1);
+    telem_compare(AddrVoutPeak, ReadVoutPeak, 16, 0, $sformatf("clear at offset %0d", offset));
+    telem_compare(AddrVoutPeak + 12'h4, ReadVoutPeak + 1, 16, 0,
+                  $sformatf("clear at offset %0d", offset));
+  end
+  measure("clears_meeting_a_sample", where, real'(telem_clear_met_sample - met), 1.0,
+          telem_clear_met_sample - met >= 1);
+  write_ctrl(1'b0, 1'b0);
+  ticks(400);
+  telem_compare_extremes({where, ", after the clear sweep"});
+  telem_compare_verdict(where);
+  telem_model_live = 0;
+endtask
+
+// ENERGY OVER A FIXED INTERVAL
+// Cleared, then read by snapshot 2 ms later at two operating points, and a
+// snapshot with a clear in one write.
+task automatic energy_case(input int count, input int target, input real amps, input int interval);
+  logic [31:0] low;
+  logic [31:0] high;
+  real joules;
+  real bound;
+  string where;
+  where = $sformatf("n=%0d vout=%0.3f load=%0.0f A, %0d clocks", count,
+                    real'(target) / 16.0 * VoltsPerLsb, amps, interval);
+  start_case(count, 64, 12.0, target, 2);
+  telem_model_live = 1;
+  telem_lags_reset();
+  power.wvp_set_load(amps);
+  ticks(60000);
+  telem_energy_arm = 1;
+  reg_write(AddrTelemCmd, 32'h2);
+  ticks(interval);
+  reg_write(AddrTelemCmd, 32'h4);
+  telem_energy_arm = 0;
+  telem_compare(AddrEnergyLo, ReadEnergyLo, 32, 0, where);
+  telem_compare(AddrEnergyHi, ReadEnergyHi, 32, 0, where);
+  reg_read(AddrEnergyLo, low);
+  reg_read(AddrEnergyHi, high);
+  joules = (real'(high) * 4294967296.0 + real'(low)) * JoulesPerEnergyLsb;
+  bound = (0.03 * telem_plant_energy / (telem_plant_energy_ticks * 15.625e-9) +
+           0.25 * count * real'(target) / 16.0 * VoltsPerLsb) * telem_plant_energy_ticks * 15.625e-9;
+  $display("INFO telemetry energy %s: read %0.4f mJ, plant %0.4f mJ over %0.0f ticks", where,
+           joules * 1.0e3, telem_plant_energy * 1.0e3, telem_plant_energy_ticks);
+  measure("energy_error_mJ", where, (joules - telem_plant_energy) * 1.0e3, bound * 1.0e3,
+          joules - telem_plant_energy <= bound && telem_plant_energy - joules <= bound);
+  telem_expect_read(AddrTelemStatus, 32'h4, 32'h0, {where, ": ENERGY_WRAP"});
+
+  // snapshot and clear in one write lose nothing
+  ticks(3000);
+  reg_write(AddrTelemCmd, 32'h6);
+  telem_compare(AddrEnergyLo, ReadEnergyLo, 32, 0, {where, ", snapshot with clear"});
+  telem_compare(AddrEnergyHi, ReadEnergyHi, 32, 0, {where, ", snapshot with clear"});
+  ticks(3000);
+  reg_write(AddrTelemCmd, 32'h4);
+  telem_compare(AddrEnergyLo, ReadEnergyLo, 32, 0, {where, ", after the clear"});
+  telem_compare(AddrEnergyHi, ReadEnergyHi, 32, 0, {where, ", after the clear"});
+  telem_compare_verdict(where);
+  telem_model_live = 0;
+endtask
+
+task automatic test_telem_energy();
+  energy_case(4, 25600, 40.0, 128000);
+  energy_case(8, 32000, 100.0, 128000);
+endtask
+
 // TEST PROCESSES
 initial begin
   wait (started);
@@ -346,6 +937,37 @@ initial begin
   wait (started);
   if (test_name == "top_telem_irq_clear") begin
     test_telem_irq_clear();
+    finish_test();
+  end
+end
+initial begin
+  wait (started);
+  if (test_name == "top_telem_registers") begin
+    test_telem_registers();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_telem_accuracy") begin
+    test_telem_accuracy();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_telem_extremes") begin
+    test_telem_extremes();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_telem_energy") begin
+    test_telem_energy();
     finish_test();
   end
 end
