@@ -40,6 +40,33 @@ A sample holds three values:
 
 ``>>>`` is an arithmetic shift (floor) throughout this note.
 
+The nets of ``wv_top`` that telemetry reads are observation points, which
+the top-level testbench may read by hierarchical name:
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - type
+     - meaning
+   * - sense_nlt_vtok
+     - vtok_t
+     - trimmed V token, the same as ``sense_comp_vtok`` apart from the
+       hold bit
+   * - sense_total_current
+     - cur_total_t
+     - total current
+   * - sense_current_update
+     - logic
+     - one-clock update strobe of the total current. Telemetry takes the
+       value on the edge that ends the strobe's clock.
+   * - ref_comp_reference
+     - ref_t
+     - reference for the power-good window
+   * - prot_telem_fault
+     - logic
+     - fault from protection (tied low while protection is not built)
+
 Units
 -----
 
