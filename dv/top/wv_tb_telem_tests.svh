@@ -77,14 +77,15 @@ localparam real VoltsPerTelemLsb = 0.5e-3 / 16.0;
 localparam real WattsPerPoutLsb = 0.5e-3 * 0.125;
 localparam real JoulesPerEnergyLsb = 0.5e-3 * 0.125 * 15.625e-9;
 
-// The top level shows no net with the total current that telemetry takes,
-// so the bench rebuilds it from the I-ADC pins and runs one model per delay
-// from the pin strobe, 1 to TelemLags clocks. A reading passes when one
-// delay matches every reading of the check.
+// Model 0 takes the total current from the observation points, as the
+// telemetry notes state. Models 1 and up take a total rebuilt from the
+// I-ADC pins and delayed by 1 to 7 clocks, which only reports how far the
+// sense unit's total lags the pins.
 localparam int TelemLags = 8;
 localparam int TelemHistory = 16;
 
 int telem_phase_current[NumPhases];
+int telem_current;  // total current of the latest update strobe
 int telem_total_history[TelemHistory];  // total after each edge, by edge number
 longint telem_edge = 0;
 bit telem_stage1_valid;
@@ -123,6 +124,7 @@ task automatic telem_model_reset();
   end
   for (int n = 0; n < NumPhases; n++) telem_phase_current[n] = 0;
   telem_avg_log2 = 8;
+  telem_current = 0;
   for (int h = 0; h < TelemHistory; h++) telem_total_history[h] = 0;
   telem_stage1_valid = 0;
   telem_stage2_valid = 0;
@@ -207,11 +209,15 @@ always @(posedge clk) begin
     telem_stage2_valid = telem_stage1_valid;
     telem_stage2_volt = telem_stage1_volt;
     telem_stage2_current = telem_stage1_current;
-    telem_stage1_valid = dut.sense_comp_vtok.valid === 1'b1 &&
-        dut.sense_comp_vtok.tag.sample_ok === 1'b1;
-    telem_stage1_volt = int'(dut.sense_comp_vtok.volt);
-    for (int k = 0; k < TelemLags; k++)
-      telem_stage1_current[k] = telem_total_history[int'((telem_edge - 1 - k) % TelemHistory)];
+    telem_stage1_valid = dut.sense_nlt_vtok.valid === 1'b1 &&
+        dut.sense_nlt_vtok.tag.sample_ok === 1'b1;
+    telem_stage1_volt = int'(dut.sense_nlt_vtok.volt);
+    telem_stage1_current[0] = telem_current;
+    for (int k = 1; k < TelemLags; k++)
+      telem_stage1_current[k] = telem_total_history[int'((telem_edge - k) % TelemHistory)];
+
+    // A strobe on the token's own clock counts for the next sample
+    if (dut.sense_current_update === 1'b1) telem_current = int'(dut.sense_total_current);
 
     // total current rebuilt from the pins
     if (iadc_strobe === 1'b1 && iadc_valid === 1'b1)
@@ -263,7 +269,8 @@ task automatic telem_compare(input logic [11:0] address, input int which, input 
     wvm_telem_select(k);
     expected = wvm_telem_read(which);
     if (expected != seen) telem_lag_ok[k] = 0;
-    if (k == 0 || k == 3) line = {line, $sformatf(" lag%0d=%0d", k + 1, expected)};
+    if (k == 0) line = {line, $sformatf(" %0d", expected)};
+    else if (expected != seen) line = {line, $sformatf(", pin rebuild %0d: %0d", k, expected)};
   end
   telem_compares++;
   $display("INFO telemetry %s 0x%03h reads %0d, model%s", where, address, seen, line);
@@ -271,20 +278,12 @@ endtask
 
 task automatic telem_compare_verdict(input string where);
   string lags;
-  bit any;
-  any = 0;
   lags = "";
-  for (int k = 0; k < TelemLags; k++) begin
-    if (telem_lag_ok[k]) begin
-      any = 1;
-      lags = {lags, $sformatf(" %0d", k + 1)};
-    end
-  end
+  for (int k = 1; k < TelemLags; k++) if (telem_lag_ok[k]) lags = {lags, $sformatf(" %0d", k)};
   expect_true(telem_compares > 0, {where, ": nothing compared with the model"});
-  expect_true(any, $sformatf("%s: no current delay of 1 to %0d clocks matches every reading",
-                             where, TelemLags));
-  $display("INFO telemetry %s: %0d readings match the model at current delays%s", where,
-           telem_compares, lags);
+  expect_true(telem_lag_ok[0], $sformatf("%s: readings differ from the model", where));
+  $display("INFO telemetry %s: %0d readings against the model, %s; pin rebuilds that also match at delays%s",
+           where, telem_compares, telem_lag_ok[0] ? "all equal" : "some differ", lags);
 endtask
 
 // Readings whose model value does not depend on the current are compared
