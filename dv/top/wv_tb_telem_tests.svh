@@ -427,7 +427,14 @@ typedef enum int {
   SourceSenseFault    = 2,
   SourceTargetClamped = 4,
   SourceNltUnder      = 10,
-  SourceNltOver       = 11
+  SourceNltOver       = 11,
+  SourceAvgReady      = 24,
+  SourceVoutHigh      = 25,
+  SourceVoutLow       = 26,
+  SourceIoutHigh      = 27,
+  SourcePoutHigh      = 28,
+  SourcePgRise        = 30,
+  SourcePgFall        = 31
 } irq_source_e;
 
 int irq_clamp_commands;  // clamped fast commands sent, each one rise of TARGET_CLAMPED
@@ -477,6 +484,45 @@ task automatic irq_provoke(input int source);
       end
       adc.fault_next = 0;
       ticks(200);
+    end
+    // A level past every sample and a clear of the extremes fire once, and
+    // the level goes back to its reset value so nothing fires later.
+    SourceVoutHigh: begin
+      reg_write(AddrVoutLevel, 32'h0000_0000);
+      reg_write(AddrTelemCmd, 32'h1);
+      ticks(300);
+      reg_write(AddrVoutLevel, 32'h0000_ffff);
+    end
+    SourceVoutLow: begin
+      reg_write(AddrVoutLevel, 32'hffff_ffff);
+      reg_write(AddrTelemCmd, 32'h1);
+      ticks(300);
+      reg_write(AddrVoutLevel, 32'h0000_ffff);
+    end
+    SourceIoutHigh: begin
+      reg_write(AddrIoutLevel, 32'h4_0000);
+      reg_write(AddrTelemCmd, 32'h1);
+      ticks(300);
+      reg_write(AddrIoutLevel, 32'h3_ffff);
+    end
+    SourcePoutHigh: begin
+      reg_write(AddrPoutLevel, 32'h400_0000);
+      reg_write(AddrTelemCmd, 32'h1);
+      ticks(300);
+      reg_write(AddrPoutLevel, 32'h3ff_ffff);
+    end
+    SourceAvgReady: begin
+      reg_write(AddrTelemCtrl, 32'd4);
+      ticks(16 * 16 * 2 + 100);
+      reg_write(AddrTelemCtrl, 32'd16);
+    end
+    // A window of zero width drops power_good at the next sample, and the
+    // default window brings it back at once with PG_DELAY at zero.
+    SourcePgRise, SourcePgFall: begin
+      reg_write(AddrPgWindow, 32'h0);
+      ticks(300);
+      reg_write(AddrPgWindow, 32'h0064_0064);
+      ticks(300);
     end
     default: fail($sformatf("no way to provoke interrupt source %0d", source));
   endcase
@@ -582,6 +628,45 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       reg_read(source == SourceNltUnder ? AddrNltUnderEvents : AddrNltOverEvents, events_after);
       expected = int'(events_after - events_before);
     end
+    SourceAvgReady, SourcePgFall: begin
+      // Publications and power_good falls follow samples, so the two halves
+      // start the stream on both parities of the grid.
+      int published;
+      telem_model_live = 1;
+      if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd0);
+      else reg_write(AddrPgWindow, 32'h000a_000a);
+      pin_watch_clear();
+      pin_watch = 1;
+      published = telem_events[0][0];
+      for (int half = 0; half < 2; half++) begin
+        @(posedge clk iff dut.tb_period_start === 1'b1);
+        ticks(half);
+        fork
+          begin
+            int half_errors;
+            apb.write_stream(AddrIrqStatus, bit_mask, events / 2 * 3000 + 200, half_errors);
+            stream_errors += half_errors;
+          end
+          for (int k = 0; k < events / 2; k++) begin
+            if (source == SourceAvgReady) begin
+              ticks(6000);
+            end else begin
+              ticks(100);
+              power.wvp_set_load(50.0);
+              ticks(2900);
+              power.wvp_set_load(4.0);
+              ticks(3000);
+            end
+          end
+        join
+      end
+      ticks(4);
+      expected = source == SourceAvgReady ? telem_events[0][0] - published : pg_falls;
+      pin_watch = 0;
+      telem_model_live = 0;
+      reg_write(AddrTelemCtrl, 32'd8);
+      reg_write(AddrPgWindow, 32'h0064_0064);
+    end
     default: fail($sformatf("no clear race for interrupt source %0d", source));
   endcase
   ticks(4);
@@ -610,6 +695,13 @@ task automatic test_telem_irq();
   nlt_setup(1);
   irq_source_case(SourceNltUnder, "NLT_UNDER");
   irq_source_case(SourceNltOver, "NLT_OVER");
+  irq_source_case(SourceAvgReady, "TM_AVG_READY");
+  irq_source_case(SourceVoutHigh, "TM_VOUT_HIGH");
+  irq_source_case(SourceVoutLow, "TM_VOUT_LOW");
+  irq_source_case(SourceIoutHigh, "TM_IOUT_HIGH");
+  irq_source_case(SourcePoutHigh, "TM_POUT_HIGH");
+  irq_source_case(SourcePgRise, "TM_PG_RISE");
+  irq_source_case(SourcePgFall, "TM_PG_FALL");
   irq_source_case(SourceSenseFault, "SENSE_FAULT");
 endtask
 
@@ -622,6 +714,8 @@ task automatic test_telem_irq_clear();
   nlt_setup(1);
   irq_clear_race(SourceNltUnder, "NLT_UNDER", 8);
   irq_clear_race(SourceNltOver, "NLT_OVER", 8);
+  irq_clear_race(SourceAvgReady, "TM_AVG_READY", 2);
+  irq_clear_race(SourcePgFall, "TM_PG_FALL", 8);
 endtask
 
 // REGISTERS
@@ -923,6 +1017,93 @@ task automatic test_telem_energy();
   energy_case(8, 32000, 100.0, 128000);
 endtask
 
+// POWER GOOD
+// power_good must stay low through soft start, rise within one period plus
+// 64 * PG_DELAY + 12 clocks of its end, fall within one period plus 12
+// clocks of Vout leaving the window by 2 mV, and fall at a stop.
+int pg_high_in_soft_start = 0;
+longint pg_leave_cycle;
+real pg_window_volts;  // half width checked by the monitor, 0 turns it off
+
+always @(posedge clk) begin
+  real reference;
+  real error;
+  if (pin_watch) begin
+    if (power_good === 1'b1 && dut.ref_soft_start === 1'b1) pg_high_in_soft_start++;
+    if (pg_window_volts > 0.0 && pg_leave_cycle < 0) begin
+      reference = real'(dut.ref_comp_reference) / 16.0 * VoltsPerLsb;
+      error = power.vout - reference;
+      if (error > pg_window_volts + 2.0e-3 || error < -pg_window_volts - 2.0e-3)
+        pg_leave_cycle = cycles;
+    end
+  end
+end
+
+task automatic power_good_case(input int count, input int period, input int delay_us);
+  string where;
+  longint bound;
+  logic [31:0] value;
+  where = $sformatf("n=%0d p=%0d PG_DELAY=%0d", count, period, delay_us);
+  setup_plant(12.0, 0.0);
+  reset_block();
+  stage_case(count, period, 25600, 2);
+  staged.soft_start_slew = 3'd2;
+  reg_write(AddrPgDelay, 32'(delay_us));
+  pin_watch_clear();
+  pg_high_in_soft_start = 0;
+  pg_window_volts = 0.0;
+  pin_watch = 1;
+  bring_up(200000);
+  ticks(4 * period);
+  expect_true(pg_high_in_soft_start == 0, $sformatf("%s: power_good high on %0d clocks of soft start",
+                                                    where, pg_high_in_soft_start));
+  expect_true(soft_start_end_cycle > 0 && pg_rise_cycle > 0, {where, ": no soft-start end or no rise"});
+  bound = longint'(period + 64 * delay_us + 12);
+  measure("power_good_rise_after_soft_start_clocks", where,
+          real'(pg_rise_cycle - soft_start_end_cycle), real'(bound),
+          pg_rise_cycle - soft_start_end_cycle <= bound &&
+          pg_rise_cycle - soft_start_end_cycle >= longint'(64 * delay_us));
+  telem_expect_read(AddrTelemStatus, 32'h3, 32'h3, {where, ": POWER_GOOD and IN_WINDOW"});
+
+  // a load step of 10 A per phase out of a 5 mV window
+  power.wvp_set_load(4.0);
+  ticks(20000);
+  reg_write(AddrPgWindow, 32'h000a_000a);
+  ticks(2000);
+  expect_true(power_good === 1'b1, {where, ": power_good low in steady state with a 5 mV window"});
+  pg_leave_cycle = -1;
+  pg_fall_cycle = -1;
+  pg_window_volts = 5.0e-3;
+  power.wvp_set_load(4.0 + 10.0 * count);
+  ticks(3000);
+  pg_window_volts = 0.0;
+  expect_true(pg_leave_cycle > 0, {where, ": Vout never left the window by 2 mV"});
+  bound = longint'(period + 12);
+  measure("power_good_fall_after_window_clocks", where, real'(pg_fall_cycle - pg_leave_cycle),
+          real'(bound), pg_fall_cycle > 0 && pg_fall_cycle - pg_leave_cycle <= bound);
+  ticks(30000);
+  expect_true(power_good === 1'b1, {where, ": power_good not back after the load step"});
+  reg_write(AddrPgWindow, 32'h0064_0064);
+
+  // a stop drops it on the next clock edges
+  pg_fall_cycle = -1;
+  write_ctrl(1'b0, 1'b0);
+  ticks(50);
+  expect_true(power_good === 1'b0, {where, ": power_good high after the stop"});
+  $display("INFO power good %s: fall %0d clocks after the stop write", where,
+           pg_fall_cycle - switching_fall_cycle);
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[30] && value[31], $sformatf("%s: IRQ_STATUS 0x%08h lacks TM_PG_RISE or TM_PG_FALL",
+                                                where, value));
+  pin_watch = 0;
+endtask
+
+task automatic test_telem_power_good();
+  power_good_case(4, 64, 0);
+  power_good_case(2, 100, 20);
+  power_good_case(1, 256, 100);
+endtask
+
 // TEST PROCESSES
 initial begin
   wait (started);
@@ -967,6 +1148,13 @@ initial begin
   wait (started);
   if (test_name == "top_telem_energy") begin
     test_telem_energy();
+    finish_test();
+  end
+end
+initial begin
+  wait (started);
+  if (test_name == "top_telem_power_good") begin
+    test_telem_power_good();
     finish_test();
   end
 end
