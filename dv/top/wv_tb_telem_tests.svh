@@ -230,18 +230,6 @@ always @(posedge clk) begin
   end
 end
 
-// Levels the model needs, written through this task so the model follows
-task automatic telem_levels(input int vout_high, input int vout_low, input int iout_level,
-                            input int pout_level);
-  reg_write(AddrVoutLevel, {16'(vout_low), 16'(vout_high)});
-  reg_write(AddrIoutLevel, 32'(iout_level) & 32'h7ffff);
-  reg_write(AddrPoutLevel, 32'(pout_level) & 32'h7ffffff);
-  for (int k = 0; k < TelemLags; k++) begin
-    wvm_telem_select(k);
-    wvm_telem_levels(vout_high, vout_low, iout_level, pout_level);
-  end
-endtask
-
 // READINGS AGAINST THE MODEL
 // Each register is read through APB and compared with every model instance.
 // The set of delays that matched every reading so far is kept.
@@ -286,30 +274,7 @@ task automatic telem_compare_verdict(input string where);
            where, telem_compares, telem_lag_ok[0] ? "all equal" : "some differ", lags);
 endtask
 
-// Readings whose model value does not depend on the current are compared
-// with instance 0 alone.
-task automatic telem_compare_exact(input logic [11:0] address, input int which, input int width,
-                                   input string where);
-  logic [31:0] value;
-  bit error;
-  int expected;
-  apb.read(address, value, error);
-  wvm_telem_select(0);
-  expected = wvm_telem_read(which);
-  checks++;
-  if (error || int'(value & ((width == 32) ? 32'hffff_ffff : ((32'h1 << width) - 1))) != expected)
-    fail($sformatf("%s: 0x%03h reads %0d (err %0d), model %0d", where, address, value, error,
-                   expected));
-endtask
-
 // APB HELPERS
-// Reads and writes that expect a given completion instead of failing on
-// PSLVERR.
-task automatic telem_read(input logic [11:0] address, output logic [31:0] data,
-                          output bit error);
-  apb.read(address, data, error);
-endtask
-
 task automatic telem_expect_read(input logic [11:0] address, input logic [31:0] mask,
                                  input logic [31:0] expected, input string what);
   logic [31:0] value;
@@ -420,6 +385,22 @@ function automatic void pin_watch_clear();
   pg_falls = 0;
 endfunction
 
+// PROTECTION WINDOW
+localparam logic [11:0] AddrProtEnable = 12'h800;
+localparam logic [11:0] AddrProtAction = 12'h804;
+localparam logic [11:0] AddrProtHiccup = 12'h808;
+localparam logic [11:0] AddrProtClear = 12'h834;
+localparam logic [11:0] AddrProtStatus = 12'h840;
+localparam logic [11:0] AddrProtAlert = 12'h84c;
+localparam logic [11:0] AddrLogStatus = 12'h900;
+
+task automatic stage_fault_pulse(input int phase, input int clocks);
+  @(negedge clk);
+  stage_fault_n[phase] = 1'b0;
+  repeat (clocks) @(negedge clk);
+  stage_fault_n[phase] = 1'b1;
+endtask
+
 // INTERRUPT SOURCES
 typedef enum int {
   SourceApplyDone     = 0,
@@ -428,6 +409,7 @@ typedef enum int {
   SourceTargetClamped = 4,
   SourceNltUnder      = 10,
   SourceNltOver       = 11,
+  SourceProtFault     = 16,
   SourceAvgReady      = 24,
   SourceVoutHigh      = 25,
   SourceVoutLow       = 26,
@@ -510,6 +492,14 @@ task automatic irq_provoke(input int source);
       reg_write(AddrTelemCmd, 32'h1);
       ticks(300);
       reg_write(AddrPoutLevel, 32'h3ff_ffff);
+    end
+    // A stage-fault pin low for longer than the deglitch with the action
+    // None is one report-only event
+    SourceProtFault: begin
+      reg_write(AddrProtAction, 32'h0000_0030);
+      stage_fault_pulse(3, 20);
+      ticks(50);
+      reg_write(AddrProtAction, 32'h0000_3030);
     end
     SourceAvgReady: begin
       reg_write(AddrTelemCtrl, 32'd4);
@@ -628,6 +618,21 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       reg_read(source == SourceNltUnder ? AddrNltUnderEvents : AddrNltOverEvents, events_after);
       expected = int'(events_after - events_before);
     end
+    SourceProtFault: begin
+      // The pin is driven from the bench, so the pulses step through both
+      // parities of the stream by themselves.
+      reg_write(AddrProtAction, 32'h0000_0030);
+      fork
+        apb.write_stream(AddrIrqStatus, bit_mask, events * 60 + 20, stream_errors);
+        for (int k = 0; k < events; k++) begin
+          ticks(30 + k % 3);
+          stage_fault_pulse(3, 8);
+          ticks(50);
+          expected++;
+        end
+      join
+      reg_write(AddrProtAction, 32'h0000_3030);
+    end
     SourceAvgReady, SourcePgFall: begin
       // Publications and power_good falls follow samples, so the two halves
       // start the stream on both parities of the grid.
@@ -702,6 +707,7 @@ task automatic test_telem_irq();
   irq_source_case(SourcePoutHigh, "TM_POUT_HIGH");
   irq_source_case(SourcePgRise, "TM_PG_RISE");
   irq_source_case(SourcePgFall, "TM_PG_FALL");
+  irq_source_case(SourceProtFault, "PROT_FAULT");
   irq_source_case(SourceSenseFault, "SENSE_FAULT");
 endtask
 
@@ -715,6 +721,7 @@ task automatic test_telem_irq_clear();
   irq_clear_race(SourceNltUnder, "NLT_UNDER", 8);
   irq_clear_race(SourceNltOver, "NLT_OVER", 8);
   irq_clear_race(SourceAvgReady, "TM_AVG_READY", 2);
+  irq_clear_race(SourceProtFault, "PROT_FAULT", 12);
   irq_clear_race(SourcePgFall, "TM_PG_FALL", 8);
 endtask
 
@@ -1104,6 +1111,83 @@ task automatic test_telem_power_good();
   power_good_case(1, 256, 100);
 endtask
 
+// FAULT AND RESTART
+// A stage-fault pin with the hiccup and with the latch action: fault and
+// alert_n at the event, power_good low on every clock of the fault, the
+// restart and alert_n held until software clears it. The fault pin stands
+// for prot_telem_fault, which the protection notes give the same level.
+int pg_high_in_fault = 0;
+
+always @(posedge clk) begin
+  if (pin_watch && power_good === 1'b1 && fault === 1'b1) pg_high_in_fault++;
+end
+
+task automatic fault_case(input bit hiccup);
+  string where;
+  logic [31:0] value;
+  longint bound;
+  int waited;
+  where = hiccup ? "stage fault, hiccup" : "stage fault, latch";
+  start_case(4, 64, 12.0, 25600, 2);
+  power.wvp_set_load(20.0);
+  reg_write(AddrPgDelay, 32'd10);
+  reg_write(AddrProtAction, hiccup ? 32'h0000_2030 : 32'h0000_3030);
+  reg_write(AddrProtHiccup, 32'h0003_0010);  // 3 retries, 16 * 256 clocks
+  ticks(20000);
+  irq_clear(32'hffff_ffff);
+  expect_true(power_good === 1'b1 && fault === 1'b0 && alert_n === 1'b1,
+              {where, ": status pins before the fault"});
+  pin_watch_clear();
+  pg_high_in_fault = 0;
+  pin_watch = 1;
+  stage_fault_pulse(2, 40);
+  ticks(200);
+  expect_true(fault_rise_cycle > 0 && alert_fall_cycle > 0, {where, ": no fault or no alert"});
+  measure("power_good_fall_after_fault_clocks", where, real'(pg_fall_cycle - fault_rise_cycle),
+          1.0, pg_fall_cycle > 0 && pg_fall_cycle - fault_rise_cycle <= 1);
+  reg_read(AddrProtStatus, value);
+  $display("INFO fault %s: PROT_STATUS 0x%08h, fault at %0d, alert_n at %0d, power_good fell at %0d",
+           where, value, fault_rise_cycle, alert_fall_cycle, pg_fall_cycle);
+  if (!hiccup) begin
+    ticks(6000);
+    expect_true(fault === 1'b1 && power_good === 1'b0, {where, ": latched fault released by itself"});
+    reg_write(AddrProtClear, 32'h1);
+  end
+
+  // restart by soft start, power_good after its delay
+  waited = 0;
+  while (power_good !== 1'b1 && waited < 200000) begin
+    ticks(16);
+    waited += 16;
+  end
+  expect_true(fault_fall_cycle > 0 && pg_rise_cycle > 0, {where, ": no restart or no power good"});
+  bound = longint'(64 + 64 * 10 + 12);
+  measure("power_good_rise_after_soft_start_clocks", {where, " restart"},
+          real'(pg_rise_cycle - soft_start_end_cycle), real'(bound),
+          soft_start_end_cycle > fault_fall_cycle && pg_rise_cycle - soft_start_end_cycle <= bound &&
+          pg_rise_cycle - soft_start_end_cycle >= 640);
+  expect_true(pg_high_in_fault == 0, $sformatf("%s: power_good high on %0d clocks of the fault",
+                                               where, pg_high_in_fault));
+
+  // alert_n stays low until its clear
+  expect_true(alert_n === 1'b0, {where, ": alert_n rose before its clear"});
+  reg_write(AddrProtClear, 32'h2);
+  ticks(4);
+  expect_true(alert_n === 1'b1, {where, ": alert_n low after PROT_CLEAR.ALERT"});
+  reg_read(AddrIrqStatus, value);
+  $display("INFO fault %s: IRQ_STATUS 0x%08h", where, value);
+  expect_true(value[16] && value[30] && value[31], $sformatf(
+              "%s: IRQ_STATUS 0x%08h lacks PROT_FAULT, TM_PG_RISE or TM_PG_FALL", where, value));
+  expect_true(hiccup ? value[19] : value[18], $sformatf(
+              "%s: IRQ_STATUS 0x%08h lacks PROT_HICCUP or PROT_HOLD", where, value));
+  pin_watch = 0;
+endtask
+
+task automatic test_telem_fault();
+  fault_case(1);
+  fault_case(0);
+endtask
+
 // TEST PROCESSES
 initial begin
   wait (started);
@@ -1151,6 +1235,14 @@ initial begin
     finish_test();
   end
 end
+initial begin
+  wait (started);
+  if (test_name == "top_telem_fault") begin
+    test_telem_fault();
+    finish_test();
+  end
+end
+
 initial begin
   wait (started);
   if (test_name == "top_telem_power_good") begin
