@@ -15,12 +15,6 @@ import "DPI-C" function real wvp_window_iout_max();
 import "DPI-C" function void wvm_telem_select(input int index);
 import "DPI-C" function void wvm_telem_reset();
 import "DPI-C" function void wvm_telem_avg_log2(input int value);
-import "DPI-C" function void wvm_telem_levels(
-  input int vout_high,
-  input int vout_low,
-  input int iout,
-  input int pout
-);
 import "DPI-C" function int wvm_telem_sample(
   input int volt,
   input int current,
