@@ -264,7 +264,10 @@ module wv_tb_scoreboard
   int preset_pending_value;
   longint last_vtok_edge;
 
+  // A test clears enable_checks across a stop of switching, which the
+  // models do not follow.
   function automatic void fail(input string what);
+    if (!enable_checks) return;
     errors++;
     if (errors <= ReportLimit) $display("ERROR %0t scoreboard: %s", $time, what);
   endfunction

@@ -240,19 +240,28 @@ task automatic telem_compare(input logic [11:0] address, input int which, input 
   logic [31:0] value;
   bit error;
   int seen;
-  int expected;
+  int expected[TelemLags];
   string line;
-  apb.read(address, value, error);
+
+  // The register reads as it was in the setup-phase clock, so the models
+  // are read as the setup phase starts, after that clock's first edge.
+  fork
+    apb.read(address, value, error);
+    begin
+      wait (psel === 1'b1 && penable !== 1'b1 && pwrite !== 1'b1 && paddr == address);
+      for (int k = 0; k < TelemLags; k++) begin
+        wvm_telem_select(k);
+        expected[k] = wvm_telem_read(which);
+      end
+    end
+  join
   checks++;
   if (error) fail($sformatf("%s: read of 0x%03h ended with PSLVERR", where, address));
   seen = is_signed ? telem_sign_extend(value, width) : int'(value);
-  line = "";
+  line = $sformatf(" %0d", expected[0]);
   for (int k = 0; k < TelemLags; k++) begin
-    wvm_telem_select(k);
-    expected = wvm_telem_read(which);
-    if (expected != seen) telem_lag_ok[k] = 0;
-    if (k == 0) line = {line, $sformatf(" %0d", expected)};
-    else if (expected != seen) line = {line, $sformatf(", pin rebuild %0d: %0d", k, expected)};
+    if (expected[k] != seen) telem_lag_ok[k] = 0;
+    if (k > 0 && expected[k] != seen) line = {line, $sformatf(", pin rebuild %0d: %0d", k, expected[k])};
   end
   telem_compares++;
   $display("INFO telemetry %s 0x%03h reads %0d, model%s", where, address, seen, line);
@@ -916,7 +925,7 @@ task automatic test_telem_extremes();
   power.wvp_set_load(10.0);
   ticks(40000);
 
-  // clear, step up and back down, then stop so nothing moves while reading
+  // clear, step up and back down
   telem_energy_arm = 0;
   reg_write(AddrTelemCmd, 32'h1);
   wvp_window_clear();
@@ -925,9 +934,7 @@ task automatic test_telem_extremes();
   ticks(15000);
   power.wvp_set_load(10.0);
   ticks(15000);
-  write_ctrl(1'b0, 1'b0);
-  ticks(400);
-  telem_compare_extremes({where, ", stopped"});
+  telem_compare_extremes(where);
   reg_read(AddrVoutPeak, peak);
   reg_read(AddrVoutPeak + 12'h4, minimum);
   $display("INFO telemetry extremes: VOUT_PEAK %0.3f mV, VOUT_MIN %0.3f mV, plant %0.3f to %0.3f mV",
@@ -944,8 +951,6 @@ task automatic test_telem_extremes();
   // A clear that meets a sample restarts tracking with it. The clear is
   // swept over every clock of the subcycle and each is read back at once,
   // before the next sample.
-  write_ctrl(1'b1, 1'b0);
-  bring_up(20000);
   power.wvp_set_load(20.0);
   ticks(20000);
   met = telem_clear_met_sample;
@@ -959,7 +964,6 @@ task automatic test_telem_extremes();
   end
   measure("clears_meeting_a_sample", where, real'(telem_clear_met_sample - met), 1.0,
           telem_clear_met_sample - met >= 1);
-  write_ctrl(1'b0, 1'b0);
   ticks(400);
   telem_compare_extremes({where, ", after the clear sweep"});
   telem_compare_verdict(where);
@@ -1050,6 +1054,7 @@ task automatic power_good_case(input int count, input int period, input int dela
   stage_case(count, period, 25600, 2);
   staged.soft_start_slew = 3'd2;
   reg_write(AddrPgDelay, 32'(delay_us));
+  sb.enable_checks = 1;
   pin_watch_clear();
   pg_high_in_soft_start = 0;
   pg_window_volts = 0.0;
@@ -1088,6 +1093,7 @@ task automatic power_good_case(input int count, input int period, input int dela
 
   // a stop drops it on the next clock edges
   pg_fall_cycle = -1;
+  sb.enable_checks = 0;
   write_ctrl(1'b0, 1'b0);
   ticks(50);
   expect_true(power_good === 1'b0, {where, ": power_good high after the stop"});
@@ -1122,6 +1128,7 @@ task automatic fault_case(input bit hiccup);
   longint bound;
   int waited;
   where = hiccup ? "stage fault, hiccup" : "stage fault, latch";
+  sb.enable_checks = 1;
   start_case(4, 64, 12.0, 25600, 2);
   power.wvp_set_load(20.0);
   reg_write(AddrPgDelay, 32'd10);
@@ -1134,6 +1141,7 @@ task automatic fault_case(input bit hiccup);
   pin_watch_clear();
   pg_high_in_fault = 0;
   pin_watch = 1;
+  sb.enable_checks = 0;
   stage_fault_pulse(2, 40);
   ticks(200);
   expect_true(fault_rise_cycle > 0 && alert_fall_cycle > 0, {where, ": no fault or no alert"});
