@@ -710,7 +710,6 @@ task automatic test_telem_irq();
   irq_source_case(SourcePoutHigh, "TM_POUT_HIGH");
   irq_source_case(SourcePgRise, "TM_PG_RISE");
   irq_source_case(SourcePgFall, "TM_PG_FALL");
-  irq_source_case(SourceProtFault, "PROT_FAULT");
   irq_source_case(SourceSenseFault, "SENSE_FAULT");
 endtask
 
@@ -724,7 +723,6 @@ task automatic test_telem_irq_clear();
   irq_clear_race(SourceNltUnder, "NLT_UNDER", 8);
   irq_clear_race(SourceNltOver, "NLT_OVER", 8);
   irq_clear_race(SourceAvgReady, "TM_AVG_READY", 2);
-  irq_clear_race(SourceProtFault, "PROT_FAULT", 12);
   irq_clear_race(SourcePgFall, "TM_PG_FALL", 8);
 endtask
 
@@ -1185,9 +1183,17 @@ task automatic fault_case(input bit hiccup);
   pin_watch = 0;
 endtask
 
+// The protection interrupt source lives here, because it needs the
+// protection unit like the cases above.
 task automatic test_telem_fault();
   fault_case(1);
   fault_case(0);
+  sb.enable_checks = 1;
+  start_case(4, 64, 12.0, 25600, 0);
+  power.wvp_set_load(4.0);
+  ticks(20000);
+  irq_source_case(SourceProtFault, "PROT_FAULT");
+  irq_clear_race(SourceProtFault, "PROT_FAULT", 12);
 endtask
 
 // TEST PROCESSES
