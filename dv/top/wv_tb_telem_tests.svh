@@ -510,8 +510,9 @@ task automatic irq_provoke(input int source);
       reg_write(AddrTelemCtrl, 32'd16);
     end
     // A window of zero width drops power_good at the next sample, and the
-    // default window brings it back at once with PG_DELAY at zero.
+    // default window brings it back 64 clocks later with PG_DELAY at one.
     SourcePgRise, SourcePgFall: begin
+      reg_write(AddrPgDelay, 32'h1);
       reg_write(AddrPgWindow, 32'h0);
       ticks(300);
       reg_write(AddrPgWindow, 32'h0064_0064);
@@ -642,7 +643,10 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       int published;
       telem_model_live = 1;
       if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd0);
-      else reg_write(AddrPgWindow, 32'h000a_000a);
+      else begin
+        reg_write(AddrPgDelay, 32'h1);
+        reg_write(AddrPgWindow, 32'h000a_000a);
+      end
       pin_watch_clear();
       pin_watch = 1;
       published = telem_events[0][0];
@@ -1026,6 +1030,7 @@ endtask
 // clocks of Vout leaving the window by 2 mV, and fall at a stop.
 int pg_high_in_soft_start = 0;
 longint pg_leave_cycle;
+longint pg_enter_cycle;  // since when Vout has stayed 2 mV inside the default window
 real pg_window_volts;  // half width checked by the monitor, 0 turns it off
 
 always @(posedge clk) begin
@@ -1039,12 +1044,19 @@ always @(posedge clk) begin
       if (error > pg_window_volts + 2.0e-3 || error < -pg_window_volts - 2.0e-3)
         pg_leave_cycle = cycles;
     end
+    if (soft_start_end_cycle > 0 && pg_rise_cycle < 0) begin
+      reference = real'(dut.ref_comp_reference) / 16.0 * VoltsPerLsb;
+      error = power.vout - reference;
+      if (error > 48.0e-3 || error < -48.0e-3) pg_enter_cycle = -1;
+      else if (pg_enter_cycle < 0) pg_enter_cycle = cycles;
+    end
   end
 end
 
 task automatic power_good_case(input int count, input int period, input int delay_us);
   string where;
   longint bound;
+  longint start;
   logic [31:0] value;
   where = $sformatf("n=%0d p=%0d PG_DELAY=%0d", count, period, delay_us);
   setup_plant(12.0, 0.0);
@@ -1056,16 +1068,20 @@ task automatic power_good_case(input int count, input int period, input int dela
   pin_watch_clear();
   pg_high_in_soft_start = 0;
   pg_window_volts = 0.0;
+  pg_enter_cycle = -1;
   pin_watch = 1;
   bring_up(200000);
   ticks(4 * period);
   expect_true(pg_high_in_soft_start == 0, $sformatf("%s: power_good high on %0d clocks of soft start",
                                                     where, pg_high_in_soft_start));
   expect_true(soft_start_end_cycle > 0 && pg_rise_cycle > 0, {where, ": no soft-start end or no rise"});
+  // counted from the later of the soft-start end and Vout entering the window
   bound = longint'(period + 64 * delay_us + 12);
-  measure("power_good_rise_after_soft_start_clocks", where,
-          real'(pg_rise_cycle - soft_start_end_cycle), real'(bound),
-          pg_rise_cycle - soft_start_end_cycle <= bound &&
+  start = soft_start_end_cycle > pg_enter_cycle ? soft_start_end_cycle : pg_enter_cycle;
+  $display("INFO power good %s: soft start ends at %0d, Vout in the window from %0d, rise at %0d",
+           where, soft_start_end_cycle, pg_enter_cycle, pg_rise_cycle);
+  measure("power_good_rise_clocks", where, real'(pg_rise_cycle - start), real'(bound),
+          pg_enter_cycle > 0 && pg_rise_cycle - start <= bound &&
           pg_rise_cycle - soft_start_end_cycle >= longint'(64 * delay_us));
   telem_expect_read(AddrTelemStatus, 32'h3, 32'h3, {where, ": POWER_GOOD and IN_WINDOW"});
 
@@ -1105,6 +1121,8 @@ endtask
 
 task automatic test_telem_power_good();
   power_good_case(4, 64, 0);
+  power_good_case(4, 64, 5);
+  power_good_case(2, 100, 0);
   power_good_case(2, 100, 20);
   power_good_case(1, 256, 100);
 endtask
