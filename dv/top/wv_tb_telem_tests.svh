@@ -642,7 +642,7 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       // start the stream on both parities of the grid.
       int published;
       telem_model_live = 1;
-      if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd0);
+      if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd16);
       else begin
         reg_write(AddrPgDelay, 32'h1);
         reg_write(AddrPgWindow, 32'h000a_000a);
@@ -651,8 +651,11 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       pin_watch = 1;
       published = telem_events[0][0];
       for (int half = 0; half < 2; half++) begin
+        // A publication comes with every sample only while the stream runs,
+        // so no two of them meet an uncleared bit.
         @(posedge clk iff dut.tb_period_start === 1'b1);
         ticks(half);
+        if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd0);
         fork
           begin
             int half_errors;
@@ -671,6 +674,10 @@ task automatic irq_clear_race(input int source, input string name, input int eve
             end
           end
         join
+        if (source == SourceAvgReady) begin
+          reg_write(AddrTelemCtrl, 32'd16);
+          irq_clear(bit_mask);
+        end
       end
       ticks(4);
       expected = source == SourceAvgReady ? telem_events[0][0] - published : pg_falls;
