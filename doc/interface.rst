@@ -464,7 +464,8 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - direct
      - Fault and warning sources of protection, listed with the protection
-       window.
+       window. They read 0 and cannot be enabled while protection is not in
+       the build.
    * - 
      - 
      - TM_AVG_READY [24]
