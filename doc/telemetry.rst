@@ -211,6 +211,13 @@ that made Q true (``PG_DELAY`` is in microseconds, 0 to 65535). It falls on
 the clock edge after Q becomes false, so the first sample out of the window,
 a stop of switching or a new soft start drops it.
 
+There is no hysteresis other than the delay. At ``PG_DELAY`` = 0,
+``power_good`` follows every sample, so it rises again with the first sample
+back in the window and can toggle while Vout hovers at the edge. The window
+is compared with the trimmed value, which carries the ripple correction and
+4 fraction bits, so even a window of zero width holds while that value
+equals the reference (a steady ADC code and a zero ripple table do that).
+
 A fault drops it at once. ``power_good`` is low in every clock where
 protection reports a fault (``prot_telem_fault``), whatever Q is, and Q must
 again hold for the whole delay once the fault has gone, counted from the
@@ -323,5 +330,6 @@ the same interval.
      - low through soft start, high within one period plus
        ``64 * PG_DELAY + 12`` clocks after soft start ends with Vout in the
        window, low within one period plus 12 clocks of Vout leaving the
-       window by more than 2 mV, and low on every clock where
+       window by more than 2 mV (its first fall after that instant), and
+       low on every clock where
        ``prot_telem_fault`` is high
