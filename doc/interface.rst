@@ -248,8 +248,10 @@ Outputs held in this release
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Protection is not part of this release. ``fault`` is held low and
-``alert_n`` high, and ``stage_fault_n`` is not read. The calibration fault is formed
-(``cal_prot_fault``) but drives no output until protection takes it.
+``alert_n`` high, and ``stage_fault_n`` is not read. The calibration fault
+is formed (``cal_prot_fault``) but drives no output until protection takes
+it. The fault input of power-good (``prot_telem_fault``) is tied low, so no
+fault drops ``power_good`` in this release.
 
 APB port
 --------
