@@ -331,8 +331,8 @@ function automatic void irq_watch_clear();
 endfunction
 
 // STATUS PIN MONITOR
-// Edges of power_good, fault and alert_n, and the end of soft start, in
-// clock cycles.
+// First edges of power_good, fault and alert_n since the last clear, and
+// the latest end of soft start, in clock cycles.
 bit pin_watch = 0;
 longint pg_rise_cycle;
 longint pg_fall_cycle;
@@ -353,20 +353,21 @@ logic switching_seen;
 always @(posedge clk) begin
   if (pin_watch) begin
     if (power_good === 1'b1 && pg_seen !== 1'b1) begin
-      pg_rise_cycle = cycles;
+      if (pg_rise_cycle < 0) pg_rise_cycle = cycles;
       pg_rises++;
     end
     if (power_good !== 1'b1 && pg_seen === 1'b1) begin
-      pg_fall_cycle = cycles;
+      if (pg_fall_cycle < 0) pg_fall_cycle = cycles;
       pg_falls++;
     end
-    if (fault === 1'b1 && fault_seen !== 1'b1) fault_rise_cycle = cycles;
-    if (fault !== 1'b1 && fault_seen === 1'b1) fault_fall_cycle = cycles;
-    if (alert_n === 1'b0 && alert_seen !== 1'b0) alert_fall_cycle = cycles;
-    if (alert_n !== 1'b0 && alert_seen === 1'b0) alert_rise_cycle = cycles;
+    if (fault === 1'b1 && fault_seen !== 1'b1 && fault_rise_cycle < 0) fault_rise_cycle = cycles;
+    if (fault !== 1'b1 && fault_seen === 1'b1 && fault_fall_cycle < 0) fault_fall_cycle = cycles;
+    if (alert_n === 1'b0 && alert_seen !== 1'b0 && alert_fall_cycle < 0) alert_fall_cycle = cycles;
+    if (alert_n !== 1'b0 && alert_seen === 1'b0 && alert_rise_cycle < 0) alert_rise_cycle = cycles;
     if (dut.ref_soft_start !== 1'b1 && soft_start_seen === 1'b1 && dut.ref_switching === 1'b1)
       soft_start_end_cycle = cycles;
-    if (dut.ref_switching !== 1'b1 && switching_seen === 1'b1) switching_fall_cycle = cycles;
+    if (dut.ref_switching !== 1'b1 && switching_seen === 1'b1 && switching_fall_cycle < 0)
+      switching_fall_cycle = cycles;
   end
   pg_seen = power_good;
   fault_seen = fault;
@@ -509,14 +510,16 @@ task automatic irq_provoke(input int source);
       ticks(16 * 16 * 2 + 100);
       reg_write(AddrTelemCtrl, 32'd16);
     end
-    // A window of zero width drops power_good at the next sample, and the
-    // default window brings it back 64 clocks later with PG_DELAY at one.
+    // A load step out of a 5 mV window drops power_good, and it comes back
+    // once Vout has settled.
     SourcePgRise, SourcePgFall: begin
       reg_write(AddrPgDelay, 32'h1);
-      reg_write(AddrPgWindow, 32'h0);
-      ticks(300);
+      reg_write(AddrPgWindow, 32'h000a_000a);
+      power.wvp_set_load(50.0);
+      ticks(4000);
       reg_write(AddrPgWindow, 32'h0064_0064);
-      ticks(300);
+      power.wvp_set_load(4.0);
+      ticks(4000);
     end
     default: fail($sformatf("no way to provoke interrupt source %0d", source));
   endcase
