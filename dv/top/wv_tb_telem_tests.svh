@@ -15,11 +15,6 @@ import "DPI-C" function real wvp_window_iout_max();
 import "DPI-C" function void wvm_telem_select(input int index);
 import "DPI-C" function void wvm_telem_reset();
 import "DPI-C" function void wvm_telem_avg_log2(input int value);
-import "DPI-C" function int wvm_telem_sample(
-  input int volt,
-  input int current,
-  input int clear_peaks
-);
 import "DPI-C" function int wvm_telem_sample_sums(
   input int volt,
   input int current,
@@ -33,7 +28,6 @@ import "DPI-C" function int wvm_telem_energy_clock(
   input int snapshot
 );
 import "DPI-C" function int wvm_telem_read(input int which);
-import "DPI-C" function longint wvm_telem_energy();
 import "DPI-C" function int wvm_itrim(
   input int adc,
   input int i_offset,
@@ -63,8 +57,6 @@ localparam int ReadAvgBlocks = 3;
 localparam int ReadVoutPeak = 4;
 localparam int ReadEnergyLo = 10;
 localparam int ReadEnergyHi = 11;
-localparam int ReadEnergyWrap = 12;
-localparam int ReadAvgValid = 13;
 
 localparam real AmpsPerTelemLsb = 0.125 / 16.0;
 localparam real VoltsPerTelemLsb = 0.5e-3 / 16.0;
@@ -89,9 +81,7 @@ int telem_stage2_volt;
 int telem_stage1_current[TelemLags];
 int telem_stage2_current[TelemLags];
 int telem_events[TelemLags][5];  // model interrupt pulses by kind
-int telem_samples;
 int telem_clear_met_sample;  // CLEAR_PEAKS writes that met a sample's third edge
-bit telem_model_live = 0;
 int telem_avg_log2 = 8;  // TELEM_CTRL.AVG_LOG2 as written
 
 // Plant window aligned with the model's blocks and with the energy writes
@@ -122,7 +112,6 @@ task automatic telem_model_reset();
   for (int h = 0; h < TelemHistory; h++) telem_total_history[h] = 0;
   telem_stage1_valid = 0;
   telem_stage2_valid = 0;
-  telem_samples = 0;
   telem_clear_met_sample = 0;
 endtask
 
@@ -137,7 +126,7 @@ always @(posedge clk) begin
   telem_edge++;
   if (dut.core_rst_n !== 1'b1) begin
     telem_model_reset();
-  end else if (telem_model_live) begin
+  end else begin
     write_edge = psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && pready === 1'b1 &&
         pslverr !== 1'b1;
     data = pwdata;
@@ -171,7 +160,6 @@ always @(posedge clk) begin
     // third edge of a sample
     if (telem_stage2_valid) begin
       int events;
-      telem_samples++;
       if (clear_peaks) telem_clear_met_sample++;
       for (int k = 0; k < TelemLags; k++) begin
         wvm_telem_select(k);
@@ -644,7 +632,6 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       // Publications and power_good falls follow samples, so the two halves
       // start the stream on both parities of the grid.
       int published;
-      telem_model_live = 1;
       if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd16);
       else begin
         reg_write(AddrPgDelay, 32'h1);
@@ -685,7 +672,6 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       ticks(4);
       expected = source == SourceAvgReady ? telem_events[0][0] - published : pg_falls;
       pin_watch = 0;
-      telem_model_live = 0;
       reg_write(AddrTelemCtrl, 32'd8);
       reg_write(AddrPgWindow, 32'h0064_0064);
     end
@@ -869,7 +855,6 @@ task automatic accuracy_case(input int count, input int period, input int target
   where = $sformatf("n=%0d p=%0d vout=%0.3f load=%0.0f A", count, period,
                     real'(target) / 16.0 * VoltsPerLsb, amps);
   start_case(count, period, 12.0, target, 2);
-  telem_model_live = 1;
   telem_lags_reset();
   power.wvp_set_load(amps);
   reg_write(AddrTelemCtrl, 32'd12);
@@ -909,7 +894,6 @@ task automatic accuracy_case(input int count, input int period, input int target
   bound = 0.03 * telem_plant_pout + 0.25 * count * telem_plant_vout;
   measure("pout_avg_error_W", where, pout_read - telem_plant_pout, bound,
           pout_read - telem_plant_pout <= bound && pout_read - telem_plant_pout >= -bound);
-  telem_model_live = 0;
 endtask
 
 task automatic test_telem_accuracy();
@@ -932,7 +916,6 @@ task automatic test_telem_extremes();
   int met;
   where = "n=4 p=64 load 10 to 60 A";
   start_case(4, 64, 12.0, 25600, 2);
-  telem_model_live = 1;
   telem_lags_reset();
   power.wvp_set_load(10.0);
   ticks(40000);
@@ -979,7 +962,6 @@ task automatic test_telem_extremes();
   ticks(400);
   telem_compare_extremes({where, ", after the clear sweep"});
   telem_compare_verdict(where);
-  telem_model_live = 0;
 endtask
 
 // ENERGY OVER A FIXED INTERVAL
@@ -994,7 +976,6 @@ task automatic energy_case(input int count, input int target, input real amps, i
   where = $sformatf("n=%0d vout=%0.3f load=%0.0f A, %0d clocks", count,
                     real'(target) / 16.0 * VoltsPerLsb, amps, interval);
   start_case(count, 64, 12.0, target, 2);
-  telem_model_live = 1;
   telem_lags_reset();
   power.wvp_set_load(amps);
   ticks(60000);
@@ -1026,7 +1007,6 @@ task automatic energy_case(input int count, input int target, input real amps, i
   telem_compare(AddrEnergyLo, ReadEnergyLo, 32, 0, {where, ", after the clear"});
   telem_compare(AddrEnergyHi, ReadEnergyHi, 32, 0, {where, ", after the clear"});
   telem_compare_verdict(where);
-  telem_model_live = 0;
 endtask
 
 task automatic test_telem_energy();
