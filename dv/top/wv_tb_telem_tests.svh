@@ -649,18 +649,20 @@ task automatic irq_clear_race(input int source, input string name, input int eve
         fork
           begin
             int half_errors;
-            apb.write_stream(AddrIrqStatus, bit_mask, events / 2 * 3000 + 200, half_errors);
+            apb.write_stream(AddrIrqStatus, bit_mask, events / 2 * 5000 + 200, half_errors);
             stream_errors += half_errors;
           end
           for (int k = 0; k < events / 2; k++) begin
+            // Vout settles well inside the window before each step, so
+            // power_good does not toggle after the stream ends.
             if (source == SourceAvgReady) begin
-              ticks(6000);
+              ticks(10000);
             end else begin
               ticks(100);
               power.wvp_set_load(50.0);
               ticks(2900);
               power.wvp_set_load(4.0);
-              ticks(3000);
+              ticks(7000);
             end
           end
         join
@@ -1020,7 +1022,7 @@ endtask
 // clocks of Vout leaving the window by 2 mV, and fall at a stop.
 int pg_high_in_soft_start = 0;
 longint pg_leave_cycle;
-longint pg_enter_cycle;  // since when Vout has stayed 2 mV inside the default window
+longint pg_enter_cycle;  // since when Vout has stayed 10 mV inside the default window
 real pg_window_volts;  // half width checked by the monitor, 0 turns it off
 
 always @(posedge clk) begin
@@ -1037,7 +1039,7 @@ always @(posedge clk) begin
     if (soft_start_end_cycle > 0 && pg_rise_cycle < 0) begin
       reference = real'(dut.ref_comp_reference) / 16.0 * VoltsPerLsb;
       error = power.vout - reference;
-      if (error > 48.0e-3 || error < -48.0e-3) pg_enter_cycle = -1;
+      if (error > 40.0e-3 || error < -40.0e-3) pg_enter_cycle = -1;
       else if (pg_enter_cycle < 0) pg_enter_cycle = cycles;
     end
   end
@@ -1052,7 +1054,7 @@ task automatic power_good_case(input int count, input int period, input int dela
   setup_plant(12.0, 0.0);
   reset_block();
   stage_case(count, period, 25600, 2);
-  staged.soft_start_slew = 3'd2;
+  staged.soft_start_slew = 3'd0;
   reg_write(AddrPgDelay, 32'(delay_us));
   sb.enable_checks = 1;
   pin_watch_clear();
