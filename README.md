@@ -149,6 +149,12 @@ customer's.
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.61 fine LSB worst | `test-cal_random` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.41 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
+| telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
+| VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
+| IOUT_AVG and POUT_AVG against the plant's mean current and power, same points | within 3% plus 0.25 A per phase | 6 to 19% low (unmet, the sense unit's total current) | `test-top_telem_accuracy` |
+| energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | 13% and 6% low (unmet, as above) | `test-top_telem_energy` |
+| VOUT_PEAK and VOUT_MIN through a 10 to 60 A step against the plant's highest and lowest Vout | at most 1 mV outside | 2.0 mV and 2.2 mV inside | `test-top_telem_extremes` |
+| interrupt sets that land on the edge of a W1C clear, five sources | none lost | none lost (24 clamps, 16 transient events, 800 publications, 24 power-good falls) | `test-top_telem_irq_clear` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
