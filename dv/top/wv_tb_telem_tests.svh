@@ -632,13 +632,13 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       // Publications and power_good falls follow samples, so the two halves
       // start the stream on both parities of the grid.
       int published;
+      pin_watch_clear();
+      pin_watch = 1;
       if (source == SourceAvgReady) reg_write(AddrTelemCtrl, 32'd16);
       else begin
         reg_write(AddrPgDelay, 32'h1);
         reg_write(AddrPgWindow, 32'h000a_000a);
       end
-      pin_watch_clear();
-      pin_watch = 1;
       published = telem_events[0][0];
       for (int half = 0; half < 2; half++) begin
         // A publication comes with every sample only while the stream runs,
