@@ -157,7 +157,7 @@ customer's.
 | interrupt sets that land on the edge of a W1C clear, four sources | none lost | none lost (24 clamps, 16 transient events, 1300 publications) | `test-top_telem_irq_clear` |
 | power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 0 and 5 | one period plus 64 * PG_DELAY + 12 clocks | 0 and 215 clocks | `test-top_telem_power_good` |
 | the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1782 and 7898 clocks (unmet) | `test-top_telem_power_good` |
-| power_good fall after Vout leaves a 5 mV window by 2 mV, five cases | one period plus 12 clocks | 10 to 242 clocks, each within its bound | `test-top_telem_power_good` |
+| power_good fall after Vout leaves a 5 mV window by 2 mV, five cases | one period plus 12 clocks | 5 to 242 clocks, each within its bound | `test-top_telem_power_good` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
