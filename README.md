@@ -168,6 +168,15 @@ customer's.
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
 | deepest deviation after a 2 A to 22 A step at N = 1, P = 64, path off and on (20 mV threshold, 8-tick events) | (none stated) | 37.2 and 33.0 mV | `test-top_nlt_steps` |
 | grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | 7 to 17 ticks, none | `test-top_phase_restart_sweep` |
+| telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
+| VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
+| IOUT_AVG and POUT_AVG against the plant's mean current and power, same points | within 3% plus 0.25 A per phase | 6 to 19% low (unmet, the sense unit's total current) | `test-top_telem_accuracy` |
+| energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | 13% and 6% low (unmet, as above) | `test-top_telem_energy` |
+| VOUT_PEAK and VOUT_MIN through a 10 to 60 A step against the plant's highest and lowest Vout | at most 1 mV outside | 2.0 mV and 2.2 mV inside | `test-top_telem_extremes` |
+| interrupt sets that land on the edge of a W1C clear, four sources | none lost | none lost (24 clamps, 16 transient events, 1300 publications) | `test-top_telem_irq_clear` |
+| power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 0 and 5 | one period plus 64 * PG_DELAY + 12 clocks | 0 and 215 clocks | `test-top_telem_power_good` |
+| the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1782 and 7898 clocks (unmet) | `test-top_telem_power_good` |
+| power_good fall after Vout leaves a 5 mV window by 2 mV, five cases | one period plus 12 clocks | 5 to 242 clocks, each within its bound | `test-top_telem_power_good` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 114 and 254 mV, within 2 mV again after 4277 ticks at N = 4 and not within the 19200-tick record at N = 8 | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
