@@ -17,6 +17,7 @@ static double load;
 static double load_target;
 static double load_slope;  // amperes per tick while a ramp runs
 static double diode = 0.7;
+static int shorted[PHASES_MAX];
 
 static double current[PHASES_MAX];
 static double vcap;
@@ -73,8 +74,8 @@ static void advance(const int *mode, double dt) {
   int drive[PHASES_MAX];
 
   for (int n = 0; n < phases; n++) {
-    drive[n] = mode[n];
-    if (mode[n] == DRIVE_TRI)
+    drive[n] = shorted[n] ? DRIVE_HIGH : mode[n];
+    if (drive[n] == DRIVE_TRI)
       drive[n] = current[n] > 0.0 ? DRIVE_DIODE_LOW
                                   : (current[n] < 0.0 ? DRIVE_DIODE_HIGH : DRIVE_IDLE);
   }
@@ -125,6 +126,7 @@ void wvp_config(int count, double capacitance, double resistance, double input, 
     inductance[n] = 150e-9;
     dcr[n] = 0.5e-3;
     current[n] = 0.0;
+    shorted[n] = 0;
   }
   wvp_stats_clear();
 }
@@ -158,6 +160,10 @@ void wvp_ramp_load(double amps, double ticks) {
 double wvp_load(void) { return load; }
 
 void wvp_set_diode(double volts) { diode = volts; }
+
+void wvp_set_short(int phase, int on) {
+  if (phase >= 0 && phase < PHASES_MAX) shorted[phase] = on != 0;
+}
 
 void wvp_tick(const double *high_from, const double *high_to, const int *tri) {
   double points[2 * PHASES_MAX + 2];

@@ -12,6 +12,9 @@ void wvp_set_vin(double vin);
 void wvp_set_load(double amps);
 void wvp_ramp_load(double amps, double ticks);
 void wvp_set_diode(double volts);
+// A shorted high-side switch ties the phase's switch node to Vin whatever
+// its drive, until cleared.
+void wvp_set_short(int phase, int shorted);
 
 // One clock tick. Phase n is high over [high_from[n], high_to[n]) as fractions
 // of the tick and low elsewhere, or tri-stated elsewhere when tri[n] is set.

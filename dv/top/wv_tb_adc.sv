@@ -53,6 +53,9 @@ module wv_tb_adc
   real i_gain_error[NumPhases];  // per-phase gain of the current channel, 1.0 nominal
   real i_offset_error[NumPhases];  // per-phase offset in codes, added to i_offset_codes
   int temperature_code = 1100;
+  real i_extra_amps[NumPhases];  // sensed on top of the plant current, an overcurrent at the stage
+  bit s_hold = 1'b0;  // a due Vin strobe waits while this is set
+  int s_strobes;  // slow strobes given, Vin and temperature
 
   int requests;
   int faults_injected;
@@ -83,6 +86,7 @@ module wv_tb_adc
     requests = 0;
     faults_injected = 0;
     s_due_used = 0;
+    s_strobes = 0;
     for (int k = 0; k < Slots; k++) begin
       v_due_used[k] = 0;
       i_due_used[k] = 0;
@@ -90,6 +94,7 @@ module wv_tb_adc
     for (int n = 0; n < NumPhases; n++) begin
       i_gain_error[n]   = 1.0;
       i_offset_error[n] = 0.0;
+      i_extra_amps[n]   = 0.0;
     end
     vadc_strobe = 0;
     vadc_valid = 0;
@@ -188,7 +193,7 @@ module wv_tb_adc
     if (i_req_seen) begin
       real amps;
       int  slot;
-      amps = phase_current[i_req_phase_seen];
+      amps = phase_current[i_req_phase_seen] + i_extra_amps[i_req_phase_seen];
       code = int'($floor(i_code_exact(i_req_phase_seen, amps) + 0.5));
       if (code < 0) code = 0;
       if (code > 1023) code = 1023;
@@ -250,8 +255,9 @@ module wv_tb_adc
     end
     sadc_strobe <= 0;
     sadc_valid  <= 0;
-    if (s_due_used && s_due == now_tick) begin
+    if (s_due_used && s_due <= now_tick && !(s_hold && !s_due_channel)) begin
       s_due_used = 0;
+      s_strobes++;
       sadc_strobe <= 1;
       sadc_valid <= 1;
       sadc_channel <= s_due_channel;

@@ -27,6 +27,10 @@ module wv_tb_power
     input real dcr
   );
   import "DPI-C" function void wvp_set_vin(input real vin);
+  import "DPI-C" function void wvp_set_short(
+    input int phase,
+    input int shorted
+  );
   import "DPI-C" function void wvp_set_load(input real amps);
   import "DPI-C" function void wvp_ramp_load(
     input real amps,
