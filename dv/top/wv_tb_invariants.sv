@@ -8,6 +8,7 @@ module wv_tb_invariants
     input logic     [NumPhases-1:0] pwm,
     input logic     [NumPhases-1:0] pwm_oe,
     input logic     [NumPhases-1:0] stage_en,
+    input logic                     fault,
     input logic                     tb_sub_start,
     input phase_t                   tb_subcycle,
     input ctok_t                    comb_dist_ctok,
@@ -406,6 +407,108 @@ module wv_tb_invariants
       end
       subcycle_now = subcycles.pop_front();
       subcycle_now_valid = 1;
+    end
+  end
+
+  // PROTECTION
+  // The bench raises block_expected from its own stimulus, once a latched
+  // fault or UVLO must be in force by the latencies of the protection
+  // notes, and low_expected or tri_expected once the outputs must have
+  // reached their safe state. stop_edge is the clock by which a stop must
+  // act, and every pulse then high must end by its minimum on time or by
+  // stop_latency clocks after that, whichever is later. These checks run in
+  // every test and whatever the enable above.
+  bit block_expected;
+  bit low_expected;
+  bit tri_expected;
+  longint stop_edge = -1;
+  int stop_latency = 4;
+  int min_on = 3;
+  int prot_checks;
+  int prot_errors;  // counted by every test at its end
+  int prot_cuts;  // pulses that were high at a stop and ended in time
+  int prot_new_rises;  // on edges after a stop, while fault is high
+
+  longint prot_edge;
+  longint prot_rise[NumPhases];
+  bit prot_high[NumPhases];
+  bit prot_cut_pending[NumPhases];
+
+  initial begin
+    prot_edge = 0;
+    prot_checks = 0;
+    prot_errors = 0;
+    prot_cuts = 0;
+    prot_new_rises = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      prot_rise[n] = -1;
+      prot_high[n] = 0;
+      prot_cut_pending[n] = 0;
+    end
+  end
+
+  function automatic void prot_fail(input string what);
+    prot_errors++;
+    if (prot_errors <= ReportLimit) $display("ERROR %0t invariants: %s", $time, what);
+  endfunction
+
+  function automatic bit driven_high(input int n);
+    return pwm_oe[n] === 1'b1 && stage_en[n] === 1'b1 && pwm[n] === 1'b1;
+  endfunction
+
+  // Launch edges at the pins, both clock edges, because an off edge may
+  // launch on the falling one
+  always @(clk) begin
+    if (clk === 1'b1) prot_edge++;
+    for (int n = 0; n < NumPhases; n++) begin
+      bit high;
+      high = driven_high(n);
+      if (high && !prot_high[n]) begin
+        prot_rise[n] = prot_edge;
+        if (block_expected) begin
+          prot_checks++;
+          prot_fail($sformatf("phase %0d turned on with a latched fault or UVLO in force", n));
+        end
+        if (fault === 1'b1 && core_rst_n === 1'b1) begin
+          prot_new_rises++;
+          prot_checks++;
+          prot_fail($sformatf("phase %0d turned on while fault is high", n));
+        end
+      end
+      if (!high && prot_high[n] && prot_cut_pending[n]) begin
+        prot_cut_pending[n] = 0;
+        prot_cuts++;
+      end
+      prot_high[n] = high;
+    end
+  end
+
+  always @(posedge clk) begin
+    longint deadline;
+    if (stop_edge >= 0 && prot_edge == stop_edge) begin
+      for (int n = 0; n < NumPhases; n++) prot_cut_pending[n] = prot_high[n];
+    end
+    for (int n = 0; n < NumPhases; n++) begin
+      if (prot_cut_pending[n] && prot_high[n]) begin
+        deadline = prot_rise[n] + longint'(min_on);
+        if (deadline < stop_edge + longint'(stop_latency)) deadline = stop_edge + longint'(stop_latency);
+        // one clock of launch and a falling-edge off of the last tick
+        if (prot_edge > deadline + 1) begin
+          prot_checks++;
+          prot_cut_pending[n] = 0;
+          prot_fail($sformatf("phase %0d still high %0d clocks after a stop, on edge %0d clocks before it",
+                         n, prot_edge - stop_edge, stop_edge - prot_rise[n]));
+        end
+      end
+      if (core_rst_n === 1'b1 && (low_expected || tri_expected)) begin
+        prot_checks++;
+        if (low_expected && !(pwm_oe[n] === 1'b1 && stage_en[n] === 1'b1 && pwm[n] === 1'b0))
+          prot_fail($sformatf("phase %0d not driven low after OVP: pwm %b oe %b en %b", n, pwm[n],
+                         pwm_oe[n], stage_en[n]));
+        if (!low_expected && tri_expected && pwm_oe[n] !== 1'b0)
+          prot_fail($sformatf("phase %0d not tri-stated after a fault: pwm %b oe %b en %b", n, pwm[n],
+                         pwm_oe[n], stage_en[n]));
+      end
     end
   end
 
