@@ -254,6 +254,7 @@ module tb_top;
       .pwm              (pwm),
       .pwm_oe           (pwm_oe),
       .stage_en         (stage_en),
+      .fault            (fault),
       .tb_sub_start     (dut.tb_sub_start),
       .tb_subcycle      (dut.tb_subcycle),
       .comb_dist_ctok   (dut.comb_dist_ctok),
@@ -2063,20 +2064,24 @@ module tb_top;
 `include "wv_tb_bal_tests.svh"
 `include "wv_tb_nlt_tests.svh"
 `include "wv_tb_phase_tests.svh"
+`ifdef TOP_GROUP_PROT
+  `include "wv_tb_prot_tests.svh"
+`endif
 
   task automatic finish_test();
     int total_errors;
-    total_errors = errors + sb.errors + power.errors + apb.errors;
+    total_errors = errors + sb.errors + power.errors + apb.errors + inv.prot_errors;
     $display("INFO checks: test %0d scoreboard %0d pins %0d, tokens %0d, measures %0d", checks,
              sb.checks, power.checks, sb.tokens, measures);
     if (total_errors != 0)
       $display(
-          "RESULT FAIL %0d errors (test %0d, scoreboard %0d, pins %0d, apb %0d)",
+          "RESULT FAIL %0d errors (test %0d, scoreboard %0d, pins %0d, apb %0d, protection %0d)",
           total_errors,
           errors,
           sb.errors,
           power.errors,
-          apb.errors
+          apb.errors,
+          inv.prot_errors
       );
     else if (checks == 0 || sb.checks == 0) $display("RESULT FAIL no checks ran");
     else $display("RESULT PASS");
@@ -2766,6 +2771,9 @@ module tb_top;
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;
+`ifdef TOP_GROUP_PROT
+    if (prot_is_test(test_name)) found = 1;
+`endif
     if (!found) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();

@@ -214,3 +214,18 @@ test-top_phase_light_current: $(BUILD)/top_phase/tb
 
 test-top_phase_prebias: $(BUILD)/top_phase/tb
 	$(call TOP_RUN,top_phase_prebias,1800,90,phase)
+
+# PROTECTION
+TOP_DEPS += dv/model/wv_model_prot.c
+TOP_C += dv/model/wv_model_prot.c
+
+$(BUILD)/top_prot/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,prot,TOP_GROUP_PROT)
+
+TOP_PROT_SEEDS := top_prot_regs:101 top_prot_actions:102 top_prot_oc_positions:103 \
+                  top_prot_change:104 top_prot_hiccup:105 top_prot_ovp_priority:106 \
+                  top_prot_uvlo_cut:107 top_prot_reset:108 top_prot_log:109 top_prot_warning:110
+TOP_PROT_TESTS := $(foreach t,$(TOP_PROT_SEEDS),$(word 1,$(subst :, ,$(t))))
+TESTS += $(addprefix test-,$(TOP_PROT_TESTS))
+$(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(BUILD)/top_prot/tb
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))),prot)

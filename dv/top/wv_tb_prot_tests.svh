@@ -1,0 +1,1211 @@
+// REFERENCE MODEL OF THE PROTECTION SEQUENCE
+import "DPI-C" function void wvm_prot_reset();
+import "DPI-C" function void wvm_prot_config(
+  input int enable,
+  input int action,
+  input int hiccup_wait,
+  input int retry,
+  input int deglitch
+);
+import "DPI-C" function int wvm_prot_ovp(
+  input int volt,
+  input int reference_code,
+  input int level
+);
+import "DPI-C" function int wvm_prot_uvp(
+  input int volt,
+  input int reference_code,
+  input int level
+);
+import "DPI-C" function int wvm_prot_otp(
+  input int present,
+  input int temp,
+  input int fault_level,
+  input int release_level
+);
+import "DPI-C" function int wvm_prot_uvlo(
+  input int present,
+  input int vin,
+  input int fall_level,
+  input int rise_level
+);
+import "DPI-C" function int wvm_prot_clock(
+  input int pins_low,
+  input int conditions,
+  input int phase_oc,
+  input int limit,
+  input int values[12],
+  input int any_high,
+  input int unsigned stamp,
+  input int good,
+  input int clear,
+  input int enable_low,
+  input int log_clear
+);
+import "DPI-C" function int wvm_prot_reasons();
+import "DPI-C" function int wvm_prot_retries();
+import "DPI-C" function int wvm_prot_ovp_low();
+import "DPI-C" function int wvm_prot_first();
+import "DPI-C" function int wvm_prot_events();
+import "DPI-C" function int wvm_prot_limit_hits();
+import "DPI-C" function int wvm_prot_restarts();
+import "DPI-C" function int wvm_prot_log_count();
+import "DPI-C" function int wvm_prot_log_overflow();
+import "DPI-C" function int wvm_prot_log_entry(
+  input int index,
+  output int kind,
+  output int phase,
+  output int value,
+  output int unsigned stamp
+);
+
+// PROTECTION AND LOG WINDOWS
+localparam logic [11:0] AddrProtEnable = 12'h800;
+localparam logic [11:0] AddrProtAction = 12'h804;
+localparam logic [11:0] AddrProtHiccup = 12'h808;
+localparam logic [11:0] AddrProtVolt = 12'h80c;
+localparam logic [11:0] AddrProtVoltWarn = 12'h810;
+localparam logic [11:0] AddrProtOcPhase = 12'h814;
+localparam logic [11:0] AddrProtOcTotal = 12'h818;
+localparam logic [11:0] AddrProtOcTotalWarn = 12'h81c;
+localparam logic [11:0] AddrProtOcCount = 12'h820;
+localparam logic [11:0] AddrProtTemp = 12'h824;
+localparam logic [11:0] AddrProtTempWarn = 12'h828;
+localparam logic [11:0] AddrProtUvlo = 12'h82c;
+localparam logic [11:0] AddrProtStage = 12'h830;
+localparam logic [11:0] AddrProtClear = 12'h834;
+localparam logic [11:0] AddrProtStatus = 12'h840;
+localparam logic [11:0] AddrProtActive = 12'h844;
+localparam logic [11:0] AddrProtWarning = 12'h848;
+localparam logic [11:0] AddrProtAlert = 12'h84c;
+localparam logic [11:0] AddrProtStagePins = 12'h850;
+localparam logic [11:0] AddrLogEntry = 12'h900;
+localparam logic [11:0] AddrLogStatus = 12'h980;
+localparam logic [11:0] AddrLogClear = 12'h984;
+localparam logic [11:0] AddrTimestamp = 12'h988;
+
+localparam int KindPhaseOc = 0;
+localparam int KindTotalOc = 1;
+localparam int KindOvp = 2;
+localparam int KindUvp = 3;
+localparam int KindOtp = 4;
+localparam int KindUvlo = 5;
+localparam int KindStage = 6;
+localparam int KindSense = 7;
+localparam int ActShutdownCode = 1;
+localparam int ActHiccupCode = 2;
+localparam int ActLatchCode = 3;
+localparam int StateRun = 0;
+localparam int StateStop = 1;
+localparam int StateWait = 2;
+localparam int StateHold = 3;
+localparam real ProtCodesPerAmp = 128.0;  // trimmed current, 1/16 I-ADC LSB per ampere
+
+function automatic bit prot_is_test(input string name);
+  string names[10];
+  names = '{
+      "top_prot_regs",
+      "top_prot_actions",
+      "top_prot_oc_positions",
+      "top_prot_change",
+      "top_prot_hiccup",
+      "top_prot_ovp_priority",
+      "top_prot_uvlo_cut",
+      "top_prot_reset",
+      "top_prot_log",
+      "top_prot_warning"
+  };
+  foreach (names[k]) if (names[k] == name) return 1;
+  return 0;
+endfunction
+
+// REGISTER SHADOW
+// The monitor follows every completed write on the bus, so the model sees
+// exactly the levels, actions and requests that the block took.
+logic [31:0] pr_enable;
+logic [31:0] pr_action;
+logic [31:0] pr_hiccup;
+logic [31:0] pr_volt;
+logic [31:0] pr_oc_phase;
+logic [31:0] pr_oc_total;
+logic [31:0] pr_temp;
+logic [31:0] pr_uvlo;
+logic [31:0] pr_stage;
+bit pr_ctrl_enable;
+
+function automatic void prot_shadow_reset();
+  pr_enable = 32'h044;
+  pr_action = 32'h3030;
+  pr_hiccup = 32'h0003_00fa;
+  pr_volt = 32'h0190_0280;
+  pr_oc_phase = 32'h7fff_7fff;
+  pr_oc_total = 32'h3ffff;
+  pr_temp = 32'h0f00_0fff;
+  pr_uvlo = 32'h084d_08ca;
+  pr_stage = 32'h4;
+  pr_ctrl_enable = 0;
+endfunction
+
+function automatic logic [31:0] strobed(input logic [31:0] old, input logic [31:0] data,
+                                        input logic [3:0] strobe);
+  logic [31:0] value;
+  for (int b = 0; b < 4; b++) value[8*b+:8] = strobe[b] ? data[8*b+:8] : old[8*b+:8];
+  return value;
+endfunction
+
+// MONITOR
+// The model takes every clock with the conditions as the protection note
+// defines them at the unit's inputs. The fault pin must follow the model's
+// state, and the pin invariants get the block, low and tri-state windows
+// from it.
+bit prot_model_on = 1;
+int prot_state;  // model state in the present clock
+int prot_state_last;
+int prot_fault_mismatch;  // clocks in a row the fault pin disagrees
+int prot_fault_errors;
+int prot_fault_checks;
+int prot_alert_errors;
+int prot_stop_entries;
+int prot_run_returns;
+int prot_safe_clocks;  // clocks in Wait or Hold
+int prot_low_gone;  // clocks since the model dropped the low request
+longint prot_stop_cycle;  // cycle of the latest entry to Stop
+longint prot_run_cycle;  // cycle of the latest return to Run
+int unsigned prot_stamp;
+int unsigned prot_stamp_reads[2];  // monitor count in the setup phases of TIMESTAMP reads
+bit prot_ovp_held;
+bit prot_uvp_held;
+bit prot_otp_level;
+bit prot_uvlo_level;
+int prot_volt_last;
+
+// expected results of log-window reads, taken in their setup phase
+logic [31:0] prot_read_expected;
+bit prot_read_pending;
+bit prot_read_checked;
+int prot_log_reads;
+int prot_log_read_errors;
+
+function automatic logic [31:0] prot_log_word(input logic [11:0] address);
+  int index;
+  int kind;
+  int phase;
+  int value;
+  int unsigned stamp;
+  if (address == AddrLogStatus)
+    return {23'h0, 1'(wvm_prot_log_overflow()), 3'h0, 5'(wvm_prot_log_count())};
+  if (address >= AddrLogEntry && address < AddrLogEntry + 12'h80) begin
+    index = int'(address - AddrLogEntry) / 8;
+    if (wvm_prot_log_entry(index, kind, phase, value, stamp) == 0) return 32'h0;
+    if (address[2]) return stamp;
+    return {16'(value), 8'h0, 1'b1, 3'(phase), 4'(kind)};
+  end
+  return 32'hx;
+endfunction
+
+always @(posedge clk) begin
+  int conditions;
+  int phase_oc;
+  int values[12];
+  int any_high;
+  int clear;
+  int log_clear;
+  int level;
+  bit switching;
+  if (dut.core_rst_n !== 1'b1) begin
+    wvm_prot_reset();
+    prot_shadow_reset();
+    prot_stamp = 0;
+    prot_ovp_held = 0;
+    prot_uvp_held = 0;
+    prot_otp_level = 0;
+    prot_uvlo_level = 0;
+    prot_volt_last = 0;
+    prot_state = StateRun;
+    prot_state_last = StateRun;
+    prot_fault_mismatch = 0;
+    prot_read_pending = 0;
+    prot_low_gone = 1000;
+    inv.block_expected = 0;
+    inv.low_expected = 0;
+    inv.tri_expected = 0;
+  end else if (prot_model_on) begin
+    wvm_prot_config(int'(pr_enable), int'(pr_action), int'(pr_hiccup[15:0]),
+                    int'(pr_hiccup[19:16]), int'(pr_stage[7:0]));
+    clear = 0;
+    log_clear = 0;
+
+    // requests that take effect on this edge
+    if (psel && penable && pwrite && pready === 1'b1 && pslverr !== 1'b1) begin
+      case (paddr & 12'hffc)
+        AddrProtEnable: pr_enable = strobed(pr_enable, pwdata, pstrb) & 32'h7ff;
+        AddrProtAction: pr_action = strobed(pr_action, pwdata, pstrb) & 32'h3ff3ff;
+        AddrProtHiccup: pr_hiccup = strobed(pr_hiccup, pwdata, pstrb) & 32'hfffff;
+        AddrProtVolt: pr_volt = strobed(pr_volt, pwdata, pstrb) & 32'h0fff_0fff;
+        AddrProtOcPhase: pr_oc_phase = strobed(pr_oc_phase, pwdata, pstrb) & 32'h7fff_7fff;
+        AddrProtOcTotal: pr_oc_total = strobed(pr_oc_total, pwdata, pstrb) & 32'h3ffff;
+        AddrProtTemp: pr_temp = strobed(pr_temp, pwdata, pstrb) & 32'h0fff_0fff;
+        AddrProtUvlo: pr_uvlo = strobed(pr_uvlo, pwdata, pstrb) & 32'h0fff_0fff;
+        AddrProtStage: pr_stage = strobed(pr_stage, pwdata, pstrb) & 32'hff;
+        AddrProtClear: clear = int'(pstrb[0] && pwdata[0]);
+        AddrLogClear: log_clear = int'(pstrb[0] && pwdata[0]);
+        AddrCtrl: if (pstrb[0]) pr_ctrl_enable = pwdata[0];
+        default: ;
+      endcase
+    end
+
+    // log reads, checked against the model as it was in the setup phase
+    if (prot_read_pending && psel && penable && pready === 1'b1) begin
+      prot_log_reads++;
+      if (pslverr === 1'b1 || prdata !== prot_read_expected) begin
+        prot_log_read_errors++;
+        fail($sformatf("read of 0x%03h gives 0x%08h, model 0x%08h (pslverr %0d)", paddr, prdata,
+                       prot_read_expected, pslverr));
+      end
+      prot_read_pending = 0;
+    end
+    if (psel && !penable && !pwrite && paddr == AddrTimestamp) begin
+      prot_stamp_reads[1] = prot_stamp_reads[0];
+      prot_stamp_reads[0] = prot_stamp;
+    end
+    if (psel && !penable && !pwrite && paddr >= AddrLogEntry && paddr <= AddrLogStatus) begin
+      prot_read_expected = prot_log_word(paddr & 12'hffc);
+      prot_read_pending = 1;
+    end
+
+    // conditions of the clock that ends here
+    switching = dut.ref_switching === 1'b1;
+    if (dut.sense_comp_vtok.valid && dut.sense_comp_vtok.tag.sample_ok) begin
+      prot_volt_last = int'(dut.sense_comp_vtok.volt);
+      prot_ovp_held = wvm_prot_ovp(prot_volt_last, int'(dut.ref_comp_reference),
+                                   int'(pr_volt[11:0])) != 0;
+      prot_uvp_held = wvm_prot_uvp(prot_volt_last, int'(dut.ref_comp_reference),
+                                   int'(pr_volt[27:16])) != 0;
+    end
+    if (!switching) begin
+      prot_ovp_held = 0;
+      prot_uvp_held = 0;
+    end
+    if (dut.ref_soft_start === 1'b1 || dut.ref_prot_ramp_down === 1'b1) prot_uvp_held = 0;
+    prot_otp_level = wvm_prot_otp(int'(prot_otp_level), int'(dut.sense_temp), int'(pr_temp[11:0]),
+                                  int'(pr_temp[27:16])) != 0;
+    prot_uvlo_level = wvm_prot_uvlo(int'(prot_uvlo_level), int'(dut.sense_vin),
+                                    int'(pr_uvlo[27:16]), int'(pr_uvlo[11:0])) != 0;
+    phase_oc = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      values[n] = int'(dut.sense_phase_current[n]);
+      if (switching && n < int'(dut.tb_count) && values[n] > int'(pr_oc_phase[14:0]))
+        phase_oc |= 1 << n;
+    end
+    values[8] = int'(dut.sense_total_current);
+    values[9] = prot_volt_last;
+    values[10] = int'(dut.sense_temp);
+    values[11] = int'(dut.sense_vin);
+    conditions = 0;
+    if (switching && values[8] > int'(pr_oc_total[17:0])) conditions |= 1 << KindTotalOc;
+    if (prot_ovp_held) conditions |= 1 << KindOvp;
+    if (prot_uvp_held) conditions |= 1 << KindUvp;
+    if (prot_otp_level) conditions |= 1 << KindOtp;
+    if (prot_uvlo_level) conditions |= 1 << KindUvlo;
+    if (dut.status.sense_fault === 1'b1) conditions |= 1 << KindSense;
+    if (dut.status.residue_error === 1'b1) conditions |= 1 << 8;
+    any_high = 0;
+    for (int n = 0; n < NumPhases; n++) if (pwm[n] === 1'b1 && pwm_oe[n] === 1'b1) any_high = 1;
+
+    // the fault pin shows the state of the clock that ends here
+    prot_fault_checks++;
+    if ((fault === 1'b1) != (prot_state != StateRun)) begin
+      prot_fault_mismatch++;
+      if (prot_fault_mismatch == 3) begin
+        prot_fault_errors++;
+        fail($sformatf("fault pin %b for three clocks while the model is in state %0d", fault,
+                       prot_state));
+      end
+    end else begin
+      prot_fault_mismatch = 0;
+    end
+
+    prot_state_last = prot_state;
+    prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc, 0, values, any_high,
+                                prot_stamp, int'(power_good === 1'b1), clear,
+                                int'(!pr_ctrl_enable), log_clear);
+    prot_stamp++;
+    if (prot_state == StateStop && prot_state_last == StateRun) begin
+      prot_stop_entries++;
+      prot_stop_cycle = cycles;
+      inv.stop_edge = inv.prot_edge;
+      inv.min_on = power.min_on;
+    end
+    if (prot_state == StateRun && prot_state_last != StateRun) begin
+      prot_run_returns++;
+      prot_run_cycle = cycles;
+    end
+    if (prot_state == StateWait || prot_state == StateHold) prot_safe_clocks++;
+    else prot_safe_clocks = 0;
+
+    // Every phase is off once Wait or Hold is entered, and tri-stated after
+    // its minimum off time, so the tri-state check starts a few clocks in.
+    inv.block_expected = prot_state_last == StateWait || prot_state_last == StateHold;
+    inv.low_expected = inv.block_expected && wvm_prot_ovp_low() != 0 && prot_safe_clocks > 2;
+    if (wvm_prot_ovp_low() != 0) prot_low_gone = 0;
+    else if (prot_low_gone < 1000) prot_low_gone++;
+    inv.tri_expected = inv.block_expected && prot_safe_clocks > 2 + int'(staged.min_off) &&
+        prot_low_gone > 4;
+  end
+end
+
+// STIMULUS
+task automatic prot_set_vin(input real volts);
+  vin_volts = volts;
+  power.wvp_set_vin(volts);
+endtask
+
+// A stage-fault pin changes between clock edges, because it is asynchronous.
+task automatic prot_pin(input int phase, input bit low);
+  @(posedge clk);
+  #(4000);
+  stage_fault_n[phase] = !low;
+endtask
+
+// Every protection source off but the two of reset, with the hiccup wait
+// short enough for the tests
+task automatic prot_setup(input int enable, input int action, input int wait_units,
+                          input int retry);
+  reg_write(AddrProtEnable, 32'(enable));
+  reg_write(AddrProtAction, 32'(action));
+  reg_write(AddrProtHiccup, {12'h0, 4'(retry), 16'(wait_units)});
+endtask
+
+function automatic int action_word(input int kind, input int action);
+  return 32'h3030 & ~(3 << (2 * kind)) | (action << (2 * kind));
+endfunction
+
+task automatic prot_wait_state(input int state, input int limit, input string what);
+  int waited;
+  waited = 0;
+  while (prot_state != state && waited < limit) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(prot_state == state, $sformatf("%s: model state %0d, not %0d after %0d clocks", what,
+                                             prot_state, state, limit));
+endtask
+
+task automatic prot_wait_fault(input int limit, input string what);
+  int waited;
+  waited = 0;
+  while (fault !== 1'b1 && waited < limit) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(fault === 1'b1, $sformatf("%s: no fault within %0d clocks", what, limit));
+endtask
+
+// PROT_STATUS and the log against the model
+task automatic prot_compare_status(input string where);
+  logic [31:0] value;
+  int expected_state;
+  int reasons;
+  ticks(4);
+  reg_read(AddrProtStatus, value);
+  expected_state = prot_state;
+  reasons = wvm_prot_reasons();
+  checks++;
+  if (int'(value[1:0]) != expected_state || value[5] != reasons[0] || value[6] != reasons[1] ||
+      value[7] != reasons[2] || int'(value[11:8]) != wvm_prot_retries() ||
+      value[2] != (wvm_prot_ovp_low() != 0))
+    fail($sformatf("%s: PROT_STATUS 0x%08h, model state %0d reasons %0b retries %0d ovp_low %0d",
+                   where, value, expected_state, reasons, wvm_prot_retries(), wvm_prot_ovp_low()));
+  if (expected_state != StateRun) begin
+    checks++;
+    if (int'(value[22:16]) != (wvm_prot_first() & 8'h7f))
+      fail($sformatf("%s: first fault kind %0d phase %0d, model 0x%02h", where, value[19:16],
+                     value[22:20], wvm_prot_first()));
+  end
+endtask
+
+// Every held entry and the status word, read through the log monitor
+task automatic prot_read_log();
+  logic [31:0] value;
+  int count;
+  reg_read(AddrLogStatus, value);
+  count = int'(value[4:0]);
+  for (int i = 0; i <= count && i < 16; i++) begin
+    reg_read(AddrLogEntry + 12'(8 * i), value);
+    reg_read(AddrLogEntry + 12'(8 * i + 4), value);
+  end
+endtask
+
+task automatic prot_clear();
+  reg_write(AddrProtClear, 32'h1);
+endtask
+
+// Start with the rail up, the model following from the reset
+task automatic prot_start(input int count, input int period);
+  start_case(count, period, 12.0, 25600, 0);
+  inv.min_on = int'(staged.min_on);
+endtask
+
+task automatic prot_expect_restart(input int limit, input string what);
+  int waited;
+  waited = 0;
+  while (power_good !== 1'b1 && waited < limit) begin
+    ticks(16);
+    waited += 16;
+  end
+  expect_true(power_good === 1'b1, $sformatf("%s: no power good %0d clocks after the release", what,
+                                             waited));
+endtask
+
+// Summary of the monitor, at the end of every protection test
+task automatic prot_summary();
+  $display("INFO protection: %0d stops, %0d returns to Run, %0d model events, %0d log reads, %0d pin cuts, %0d pin checks",
+           prot_stop_entries, prot_run_returns, wvm_prot_events(), prot_log_reads, inv.prot_cuts,
+           inv.prot_checks);
+  expect_true(prot_fault_checks > 0, "fault pin never compared");
+endtask
+
+// SOURCES
+// Each source is raised by the plant, the ADCs or the pins, and removed
+// again, so the restart after the release runs on a healthy regulator.
+task automatic prot_raise(input int kind, input bit on);
+  case (kind)
+    KindPhaseOc: adc.i_extra_amps[1] = on ? 40.0 : 0.0;
+    KindTotalOc: begin
+      adc.i_extra_amps[0] = on ? 25.0 : 0.0;
+      adc.i_extra_amps[1] = on ? 25.0 : 0.0;
+    end
+    KindOvp: power.wvp_set_short(0, int'(on));
+    KindUvp: power.wvp_set_load(on ? 200.0 : 4.0);
+    KindOtp: adc.temperature_code = on ? 3000 : 1100;
+    KindUvlo: prot_set_vin(on ? 8.0 : 12.0);
+    KindStage: stage_fault_n[3] = !on;
+    KindSense: begin
+      if (on) begin
+        repeat (int'(staged.v_miss_limit) + 2) begin
+          adc.fault_next = FaultMissing;
+          @(posedge vadc_req);
+          ticks(2);
+        end
+      end
+    end
+    default: fail($sformatf("no stimulus for kind %0d", kind));
+  endcase
+endtask
+
+// Levels that the sources above cross and a healthy regulator never does
+task automatic prot_levels();
+  reg_write(AddrProtVolt, {4'h0, 12'd60, 4'h0, 12'd100});  // UVP 30 mV, OVP 50 mV
+  reg_write(AddrProtOcPhase, {1'b0, 15'h7fff, 1'b0, 15'(int'(30.0 * ProtCodesPerAmp))});
+  reg_write(AddrProtOcTotal, 32'(int'(40.0 * ProtCodesPerAmp)));
+  reg_write(AddrProtTemp, {4'h0, 12'd1500, 4'h0, 12'd2000});
+  reg_write(AddrProtUvlo, {4'h0, 12'd2125, 4'h0, 12'd2250});
+  reg_write(AddrSlowAvg, 32'h2);
+  staged.slow_avg_log2 = 4'd2;
+endtask
+
+// TESTS
+
+// Every protection and log register at reset, then each writable field
+// read back and each read-only one refused
+task automatic prot_test_regs();
+  reg_entry_t entries[$];
+  logic [31:0] value;
+  logic [31:0] pattern;
+  logic [31:0] first_stamp;
+  bit error;
+  logic [11:0] unmapped[$];
+  setup_plant(12.0, 0.8);
+  reset_block();
+  entries.push_back('{AddrProtEnable, 32'h044, 32'h7ff, 0});
+  entries.push_back('{AddrProtAction, 32'h3030, 32'h3ff3ff, 0});
+  entries.push_back('{AddrProtHiccup, 32'h0003_00fa, 32'hfffff, 0});
+  entries.push_back('{AddrProtVolt, 32'h0190_0280, 32'h0fff_0fff, 0});
+  entries.push_back('{AddrProtVoltWarn, 32'h012c_01e0, 32'h0fff_0fff, 0});
+  entries.push_back('{AddrProtOcPhase, 32'h7fff_7fff, 32'h7fff_7fff, 0});
+  entries.push_back('{AddrProtOcTotal, 32'h3ffff, 32'h3ffff, 0});
+  entries.push_back('{AddrProtOcTotalWarn, 32'h3ffff, 32'h3ffff, 0});
+  entries.push_back('{AddrProtOcCount, 32'h4, 32'hf, 0});
+  entries.push_back('{AddrProtTemp, 32'h0f00_0fff, 32'h0fff_0fff, 0});
+  entries.push_back('{AddrProtTempWarn, 32'hfff, 32'hfff, 0});
+  entries.push_back('{AddrProtUvlo, 32'h084d_08ca, 32'h0fff_0fff, 0});
+  entries.push_back('{AddrProtStage, 32'h4, 32'hff, 0});
+  entries.push_back('{AddrProtClear, 32'h0, 32'h0, 0});
+  entries.push_back('{AddrProtStatus, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrProtActive, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrProtWarning, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrProtAlert, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrProtStagePins, 32'h0, 32'h0, 1});
+  for (int i = 0; i < 16; i++) begin
+    entries.push_back('{AddrLogEntry + 12'(8 * i), 32'h0, 32'h0, 1});
+    entries.push_back('{AddrLogEntry + 12'(8 * i + 4), 32'h0, 32'h0, 1});
+  end
+  entries.push_back('{AddrLogStatus, 32'h0, 32'h0, 1});
+  entries.push_back('{AddrLogClear, 32'h0, 32'h0, 0});
+
+  foreach (entries[k]) begin
+    apb.read(entries[k].address, value, error);
+    checks++;
+    if (error || value != entries[k].reset)
+      fail($sformatf("reset value of 0x%03h reads 0x%08h (err %0d), expected 0x%08h",
+                     entries[k].address, value, error, entries[k].reset));
+  end
+
+  // TIMESTAMP counts clocks, as the monitor does from the core reset
+  apb.read(AddrTimestamp, first_stamp, error);
+  apb.read(AddrTimestamp, value, error);
+  checks++;
+  if (error || value - first_stamp != 32'(prot_stamp_reads[0] - prot_stamp_reads[1]))
+    fail($sformatf("TIMESTAMP reads %0d then %0d, %0d clocks apart", first_stamp, value,
+                   prot_stamp_reads[0] - prot_stamp_reads[1]));
+  $display("INFO TIMESTAMP read %0d in the clock the monitor counts as %0d", first_stamp,
+           prot_stamp_reads[1]);
+  apb.write(AddrTimestamp, 32'h0, error);
+  expect_true(error, "write to TIMESTAMP completed");
+
+  foreach (entries[k]) begin
+    if (entries[k].read_only) begin
+      apb.write(entries[k].address, 32'hffff_ffff, error);
+      checks++;
+      if (!error) fail($sformatf("write to read-only 0x%03h completed", entries[k].address));
+    end else if (entries[k].writable != 0) begin
+      // the sources stay off while the levels take random values
+      pattern = $urandom & entries[k].writable;
+      if (entries[k].address == AddrProtEnable) pattern = 32'h0;
+      apb.write(entries[k].address, pattern, error);
+      apb.read(entries[k].address, value, error);
+      checks++;
+      if (error || value != pattern)
+        fail($sformatf("0x%03h reads 0x%08h after writing 0x%08h", entries[k].address, value,
+                       pattern));
+      apb.write(entries[k].address, 32'hffff_ffff, error);
+      apb.read(entries[k].address, value, error);
+      checks++;
+      if (error || value != entries[k].writable)
+        fail($sformatf("0x%03h reads 0x%08h after writing ones, fields 0x%08h", entries[k].address,
+                       value, entries[k].writable));
+      apb.write(entries[k].address, entries[k].reset, error);
+    end else begin
+      apb.write(entries[k].address, 32'h0000_0007, error);
+      apb.read(entries[k].address, value, error);
+      checks++;
+      if (error || value != 0)
+        fail($sformatf("W1S register 0x%03h reads 0x%08h (err %0d)", entries[k].address, value,
+                       error));
+    end
+  end
+  expect_true(fault === 1'b0 && alert_n === 1'b1, "fault or alert after the register walk");
+
+  unmapped = '{12'h838, 12'h83c, 12'h854, 12'h8fc, 12'h98c, 12'h9fc};
+  foreach (unmapped[k]) begin
+    apb.read(unmapped[k], value, error);
+    checks++;
+    if (!error || value != 0)
+      fail($sformatf("read of unmapped 0x%03h: err %0d data 0x%08h", unmapped[k], error, value));
+    apb.write(unmapped[k], 32'hffff_ffff, error);
+    checks++;
+    if (!error) fail($sformatf("write to unmapped 0x%03h completed", unmapped[k]));
+  end
+
+  // A stage-fault pin at reset: deglitch 4 and Latch, so fault rises with
+  // the regulator stopped, and clears through PROT_CLEAR once the pin is high
+  prot_pin(5, 1);
+  prot_wait_fault(40, "stage pin at reset settings");
+  reg_read(AddrProtStagePins, value);
+  expect_true(value == 32'h20, $sformatf("PROT_STAGE_PINS reads 0x%02h", value));
+  prot_compare_status("stage pin at reset settings");
+  prot_pin(5, 0);
+  ticks(10);
+  prot_clear();
+  ticks(10);
+  expect_true(fault === 1'b0, "fault still high after the clear");
+  reg_read(AddrProtAlert, value);
+  expect_true(value == 32'h1 && alert_n === 1'b0, "PROT_ALERT not set by the fault");
+  reg_write(AddrProtClear, 32'h2);
+  ticks(2);
+  expect_true(alert_n === 1'b1, "alert_n still low after PROT_CLEAR.ALERT");
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[16] && value[18], $sformatf("IRQ_STATUS 0x%08h after a latched stage fault",
+                                                value));
+  prot_read_log();
+  prot_summary();
+endtask
+
+// One source with one action: the fault, the held state, the release and
+// the restart
+task automatic prot_action_case(input int kind, input int action);
+  string where;
+  int wait_units;
+  where = $sformatf("kind %0d action %0d", kind, action);
+  wait_units = 8;
+  prot_start(2, 64);
+  prot_levels();
+  power.wvp_set_load(4.0);
+  prot_setup(32'h044 | (1 << kind), action_word(kind, action), wait_units, 3);
+  ticks(2000);
+  prot_raise(kind, 1);
+  prot_wait_fault(kind == KindOtp || kind == KindUvlo ? 4000 : 2000, where);
+  if (kind == KindOvp) begin
+    // the short stays long enough for the output to be held low
+    ticks(20);
+  end
+  if (kind != KindSense) prot_raise(kind, 0);
+  prot_wait_state(kind == KindUvlo ? StateRun : (action == ActHiccupCode ? StateRun : StateHold),
+                  action == ActHiccupCode ? wait_units * 256 + 4000 : 6000, where);
+  prot_compare_status(where);
+  if (kind == KindSense) begin
+    // sticky until rst_n, so the release raises it again at once
+    if (action != ActHiccupCode) begin
+      prot_clear();
+      ticks(20);
+      expect_true(fault === 1'b1, $sformatf("%s: released with the sense fault set", where));
+    end
+  end else if (kind != KindUvlo) begin
+    if (action == ActShutdownCode) begin
+      write_ctrl(1'b0, 1'b0);
+      ticks(10);
+      write_ctrl(1'b1, 1'b0);
+    end else if (action == ActLatchCode) begin
+      ticks(1000);
+      expect_true(fault === 1'b1, $sformatf("%s: latch released on its own", where));
+      prot_clear();
+    end
+    prot_wait_state(StateRun, 200, where);
+    prot_expect_restart(60000, where);
+  end else begin
+    prot_expect_restart(80000, where);
+  end
+  prot_read_log();
+endtask
+
+task automatic prot_test_actions();
+  int kinds[7];
+  kinds = '{KindPhaseOc, KindTotalOc, KindOvp, KindUvp, KindOtp, KindStage, KindSense};
+  foreach (kinds[k]) begin
+    for (int action = ActShutdownCode; action <= ActLatchCode; action++)
+      prot_action_case(kinds[k], action);
+  end
+  prot_action_case(KindUvlo, 0);
+  prot_summary();
+endtask
+
+// Overcurrent and a stage pin inside a subcycle, with the phases at each
+// chain position: the newest Mod pulse, a chained pulse, and a phase on for
+// the full subcycle. The pin monitors check every pulse's minimum on time
+// and the end of every pulse cut.
+task automatic prot_test_oc_positions();
+  int commands[3];
+  int offsets[4];
+  int sublen;
+  min_on_ticks = 6;
+  commands = '{9 * 512 + 300, 16 * 512 + 200, 33 * 512 + 100};  // N = 4, P = 64, S = 16 ticks
+  offsets = '{1, 3, 8, 13};
+  sublen = 16;
+  foreach (commands[c]) begin
+    prot_start(4, 64);
+    prot_levels();
+    force_command(commands[c]);
+    write_banks_and_apply();
+    // The command is open loop and far above the rail's, so OVP stays off.
+    prot_setup(32'h041, action_word(KindPhaseOc, ActLatchCode), 8, 3);
+    foreach (offsets[k]) begin
+      ticks(40 * 64);
+
+      // phase overcurrent, raised a few ticks into a subcycle
+      while (dut.tb_sub_start !== 1'b1) ticks(1);
+      ticks(offsets[k]);
+      adc.i_extra_amps[k % 4] = 40.0;
+      prot_wait_fault(400, $sformatf("command %0d offset %0d", commands[c], offsets[k]));
+      adc.i_extra_amps[k % 4] = 0.0;
+      prot_wait_state(StateHold, 400, "overcurrent");
+      prot_clear();
+      prot_wait_state(StateRun, 100, "overcurrent clear");
+      prot_expect_restart(60000, "overcurrent");
+      ticks(40 * 64);
+
+      // stage pin low so that the fault lands the given ticks into a subcycle
+      while (dut.tb_sub_start !== 1'b1) ticks(1);
+      ticks(offsets[k] + sublen - 7);
+      stage_fault_n[k % 4] = 0;
+      prot_wait_fault(40, "stage pin in a subcycle");
+      stage_fault_n[k % 4] = 1;
+      prot_wait_state(StateHold, 400, "stage pin");
+      prot_clear();
+      prot_wait_state(StateRun, 100, "stage pin clear");
+      prot_expect_restart(60000, "stage pin");
+    end
+    prot_read_log();
+  end
+  min_on_ticks = 3;
+  expect_true(inv.prot_cuts > 0, "no pulse was cut by a fault");
+  prot_summary();
+endtask
+
+// A fault during a phase-count change and during a transient event
+task automatic prot_test_change();
+  int waited;
+  prot_start(2, 64);
+  phase_thresholds();
+  reg_write(12'h604, 32'h0002_0401);
+  reg_write(12'h600, 32'h1);
+  power.monitor_period = 0;
+  prot_setup(32'h044, 32'h3030, 8, 3);
+  for (int step = 0; step < 3; step++) begin
+    power.wvp_set_load(20.0 + 20.0 * step);
+    waited = 0;
+    while (dut.phase_count == dut.tb_count && waited < 20000) begin
+      ticks(1);
+      waited++;
+    end
+    expect_true(dut.phase_count != dut.tb_count, $sformatf("no N change at step %0d", step));
+    stage_fault_n[step] = 0;
+    prot_wait_fault(40, "stage pin at an N change");
+    stage_fault_n[step] = 1;
+    prot_wait_state(StateHold, 400, "stage pin at an N change");
+    prot_compare_status("N change");
+    prot_clear();
+    prot_wait_state(StateRun, 100, "N change clear");
+    prot_expect_restart(80000, "N change");
+  end
+  reg_write(12'h600, 32'h0);
+  power.monitor_period = 1;
+
+  // transient event: the pin falls on the first clock of force-on
+  prot_start(4, 64);
+  nlt_setup(1);
+  power.wvp_set_load(4.0);
+  ticks(20000);
+  for (int step = 0; step < 2; step++) begin
+    power.wvp_set_load(60.0);
+    waited = 0;
+    while (dut.nlt_force_on !== 1'b1 && waited < 20000) begin
+      ticks(1);
+      waited++;
+    end
+    expect_true(dut.nlt_force_on === 1'b1, "no force-on after the load step");
+    stage_fault_n[2 + step] = 0;
+    prot_wait_fault(40, "stage pin in a transient event");
+    stage_fault_n[2 + step] = 1;
+    prot_wait_state(StateHold, 400, "stage pin in a transient event");
+    power.wvp_set_load(4.0);
+    prot_clear();
+    prot_wait_state(StateRun, 100, "transient clear");
+    prot_expect_restart(80000, "transient");
+    ticks(20000);
+  end
+  prot_read_log();
+  prot_summary();
+endtask
+
+// A stage fault that persists: every restart meets it again, and the fault
+// after the last retry latches
+task automatic prot_test_hiccup();
+  logic [31:0] value;
+  int wait_units;
+  int retry;
+  longint stop_at;
+  longint run_at;
+  int restarts_seen;
+  wait_units = 4;
+  retry = 3;
+  prot_start(2, 64);
+  reg_write(AddrIrqStatus, 32'hffff_ffff);
+  prot_setup(32'h044, action_word(KindStage, ActHiccupCode), wait_units, retry);
+  ticks(2000);
+  stage_fault_n[1] = 0;
+  restarts_seen = 0;
+  for (int r = 0; r <= retry; r++) begin
+    prot_wait_fault(400, $sformatf("hiccup %0d", r));
+    stop_at = cycles;
+    if (r < retry) begin
+      while (fault === 1'b1 && cycles - stop_at < wait_units * 256 + 200) ticks(1);
+      run_at = cycles;
+      expect_true(fault === 1'b0, $sformatf("no restart after hiccup %0d", r));
+      if (fault === 1'b0) restarts_seen++;
+      // Stop lasts until the pulses end, then the wait runs its full count
+      checks++;
+      if (run_at - stop_at < wait_units * 256 || run_at - stop_at > wait_units * 256 + 40)
+        fail($sformatf("hiccup %0d held the outputs for %0d clocks, wait %0d", r,
+                       run_at - stop_at, wait_units * 256));
+      $display("INFO hiccup %0d: fault high for %0d clocks", r, run_at - stop_at);
+    end
+  end
+  prot_wait_state(StateHold, 400, "retry limit");
+  ticks(wait_units * 256 + 500);
+  expect_true(fault === 1'b1, "fault released after the retry limit");
+  expect_true(wvm_prot_limit_hits() == 1, "model saw no retry limit");
+  expect_true(restarts_seen == retry, $sformatf("%0d restarts, retry limit %0d", restarts_seen,
+                                                retry));
+  prot_compare_status("retry limit");
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[19] && value[23] && value[18], $sformatf(
+              "IRQ_STATUS 0x%08h after the retry limit", value));
+  stage_fault_n[1] = 1;
+  ticks(20);
+  prot_clear();
+  prot_wait_state(StateRun, 100, "clear after the retry limit");
+  prot_expect_restart(60000, "retry limit");
+  prot_compare_status("after the retry limit");
+
+  // a fault now and then: the retry count clears once power good has held
+  for (int r = 0; r < retry + 2; r++) begin
+    ticks(wait_units * 256 + 3000);
+    prot_pin(1, 1);
+    prot_wait_fault(40, "occasional hiccup");
+    prot_pin(1, 0);
+    prot_wait_state(StateRun, wait_units * 256 + 400, "occasional hiccup");
+    prot_expect_restart(60000, "occasional hiccup");
+  end
+  expect_true(wvm_prot_limit_hits() == 1, "an occasional fault reached the retry limit");
+  prot_read_log();
+  prot_summary();
+endtask
+
+// OVP on a shorted stage, then UVLO, that stage's fault pin and an output
+// pulled below the UVP level. The outputs stay low until OVP is cleared.
+task automatic prot_test_ovp_priority();
+  logic [31:0] value;
+  int low_clocks;
+  prot_start(2, 64);
+  prot_levels();
+  prot_setup(32'h06c, action_word(KindUvp, ActLatchCode), 8, 3);
+  ticks(3000);
+  power.wvp_set_short(0, 1);
+  prot_wait_fault(4000, "OVP on a shorted stage");
+  prot_wait_state(StateHold, 400, "OVP");
+  expect_true(wvm_prot_ovp_low() != 0, "model did not hold the outputs low");
+  low_clocks = 0;
+  fork
+    begin
+      prot_set_vin(8.0);
+      ticks(3000);
+      stage_fault_n[0] = 0;
+      ticks(200);
+      power.wvp_set_short(0, 0);
+      power.wvp_set_load(300.0);
+      ticks(4000);
+    end
+    begin
+      repeat (7200) begin
+        @(posedge clk);
+        if (pwm_oe == '1 && stage_en == '1 && pwm == '0) low_clocks++;
+      end
+    end
+  join
+  expect_true(low_clocks == 7200, $sformatf("outputs low in %0d of 7200 clocks after OVP",
+                                            low_clocks));
+  reg_read(AddrProtStatus, value);
+  expect_true(value[2] && value[4], $sformatf("PROT_STATUS 0x%08h under OVP and UVLO", value));
+  prot_compare_status("OVP then UVLO, pin and UVP");
+  power.wvp_set_load(4.0);
+  stage_fault_n[0] = 1;
+  ticks(20);
+
+  // clearing the latch leaves UVLO alone, so the outputs tri-state
+  prot_clear();
+  ticks(20);
+  expect_true(fault === 1'b1, "released under UVLO");
+  expect_true(pwm_oe == '0 && pwm == '0, $sformatf("outputs after OVP cleared under UVLO: oe %b",
+                                                   pwm_oe));
+  prot_compare_status("OVP cleared under UVLO");
+  prot_set_vin(12.0);
+  prot_wait_state(StateRun, 4000, "UVLO release");
+  prot_expect_restart(80000, "UVLO release");
+  prot_read_log();
+  prot_summary();
+endtask
+
+// UVLO arriving at each tick of a subcycle, so at N = 8 also one tick into
+// a pulse. Only the ADC sees Vin fall. The Vin strobe is held and let go a
+// chosen number of ticks after a subcycle start, with an average of one
+// sample, so the stop lands at a known tick.
+task automatic prot_uvlo_cut_case(input int count, input int period, input int offset);
+  longint rise_at;
+  int waited;
+  string where;
+  where = $sformatf("n=%0d p=%0d release %0d ticks after a subcycle start", count, period, offset);
+  prot_start(count, period);
+  reg_write(AddrSlowAvg, 32'h0);
+  staged.slow_avg_log2 = 4'd0;
+  prot_setup(32'h064, 32'h3030, 8, 3);
+  ticks(2000);
+  adc.s_hold = 1;
+  vin_volts = 7.0;
+  waited = 0;
+  while (!(adc.s_due_used && !adc.s_due_channel) && waited < 400) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(adc.s_due_used && !adc.s_due_channel, $sformatf("%s: no Vin request to hold", where));
+  while (dut.tb_sub_start !== 1'b1) ticks(1);
+  ticks(offset);
+  @(negedge clk);
+  adc.s_hold = 0;
+  prot_wait_state(StateStop, 200, where);
+  rise_at = -1;
+  for (int n = 0; n < count; n++) if (inv.prot_rise[n] > rise_at) rise_at = inv.prot_rise[n];
+  $display("INFO %s: stop %0d clocks after the latest on edge", where, inv.prot_edge - rise_at);
+  prot_wait_state(StateHold, 400, where);
+  ticks(200);
+  vin_volts = 12.0;
+  prot_wait_state(StateRun, 4000, $sformatf("%s, release", where));
+  prot_expect_restart(80000, where);
+  prot_read_log();
+endtask
+
+task automatic prot_test_uvlo_cut();
+  for (int k = 0; k < 8; k++) prot_uvlo_cut_case(8, 64, k);
+  for (int k = 0; k < 32; k += 5) prot_uvlo_cut_case(2, 64, k);
+  expect_true(inv.prot_cuts > 0, "no pulse was cut by UVLO");
+  prot_summary();
+endtask
+
+// rst_n with a fault latched and the pin still low, then with a fault
+// sequence in progress
+task automatic prot_test_reset();
+  logic [31:0] value;
+  prot_start(2, 64);
+  ticks(2000);
+  stage_fault_n[2] = 0;
+  prot_wait_state(StateHold, 400, "latched stage fault");
+  rst_n = 0;
+  ticks(80);
+  expect_true(fault === 1'b0 && alert_n === 1'b1, "fault or alert high in reset");
+  expect_true(pwm_oe == '0 && pwm == '0, "outputs not off in reset");
+  #1;
+  rst_n = 1;
+  ticks(3);
+  ctrl_enable = 0;
+  reg_read(AddrLogStatus, value);
+  expect_true(value[4:0] <= 1, $sformatf("LOG_STATUS 0x%08h after rst_n", value));
+  prot_wait_state(StateHold, 400, "pin still low after rst_n");
+  prot_compare_status("pin still low after rst_n");
+  stage_fault_n[2] = 1;
+  ticks(20);
+  prot_clear();
+  prot_wait_state(StateRun, 100, "clear after rst_n");
+  reg_write(AddrLogClear, 32'h1);
+  stage_case(2, 64, 25600, 0);
+  bring_up(80000);
+
+  // rst_n one tick after a stop that cuts a young pulse
+  min_on_ticks = 8;
+  prot_start(1, 256);
+  ticks(3000);
+  while (!(pwm[0] === 1'b1 && pwm_oe[0] === 1'b1)) ticks(1);
+  prot_pin(0, 1);
+  prot_wait_state(StateStop, 40, "stop before rst_n");
+  ticks(1);
+  rst_n = 0;
+  ticks(80);
+  #1;
+  rst_n = 1;
+  prot_pin(0, 0);
+  ticks(4);
+  ctrl_enable = 0;
+  stage_case(1, 256, 25600, 0);
+  bring_up(80000);
+  prot_compare_status("after rst_n in a stop");
+  min_on_ticks = 3;
+  prot_read_log();
+  prot_summary();
+endtask
+
+// Report-only stage faults fill the log and overflow it. Log reads are swept
+// across the edge that writes an entry.
+task automatic prot_test_log();
+  logic [31:0] value;
+  bit error;
+  prot_start(2, 64);
+  reg_write(AddrIrqStatus, 32'hffff_ffff);
+  prot_setup(32'h044, action_word(KindStage, 0), 8, 3);
+  for (int k = 0; k < 18; k++) begin
+    stage_fault_n[k % 8] = 0;
+    if (k % 5 == 4) stage_fault_n[(k + 3) % 8] = 0;
+    ticks(6 + k % 3);
+    stage_fault_n = '1;
+    ticks(30 + 7 * k);
+  end
+  ticks(20);
+  expect_true(fault === 1'b0, "report-only faults stopped the regulator");
+  expect_true(power_good === 1'b1, "power good lost under report-only faults");
+  prot_read_log();
+  reg_read(AddrLogStatus, value);
+  expect_true(value == 32'h110, $sformatf("LOG_STATUS 0x%08h after 18 faults", value));
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[22] && value[16], $sformatf("IRQ_STATUS 0x%08h after the overflow", value));
+
+  // clear, then a read of the next entry started on each clock around its write
+  reg_write(AddrLogClear, 32'h1);
+  prot_read_log();
+  for (int offset = 0; offset < 8; offset++) begin
+    @(posedge clk);
+    #(4000);
+    stage_fault_n[6] = 0;
+    // pin low before edge e: the entry is written on edge e + D + 4
+    ticks(offset);
+    apb.read(AddrLogEntry + 12'(8 * offset), value, error);
+    apb.read(AddrLogStatus, value, error);
+    stage_fault_n[6] = 1;
+    ticks(40);
+  end
+
+  // a clear on the clock of a new entry keeps the new entry
+  for (int offset = 0; offset < 6; offset++) begin
+    @(posedge clk);
+    #(4000);
+    stage_fault_n[7] = 0;
+    ticks(offset);
+    apb.write(AddrLogClear, 32'h1, error);
+    ticks(10);
+    prot_read_log();
+    stage_fault_n[7] = 1;
+    ticks(40);
+  end
+  prot_summary();
+endtask
+
+// Warnings raise alert_n and never stop switching. Software clears alert_n.
+task automatic prot_test_warning();
+  logic [31:0] value;
+  int pulses_before;
+  prot_start(2, 64);
+  reg_write(AddrIrqStatus, 32'hffff_ffff);
+  prot_setup(32'h05f, 32'h0, 8, 3);  // phase and total OC, OVP, UVP, OTP with None
+  reg_write(AddrProtOcPhase, {1'b0, 15'(int'(20.0 * ProtCodesPerAmp)), 1'b0, 15'h7fff});
+  reg_write(AddrProtOcTotalWarn, 32'(int'(30.0 * ProtCodesPerAmp)));
+  reg_write(AddrProtTempWarn, 32'd2000);
+  reg_write(AddrProtVoltWarn, {4'h0, 12'd60, 4'h0, 12'd60});
+  ticks(2000);
+  expect_true(alert_n === 1'b1, "alert_n low before any warning");
+
+  // phase overcurrent warning
+  adc.i_extra_amps[1] = 25.0;
+  ticks(400);
+  expect_true(alert_n === 1'b0, "no alert from the phase overcurrent warning");
+  reg_read(AddrProtWarning, value);
+  expect_true(value[0], $sformatf("PROT_WARNING 0x%02h after a phase warning", value));
+  power.clear_measurements();
+  ticks(40 * 64);
+  expect_true(power.pulse_rises[0] >= 39 && fault === 1'b0 && power_good === 1'b1,
+              "switching stopped by a warning");
+  adc.i_extra_amps[1] = 0.0;
+
+  // software clears the alert, which stays clear while nothing new rises
+  reg_write(AddrProtClear, 32'h6);
+  ticks(4);
+  expect_true(alert_n === 1'b1, "alert_n low after PROT_CLEAR.ALERT");
+  reg_read(AddrProtWarning, value);
+  expect_true(value == 0, $sformatf("PROT_WARNING 0x%02h after PROT_CLEAR.WARNING", value));
+
+  // total overcurrent and temperature warnings
+  adc.i_extra_amps[0] = 18.0;
+  adc.i_extra_amps[1] = 18.0;
+  adc.temperature_code = 2500;
+  ticks(2000);
+  expect_true(alert_n === 1'b0, "no alert from the total and temperature warnings");
+  reg_read(AddrProtWarning, value);
+  expect_true(value[1] && value[4], $sformatf("PROT_WARNING 0x%02h", value));
+  expect_true(fault === 1'b0 && power_good === 1'b1, "stopped by a warning");
+  adc.i_extra_amps[0] = 0.0;
+  adc.i_extra_amps[1] = 0.0;
+  adc.temperature_code = 1100;
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[17], $sformatf("IRQ_STATUS 0x%08h after warnings", value));
+  ticks(1000);
+  reg_write(AddrProtClear, 32'h6);
+  ticks(4);
+  expect_true(alert_n === 1'b1, "alert_n low after the second clear");
+
+  // a report-only fault asserts alert_n too
+  prot_pin(4, 1);
+  ticks(40);
+  prot_pin(4, 0);
+  expect_true(alert_n === 1'b0 && fault === 1'b0, "report-only fault: no alert or a stop");
+  reg_write(AddrProtClear, 32'h2);
+  ticks(4);
+  expect_true(alert_n === 1'b1, "alert_n low after clearing a report-only fault");
+  prot_read_log();
+  prot_summary();
+endtask
+
+// TEST PROCESSES
+initial begin
+  wait (started);
+  if (test_name == "top_prot_regs") begin
+    prot_test_regs();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_actions") begin
+    prot_test_actions();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_oc_positions") begin
+    prot_test_oc_positions();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_change") begin
+    prot_test_change();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_hiccup") begin
+    prot_test_hiccup();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_ovp_priority") begin
+    prot_test_ovp_priority();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_uvlo_cut") begin
+    prot_test_uvlo_cut();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_reset") begin
+    prot_test_reset();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_log") begin
+    prot_test_log();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_warning") begin
+    prot_test_warning();
+    finish_test();
+  end
+end
