@@ -219,6 +219,13 @@ test-top_phase_prebias: $(BUILD)/top_phase/tb
 TOP_DEPS += dv/model/wv_model_prot.c
 TOP_C += dv/model/wv_model_prot.c
 
+TESTS += test-model_prot_selftest
+test-model_prot_selftest:
+	@mkdir -p $(BUILD)/model_prot_selftest
+	gcc -std=c11 -O2 -Wall -Wextra -Idv/model -o $(BUILD)/model_prot_selftest/test_model_prot \
+	  dv/model/test_model_prot.c dv/model/wv_model_prot.c
+	dv/scripts/run_test.sh model_prot_selftest 60 $(BUILD)/model_prot_selftest/test_model_prot
+
 $(BUILD)/top_prot/tb: $(TOP_DEPS)
 	$(call TOP_BUILD,prot,TOP_GROUP_PROT)
 

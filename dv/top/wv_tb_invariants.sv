@@ -430,12 +430,14 @@ module wv_tb_invariants
   int prot_new_rises;  // on edges after a stop, while fault is high
 
   longint prot_edge;
+  int prot_fault_clocks;  // rising edges with fault high in a row
   longint prot_rise[NumPhases];
   bit prot_high[NumPhases];
   bit prot_cut_pending[NumPhases];
 
   initial begin
     prot_edge = 0;
+    prot_fault_clocks = 0;
     prot_checks = 0;
     prot_errors = 0;
     prot_cuts = 0;
@@ -469,7 +471,9 @@ module wv_tb_invariants
           prot_checks++;
           prot_fail($sformatf("phase %0d turned on with a latched fault or UVLO in force", n));
         end
-        if (fault === 1'b1 && core_rst_n === 1'b1) begin
+        // A pulse started on the edge where fault rose reaches the pin a
+        // clock later, so only later on edges count.
+        if (fault === 1'b1 && core_rst_n === 1'b1 && prot_fault_clocks >= 2) begin
           prot_new_rises++;
           prot_checks++;
           prot_fail($sformatf("phase %0d turned on while fault is high", n));
@@ -485,6 +489,7 @@ module wv_tb_invariants
 
   always @(posedge clk) begin
     longint deadline;
+    prot_fault_clocks = fault === 1'b1 ? prot_fault_clocks + 1 : 0;
     if (stop_edge >= 0 && prot_edge == stop_edge) begin
       for (int n = 0; n < NumPhases; n++) prot_cut_pending[n] = prot_high[n];
     end
