@@ -61,6 +61,18 @@ static int sync2;
 static int stage_count[PHASES];
 static int stage_now;
 
+// WARNINGS, ALERT AND INTERRUPTS
+static int warn_in;
+static int warn_q;
+static int warn_q_prev;
+static int warn_bits;
+static int alert;
+static int irq;
+static int irq_pending;  // event bits, set one edge after the decision
+static int alert_clear_in;
+static int warning_clear_in;
+static int irq_clear_in;
+
 // LOG
 static entry_t log_entries[WVM_PROT_LOG_DEPTH];
 static int log_count;
@@ -126,6 +138,16 @@ void wvm_prot_reset(void) {
   log_count = 0;
   log_overflow = 0;
   pending_count = 0;
+  warn_in = 0;
+  warn_q = 0;
+  warn_q_prev = 0;
+  warn_bits = 0;
+  alert = 0;
+  irq = 0;
+  irq_pending = 0;
+  alert_clear_in = 0;
+  warning_clear_in = 0;
+  irq_clear_in = 0;
   for (int k = 0; k < 12; k++) values_q[k] = 0;
 }
 
@@ -166,6 +188,13 @@ static void add_reason(int action) {
   if (action == ACT_LATCH) reasons |= REASON_LATCH;
 }
 
+void wvm_prot_side(int warnings, int alert_clear, int warning_clear, int irq_clear) {
+  warn_in = warnings & 0x1f;
+  alert_clear_in = alert_clear;
+  warning_clear_in = warning_clear;
+  irq_clear_in = irq_clear & 0xff;
+}
+
 int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const int *values,
                    int any_high, unsigned stamp, int good, int clear, int enable_low,
                    int log_clear) {
@@ -178,16 +207,38 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
   state_two = state;
   long wait_total = (long)(wait_units == 0 ? 1 : wait_units) * 256;
 
-  // log writes of the events decided a clock ago, after a clear on this edge
+  // software clears, which a set on the same edge overrides
+  irq &= ~irq_clear_in;
+  if (alert_clear_in) alert = 0;
+  if (warning_clear_in) warn_bits = 0;
+
+  // log writes and interrupt bits of the events decided a clock ago, after
+  // a clear on this edge
   if (log_clear) {
     log_count = 0;
     log_overflow = 0;
   }
   for (int e = 0; e < pending_count; e++) {
-    if (log_count < WVM_PROT_LOG_DEPTH) log_entries[log_count++] = pending[e];
-    else log_overflow = 1;
+    if (log_count < WVM_PROT_LOG_DEPTH) {
+      log_entries[log_count++] = pending[e];
+    } else {
+      log_overflow = 1;
+      irq |= 1 << 6;
+    }
   }
   pending_count = 0;
+  irq |= irq_pending;
+  irq_pending = 0;
+
+  // warnings that rose in the clock that ends here
+  {
+    int rose = warn_q & ~warn_q_prev & enable_bits & 0x1f;
+    if (rose) {
+      warn_bits |= rose;
+      alert = 1;
+      irq |= 1 << 1;
+    }
+  }
 
   // events decided in the clock that ends here
   int event_mask = 0;
@@ -227,6 +278,8 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
     pending[pending_count].stamp = stamp;
     pending_count++;
     events++;
+    alert = 1;
+    irq_pending |= 1 << 0;
   }
 
   // software requests
@@ -269,6 +322,7 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
         if ((reasons & REASON_HICCUP) && retries >= retry_limit) {
           reasons = (reasons & ~REASON_HICCUP) | REASON_LATCH;
           limit_hits++;
+          irq |= 1 << 7;
         }
         if (reasons & (REASON_LATCH | REASON_SHUTDOWN))
           state = WVM_PROT_HOLD;
@@ -287,6 +341,7 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
         reasons &= ~REASON_HICCUP;
         retries++;
         restarts++;
+        irq |= 1 << 3;
         state = uvlo_level ? WVM_PROT_HOLD : WVM_PROT_RUN;
       }
       break;
@@ -297,6 +352,7 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
       break;
   }
   if (!reasons) ovp_low = 0;
+  if (state == WVM_PROT_HOLD && state_before != WVM_PROT_HOLD) irq |= 1 << 2;
   if (state == WVM_PROT_RUN && state_before != WVM_PROT_RUN) {
     armed = (1 << WVM_PROT_KINDS) - 1;
     armed_phase_oc = 0xff;
@@ -321,7 +377,14 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
   if (limit) cond_q |= 1 << KIND_LIMIT;
   phase_oc_q = phase_oc & 0xff;
   limit_q = limit & 0xff;
-  uvlo_level = enabled(KIND_UVLO) && ((conditions >> KIND_UVLO) & 1);
+  {
+    int uvlo_next = enabled(KIND_UVLO) && ((conditions >> KIND_UVLO) & 1);
+    if (uvlo_next && !uvlo_level) irq |= 1 << 4;
+    if (!uvlo_next && uvlo_level) irq |= 1 << 5;
+    uvlo_level = uvlo_next;
+  }
+  warn_q_prev = warn_q;
+  warn_q = warn_in;
   for (int k = 0; k < 12; k++) values_q[k] = values[k];
 
   // deglitched stage pins in the clock that starts here
@@ -351,6 +414,9 @@ int wvm_prot_stage_pins(void) { return stage_now; }
 int wvm_prot_events(void) { return events; }
 int wvm_prot_limit_hits(void) { return limit_hits; }
 int wvm_prot_restarts(void) { return restarts; }
+int wvm_prot_alert(void) { return alert; }
+int wvm_prot_warning_bits(void) { return warn_bits; }
+int wvm_prot_irq(void) { return irq; }
 int wvm_prot_log_count(void) { return log_count; }
 int wvm_prot_log_overflow(void) { return log_overflow; }
 

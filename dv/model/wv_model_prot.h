@@ -43,6 +43,15 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
                    int any_high, unsigned stamp, int good, int clear, int enable_low,
                    int log_clear);
 
+// Warning conditions (bit 0 phase overcurrent to bit 4 OTP) of the clock
+// that the next wvm_prot_clock call ends, and the software requests on that
+// edge: PROT_CLEAR.ALERT, PROT_CLEAR.WARNING and the W1C mask of IRQ_STATUS
+// bits 23 to 16 (bit 0 is bit 16). Call before wvm_prot_clock.
+void wvm_prot_side(int warnings, int alert_clear, int warning_clear, int irq_clear);
+int wvm_prot_alert(void);
+int wvm_prot_warning_bits(void);
+int wvm_prot_irq(void);  // IRQ_STATUS bits 23 to 16
+
 int wvm_prot_state(void);
 int wvm_prot_reasons(void);  // bit 0 Hiccup, 1 Shutdown, 2 Latch
 int wvm_prot_retries(void);

@@ -42,6 +42,15 @@ import "DPI-C" function int wvm_prot_clock(
   input int enable_low,
   input int log_clear
 );
+import "DPI-C" function void wvm_prot_side(
+  input int warnings,
+  input int alert_clear,
+  input int warning_clear,
+  input int irq_clear
+);
+import "DPI-C" function int wvm_prot_alert();
+import "DPI-C" function int wvm_prot_warning_bits();
+import "DPI-C" function int wvm_prot_irq();
 import "DPI-C" function int wvm_prot_reasons();
 import "DPI-C" function int wvm_prot_retries();
 import "DPI-C" function int wvm_prot_ovp_low();
@@ -126,6 +135,9 @@ logic [31:0] pr_enable;
 logic [31:0] pr_action;
 logic [31:0] pr_hiccup;
 logic [31:0] pr_volt;
+logic [31:0] pr_volt_warn;
+logic [31:0] pr_oc_total_warn;
+logic [31:0] pr_temp_warn;
 logic [31:0] pr_oc_phase;
 logic [31:0] pr_oc_total;
 logic [31:0] pr_temp;
@@ -138,6 +150,9 @@ function automatic void prot_shadow_reset();
   pr_action = 32'h3030;
   pr_hiccup = 32'h0003_00fa;
   pr_volt = 32'h0190_0280;
+  pr_volt_warn = 32'h012c_01e0;
+  pr_oc_total_warn = 32'h3ffff;
+  pr_temp_warn = 32'hfff;
   pr_oc_phase = 32'h7fff_7fff;
   pr_oc_total = 32'h3ffff;
   pr_temp = 32'h0f00_0fff;
@@ -165,6 +180,9 @@ int prot_fault_mismatch;  // clocks in a row the fault pin disagrees
 int prot_fault_errors;
 int prot_fault_checks;
 int prot_alert_errors;
+int prot_alert_mismatch;
+bit prot_ovp_warn_held;
+bit prot_uvp_warn_held;
 int prot_stop_entries;
 int prot_run_returns;
 int prot_safe_clocks;  // clocks in Wait or Hold
@@ -181,6 +199,7 @@ int prot_volt_last;
 
 // expected results of log-window reads, taken in their setup phase
 logic [31:0] prot_read_expected;
+logic [31:0] prot_read_mask;
 bit prot_read_pending;
 bit prot_read_checked;
 int prot_log_reads;
@@ -192,6 +211,9 @@ function automatic logic [31:0] prot_log_word(input logic [11:0] address);
   int phase;
   int value;
   int unsigned stamp;
+  if (address == AddrIrqStatus) return {8'h0, 8'(wvm_prot_irq()), 16'h0};
+  if (address == AddrProtWarning) return {27'h0, 5'(wvm_prot_warning_bits())};
+  if (address == AddrProtAlert) return {31'h0, 1'(wvm_prot_alert())};
   if (address == AddrLogStatus)
     return {23'h0, 1'(wvm_prot_log_overflow()), 3'h0, 5'(wvm_prot_log_count())};
   if (address >= AddrLogEntry && address < AddrLogEntry + 12'h80) begin
@@ -210,7 +232,10 @@ always @(posedge clk) begin
   int any_high;
   int clear;
   int log_clear;
-  int level;
+  int alert_clear;
+  int warning_clear;
+  int irq_clear;
+  int warnings;
   bit switching;
   if (dut.core_rst_n !== 1'b1) begin
     wvm_prot_reset();
@@ -218,6 +243,9 @@ always @(posedge clk) begin
     prot_stamp = 0;
     prot_ovp_held = 0;
     prot_uvp_held = 0;
+    prot_ovp_warn_held = 0;
+    prot_uvp_warn_held = 0;
+    prot_alert_mismatch = 0;
     prot_otp_level = 0;
     prot_uvlo_level = 0;
     prot_volt_last = 0;
@@ -234,6 +262,9 @@ always @(posedge clk) begin
                     int'(pr_hiccup[19:16]), int'(pr_stage[7:0]));
     clear = 0;
     log_clear = 0;
+    alert_clear = 0;
+    warning_clear = 0;
+    irq_clear = 0;
 
     // requests that take effect on this edge
     if (psel && penable && pwrite && pready === 1'b1 && pslverr !== 1'b1) begin
@@ -242,12 +273,20 @@ always @(posedge clk) begin
         AddrProtAction: pr_action = strobed(pr_action, pwdata, pstrb) & 32'h3ff3ff;
         AddrProtHiccup: pr_hiccup = strobed(pr_hiccup, pwdata, pstrb) & 32'hfffff;
         AddrProtVolt: pr_volt = strobed(pr_volt, pwdata, pstrb) & 32'h0fff_0fff;
+        AddrProtVoltWarn: pr_volt_warn = strobed(pr_volt_warn, pwdata, pstrb) & 32'h0fff_0fff;
+        AddrProtOcTotalWarn: pr_oc_total_warn = strobed(pr_oc_total_warn, pwdata, pstrb) & 32'h3ffff;
+        AddrProtTempWarn: pr_temp_warn = strobed(pr_temp_warn, pwdata, pstrb) & 32'hfff;
         AddrProtOcPhase: pr_oc_phase = strobed(pr_oc_phase, pwdata, pstrb) & 32'h7fff_7fff;
         AddrProtOcTotal: pr_oc_total = strobed(pr_oc_total, pwdata, pstrb) & 32'h3ffff;
         AddrProtTemp: pr_temp = strobed(pr_temp, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtUvlo: pr_uvlo = strobed(pr_uvlo, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtStage: pr_stage = strobed(pr_stage, pwdata, pstrb) & 32'hff;
-        AddrProtClear: clear = int'(pstrb[0] && pwdata[0]);
+        AddrProtClear: begin
+          clear = int'(pstrb[0] && pwdata[0]);
+          alert_clear = int'(pstrb[0] && pwdata[1]);
+          warning_clear = int'(pstrb[0] && pwdata[2]);
+        end
+        AddrIrqStatus: if (pstrb[2]) irq_clear = int'(pwdata[23:16]);
         AddrLogClear: log_clear = int'(pstrb[0] && pwdata[0]);
         AddrCtrl: if (pstrb[0]) pr_ctrl_enable = pwdata[0];
         default: ;
@@ -257,7 +296,7 @@ always @(posedge clk) begin
     // log reads, checked against the model as it was in the setup phase
     if (prot_read_pending && psel && penable && pready === 1'b1) begin
       prot_log_reads++;
-      if (pslverr === 1'b1 || prdata !== prot_read_expected) begin
+      if (pslverr === 1'b1 || (prdata & prot_read_mask) !== prot_read_expected) begin
         prot_log_read_errors++;
         fail($sformatf("read of 0x%03h gives 0x%08h, model 0x%08h (pslverr %0d)", paddr, prdata,
                        prot_read_expected, pslverr));
@@ -268,8 +307,11 @@ always @(posedge clk) begin
       prot_stamp_reads[1] = prot_stamp_reads[0];
       prot_stamp_reads[0] = prot_stamp;
     end
-    if (psel && !penable && !pwrite && paddr >= AddrLogEntry && paddr <= AddrLogStatus) begin
+    if (psel && !penable && !pwrite && (paddr >= AddrLogEntry && paddr <= AddrLogStatus ||
+        paddr == AddrIrqStatus || paddr == AddrProtWarning || paddr == AddrProtAlert)) begin
       prot_read_expected = prot_log_word(paddr & 12'hffc);
+      // IRQ_STATUS holds other units' bits beside bits 23 to 16
+      prot_read_mask = paddr == AddrIrqStatus ? 32'h00ff_0000 : 32'hffff_ffff;
       prot_read_pending = 1;
     end
 
@@ -281,22 +323,38 @@ always @(posedge clk) begin
                                    int'(pr_volt[11:0])) != 0;
       prot_uvp_held = wvm_prot_uvp(prot_volt_last, int'(dut.ref_comp_reference),
                                    int'(pr_volt[27:16])) != 0;
+      prot_ovp_warn_held = wvm_prot_ovp(prot_volt_last, int'(dut.ref_comp_reference),
+                                        int'(pr_volt_warn[11:0])) != 0;
+      prot_uvp_warn_held = wvm_prot_uvp(prot_volt_last, int'(dut.ref_comp_reference),
+                                        int'(pr_volt_warn[27:16])) != 0;
     end
     if (!switching) begin
       prot_ovp_held = 0;
       prot_uvp_held = 0;
+      prot_ovp_warn_held = 0;
+      prot_uvp_warn_held = 0;
     end
-    if (dut.ref_soft_start === 1'b1 || dut.ref_prot_ramp_down === 1'b1) prot_uvp_held = 0;
+    if (dut.ref_soft_start === 1'b1 || dut.ref_prot_ramp_down === 1'b1) begin
+      prot_uvp_held = 0;
+      prot_uvp_warn_held = 0;
+    end
     prot_otp_level = wvm_prot_otp(int'(prot_otp_level), int'(dut.sense_temp), int'(pr_temp[11:0]),
                                   int'(pr_temp[27:16])) != 0;
     prot_uvlo_level = wvm_prot_uvlo(int'(prot_uvlo_level), int'(dut.sense_vin),
                                     int'(pr_uvlo[27:16]), int'(pr_uvlo[11:0])) != 0;
     phase_oc = 0;
+    warnings = 0;
     for (int n = 0; n < NumPhases; n++) begin
       values[n] = int'(dut.sense_phase_current[n]);
       if (switching && n < int'(dut.tb_count) && values[n] > int'(pr_oc_phase[14:0]))
         phase_oc |= 1 << n;
+      if (switching && n < int'(dut.tb_count) && values[n] > int'(pr_oc_phase[30:16]))
+        warnings |= 1;
     end
+    if (switching && int'(dut.sense_total_current) > int'(pr_oc_total_warn[17:0])) warnings |= 2;
+    if (prot_ovp_warn_held) warnings |= 4;
+    if (prot_uvp_warn_held) warnings |= 8;
+    if (int'(dut.sense_temp) > int'(pr_temp_warn[11:0])) warnings |= 16;
     values[8] = int'(dut.sense_total_current);
     values[9] = prot_volt_last;
     values[10] = int'(dut.sense_temp);
@@ -325,7 +383,20 @@ always @(posedge clk) begin
       prot_fault_mismatch = 0;
     end
 
+    // alert_n shows the alert of the clock that ends here
+    if ((alert_n === 1'b0) != (wvm_prot_alert() != 0)) begin
+      prot_alert_mismatch++;
+      if (prot_alert_mismatch == 3) begin
+        prot_alert_errors++;
+        fail($sformatf("alert_n %b for three clocks while the model's alert is %0d", alert_n,
+                       wvm_prot_alert()));
+      end
+    end else begin
+      prot_alert_mismatch = 0;
+    end
+
     prot_state_last = prot_state;
+    wvm_prot_side(warnings, alert_clear, warning_clear, irq_clear);
     prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc, 0, values, any_high,
                                 prot_stamp, int'(power_good === 1'b1), clear,
                                 int'(!pr_ctrl_enable), log_clear);
@@ -459,10 +530,11 @@ endtask
 
 // Summary of the monitor, at the end of every protection test
 task automatic prot_summary();
-  $display("INFO protection: %0d stops, %0d returns to Run, %0d model events, %0d log reads, %0d pin cuts, %0d pin checks",
+  $display("INFO protection: %0d stops, %0d returns to Run, %0d model events, %0d register reads, %0d pin cuts, %0d pin checks",
            prot_stop_entries, prot_run_returns, wvm_prot_events(), prot_log_reads, inv.prot_cuts,
            inv.prot_checks);
   expect_true(prot_fault_checks > 0, "fault pin never compared");
+  expect_true(prot_log_reads > 0, "no log or interrupt read compared with the model");
 endtask
 
 // SOURCES
@@ -578,12 +650,17 @@ task automatic prot_test_regs();
       if (error || value != pattern)
         fail($sformatf("0x%03h reads 0x%08h after writing 0x%08h", entries[k].address, value,
                        pattern));
-      apb.write(entries[k].address, 32'hffff_ffff, error);
+      // Only sources that cannot trip while stopped are enabled, because the
+      // Vin average is zero until its first sample and the unit faults are
+      // not modelled.
+      pattern = entries[k].writable;
+      if (entries[k].address == AddrProtEnable) pattern = 32'h05f;
+      apb.write(entries[k].address, 32'hffff_ffff & (pattern | ~entries[k].writable), error);
       apb.read(entries[k].address, value, error);
       checks++;
-      if (error || value != entries[k].writable)
-        fail($sformatf("0x%03h reads 0x%08h after writing ones, fields 0x%08h", entries[k].address,
-                       value, entries[k].writable));
+      if (error || value != pattern)
+        fail($sformatf("0x%03h reads 0x%08h after writing ones, expected 0x%08h",
+                       entries[k].address, value, pattern));
       apb.write(entries[k].address, entries[k].reset, error);
     end else begin
       apb.write(entries[k].address, 32'h0000_0007, error);
