@@ -738,10 +738,14 @@ task automatic prot_action_case(input int kind, input int action);
       expect_true(fault === 1'b1, $sformatf("%s: released with the sense fault set", where));
     end
   end else if (kind != KindUvlo) begin
-    if (action == ActShutdownCode) begin
+    if (action == ActShutdownCode && kind % 2 == 0) begin
       write_ctrl(1'b0, 1'b0);
       ticks(10);
       write_ctrl(1'b1, 1'b0);
+    end else if (action == ActShutdownCode) begin
+      ticks(1000);
+      expect_true(fault === 1'b1, $sformatf("%s: shutdown released on its own", where));
+      prot_clear();
     end else if (action == ActLatchCode) begin
       ticks(1000);
       expect_true(fault === 1'b1, $sformatf("%s: latch released on its own", where));
