@@ -616,6 +616,8 @@ task automatic prot_test_regs();
   entries.push_back('{AddrLogClear, 32'h0, 32'h0, 0});
 
   foreach (entries[k]) begin
+    // UVLO's condition is present until the first Vin average
+    if (entries[k].address == AddrProtActive) entries[k].reset = 32'(prot_uvlo_level) << KindUvlo;
     apb.read(entries[k].address, value, error);
     checks++;
     if (error || value != entries[k].reset)
