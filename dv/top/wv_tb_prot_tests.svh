@@ -906,11 +906,9 @@ task automatic prot_test_hiccup();
       expect_true(fault === 1'b0, $sformatf("no restart after hiccup %0d", r));
       if (fault === 1'b0) restarts_seen++;
       // Stop lasts until the pulses end, then the wait runs its full count
-      checks++;
-      if (run_at - stop_at < wait_units * 256 || run_at - stop_at > wait_units * 256 + 40)
-        fail($sformatf("hiccup %0d held the outputs for %0d clocks, wait %0d", r,
-                       run_at - stop_at, wait_units * 256));
-      $display("INFO hiccup %0d: fault high for %0d clocks", r, run_at - stop_at);
+      measure("hiccup_fault_clocks", $sformatf("retry %0d wait %0d", r, wait_units * 256),
+              real'(run_at - stop_at), real'(wait_units * 256 + 40),
+              run_at - stop_at >= wait_units * 256 && run_at - stop_at <= wait_units * 256 + 40);
     end
   end
   prot_wait_state(StateHold, 400, "retry limit");
@@ -1037,9 +1035,16 @@ task automatic prot_uvlo_cut_case(input int count, input int period, input int o
 endtask
 
 task automatic prot_test_uvlo_cut();
+  real shortest;
+  power.clear_measurements();
   for (int k = 0; k < 8; k++) prot_uvlo_cut_case(8, 64, k);
   for (int k = 0; k < 32; k += 5) prot_uvlo_cut_case(2, 64, k);
   expect_true(inv.prot_cuts > 0, "no pulse was cut by UVLO");
+  shortest = 1.0e9;
+  for (int n = 0; n < NumPhases; n++)
+    if (power.min_pulse_ticks[n] < shortest) shortest = power.min_pulse_ticks[n];
+  measure("shortest_pulse_ticks", $sformatf("%0d pulses cut by UVLO", inv.prot_cuts), shortest,
+          real'(staged.min_on), shortest >= real'(staged.min_on) - 0.01);
   prot_summary();
 endtask
 
