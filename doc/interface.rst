@@ -1661,9 +1661,11 @@ currents, temperature and Vin levels with the slow-channel averages
      - PROT_ACTIVE
      - [10:0]
      - RO
-     - 0
+     - 0x020
      - 
-     - Condition of each kind on this clock, enabled or not.
+     - Condition of each kind on this clock, enabled or not. UVLO's
+       condition (bit 5) is present from the first clock after rst_n,
+       because VIN reads 0 until the first Vin average.
    * - 0x848
      - PROT_WARNING
      - PHASE_OC [0]

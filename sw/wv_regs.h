@@ -527,7 +527,7 @@
 #define WV_PROT_STATUS_FIRST_PHASE_MASK        0x7u
 
 #define WV_PROT_ACTIVE                         0x844u
-#define WV_PROT_ACTIVE_RESET                   0x00000000u
+#define WV_PROT_ACTIVE_RESET                   0x00000020u
 #define WV_PROT_ACTIVE_KINDS_SHIFT             0u
 #define WV_PROT_ACTIVE_KINDS_MASK              0x7FFu
 
