@@ -400,13 +400,19 @@ Checker
 ``wv_prot_chk`` is bound to ``wv_prot`` and asserts these properties.
 
 * No phase pin is high while ``prot_dpwm_block`` is high.
-* Once ``prot_dpwm_low`` is high, it stays high until no Latch, Shutdown or
-  Hiccup reason is set, and every populated phase's ``pwm_oe`` is high and
-  ``pwm`` low from the clock after its minimum on time has passed.
+* ``prot_dpwm_low`` falls only on a clock where no Latch, Shutdown or
+  Hiccup reason is set, and it is never high in Run. From 34 clocks after it
+  rises (the longest minimum on time, the decision and the pin flop) every
+  populated phase has ``pwm_oe`` high and ``pwm`` low, outside the reset
+  hold.
+* ``prot_dpwm_block`` is high exactly in Wait and Hold.
 * The log count never exceeds 16, rises only by the entries of one clock,
   and OVERFLOW is set exactly when an entry is dropped and stays set until a
   clear.
 * Stop is entered only from Run, Wait and Hold only from Stop or Wait, and
   Stop is left only on a safe report. Hold is never left while a reason or
   UVLO is set.
-* ``fault`` is high whenever the state is not Run.
+* ``fault`` is high exactly when the state is not Run.
+
+The pin properties are bound to ``wv_top`` (``wv_prot_pin_chk``), because
+they read ``pwm`` and ``pwm_oe``. The others are bound to ``wv_prot``.
