@@ -174,6 +174,9 @@ endfunction
 // state, and the pin invariants get the block, low and tri-state windows
 // from it.
 bit prot_model_on = 1;
+bit prot_trace = 0;  // +prot_trace prints every change of the fault pin and the model state
+logic prot_fault_seen;
+initial prot_trace = $test$plusargs("prot_trace");
 int prot_state;  // model state in the present clock
 int prot_state_last;
 int prot_fault_mismatch;  // clocks in a row the fault pin disagrees
@@ -395,6 +398,10 @@ always @(posedge clk) begin
       prot_alert_mismatch = 0;
     end
 
+    if (prot_trace && (fault !== prot_fault_seen || prot_state != prot_state_last))
+      $display("TRACE %0t stamp %0d fault %b model state %0d reasons %0b high %0d", $time,
+               prot_stamp, fault, prot_state, wvm_prot_reasons(), any_high);
+    prot_fault_seen = fault;
     prot_state_last = prot_state;
     wvm_prot_side(warnings, alert_clear, warning_clear, irq_clear);
     prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc, 0, values, any_high,
