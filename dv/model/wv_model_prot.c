@@ -48,6 +48,7 @@ static int limit_q;
 static int stage_q;
 static int stage_q_prev;
 static int armed;
+static int rearm_all;  // the sequence returned to Run on the previous edge
 static int armed_phase_oc;
 static int armed_limit;
 static int armed_stage;
@@ -125,6 +126,7 @@ void wvm_prot_reset(void) {
   stage_q = 0;
   stage_q_prev = 0;
   armed = (1 << WVM_PROT_KINDS) - 1;
+  rearm_all = 0;
   armed_phase_oc = 0xff;
   armed_limit = 0xff;
   armed_stage = 0xff;
@@ -353,12 +355,15 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
   }
   if (!reasons) ovp_low = 0;
   if (state == WVM_PROT_HOLD && state_before != WVM_PROT_HOLD) irq |= 1 << 2;
-  if (state == WVM_PROT_RUN && state_before != WVM_PROT_RUN) {
+  // A condition still present at the return to Run raises its new event in
+  // the clock after the return, so the flags are set one edge later.
+  if (rearm_all) {
     armed = (1 << WVM_PROT_KINDS) - 1;
     armed_phase_oc = 0xff;
     armed_limit = 0xff;
     armed_stage = 0xff;
   }
+  rearm_all = state == WVM_PROT_RUN && state_before != WVM_PROT_RUN;
 
   // retry count clears after power good has held for the wait in Run
   if (state_before == WVM_PROT_RUN && good) {

@@ -714,6 +714,11 @@ task automatic prot_test_regs();
   expect_true(value[16] && value[18], $sformatf("IRQ_STATUS 0x%08h after a latched stage fault",
                                                 value));
   prot_read_log();
+
+  // the regulator then starts at the reset settings of protection
+  prot_start(2, 64);
+  ticks(64 * 64);
+  expect_true(fault === 1'b0 && alert_n === 1'b1, "fault or alert in regulation");
   prot_summary();
 endtask
 
