@@ -1440,7 +1440,7 @@ currents, temperature and Vin levels with the slow-channel averages
      - PROT_ACTION
      - [21:0]
      - RW
-     - 0x3030
+     - 0x3000
      - direct
      - Action of kind k in bits 2k+1 to 2k: 0 None, 1 Shutdown,
        2 Hiccup, 3 Latch. Bits 11:10 (UVLO) are reserved.

@@ -383,16 +383,26 @@ of the write wins.
 Reset state
 -----------
 
-Two protections are active after reset, OVP with Latch at 320 mV above the
-reference and the stage-fault pins with Latch and a deglitch of 4 clocks.
-Neither depends on the board's scaling, and neither trips in a healthy
-regulator. The worst overshoot of the top-level load-release tests is about
-200 mV, below the 240 mV OVP warning. Overcurrent, OTP and UVLO need the
-board's current, temperature and Vin scaling, so their levels reset to
-values that never trip and the sources are disabled. UVP is disabled
-because a deep load step at low N can dip 150 mV. Sense fault, residue error
-and calibration fault are disabled, because the tests inject ADC faults on
-purpose and those units report the faults themselves.
+The stage-fault pins are the one protection that acts after reset, with
+Latch and a deglitch of 4 clocks. A pin is only asserted by a stage that
+has found a fault of its own, so it never trips in a healthy regulator and
+depends on no scaling of the board.
+
+OVP is enabled after reset but reported only (action None), with its fault
+level at 320 mV and its warning at 240 mV above the reference. It raises
+``alert_n``, the interrupt and a log entry, and software gives it an action
+once the rail is characterized. It does not act at reset because bring-up
+and the command-limit tests force the compensator's output, which moves the
+output far from the reference on purpose, and because an overshoot after a
+large load release or a restart at high N already comes above 240 mV in the
+top-level tests.
+
+Overcurrent, OTP and UVLO need the board's current, temperature and Vin
+scaling, so their levels reset to values that never trip and the sources
+are disabled. UVP is disabled because a deep load step at low N can dip
+150 mV. Sense fault, residue error and calibration fault are disabled,
+because the tests inject ADC faults on purpose and those units report the
+faults themselves.
 
 Checker
 -------

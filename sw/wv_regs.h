@@ -423,7 +423,7 @@
 #define WV_PROT_ENABLE_KINDS_MASK              0x7FFu
 
 #define WV_PROT_ACTION                         0x804u
-#define WV_PROT_ACTION_RESET                   0x00003030u
+#define WV_PROT_ACTION_RESET                   0x00003000u
 #define WV_PROT_ACTION_KINDS_SHIFT             0u
 #define WV_PROT_ACTION_KINDS_MASK              0x3FFFFFu
 
