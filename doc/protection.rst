@@ -321,7 +321,9 @@ release of the core reset and wraps.
    * - UVLO
      - The Vin code.
    * - stage fault
-     - The pins whose fault rose on that clock, one bit per phase.
+     - The pins that raise the event, one bit per phase. A pin whose fault
+       is still present when the sequence returns to Run raises the event
+       again and is named again.
    * - sense, residue, calibration
      - 0.
 
