@@ -46,7 +46,6 @@ static int cond_q;  // registered conditions of the kinds without phases
 static int phase_oc_q;
 static int limit_q;
 static int stage_q;
-static int stage_q_prev;
 static int armed;
 static int rearm_all;  // the sequence returned to Run on the previous edge
 static int armed_phase_oc;
@@ -106,7 +105,7 @@ int wvm_prot_value_volt(int volt) { return sat16(volt >> 2); }
 
 void wvm_prot_reset(void) {
   enable_bits = 0x044;
-  actions = 0x3030;
+  actions = 0x3000;
   wait_units = 250;
   retry_limit = 3;
   deglitch = 4;
@@ -124,7 +123,6 @@ void wvm_prot_reset(void) {
   phase_oc_q = 0;
   limit_q = 0;
   stage_q = 0;
-  stage_q_prev = 0;
   armed = (1 << WVM_PROT_KINDS) - 1;
   rearm_all = 0;
   armed_phase_oc = 0xff;
@@ -170,7 +168,7 @@ static int lowest(int mask) {
   return 0;
 }
 
-static int entry_value(int kind, int phase, int stage_rose) {
+static int entry_value(int kind, int phase, int stage_pins) {
   switch (kind) {
     case KIND_PHASE_OC:
     case KIND_LIMIT: return sign16(values_q[phase]);
@@ -179,7 +177,7 @@ static int entry_value(int kind, int phase, int stage_rose) {
     case KIND_UVP: return sign16(wvm_prot_value_volt(values_q[9]));
     case KIND_OTP: return values_q[10];
     case KIND_UVLO: return values_q[11];
-    case KIND_STAGE: return stage_rose;
+    case KIND_STAGE: return stage_pins;
     default: return 0;
   }
 }
@@ -245,7 +243,7 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
   // events decided in the clock that ends here
   int event_mask = 0;
   int event_phase[WVM_PROT_KINDS] = {0};
-  int stage_rose = stage_q & ~stage_q_prev;
+  int stage_pins = 0;  // pins that raise the stage event
   for (int k = 0; k < WVM_PROT_KINDS; k++) {
     if (!enabled(k)) continue;
     if (k == KIND_PHASE_OC || k == KIND_LIMIT || k == KIND_STAGE) {
@@ -257,6 +255,7 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
         event_mask |= 1 << k;
         event_phase[k] = lowest(qualify);
         *arm &= ~qualify;
+        if (k == KIND_STAGE) stage_pins = qualify;
       }
     } else if (((cond_q >> k) & 1) && ((armed >> k) & 1)) {
       event_mask |= 1 << k;
@@ -276,7 +275,7 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
     if (!(event_mask & (1 << k))) continue;
     pending[pending_count].kind = k;
     pending[pending_count].phase = event_phase[k];
-    pending[pending_count].value = entry_value(k, event_phase[k], stage_rose);
+    pending[pending_count].value = entry_value(k, event_phase[k], stage_pins);
     pending[pending_count].stamp = stamp;
     pending_count++;
     events++;
@@ -374,7 +373,6 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
   }
 
   // register the inputs of the clock that ends here
-  stage_q_prev = stage_q;
   stage_q = stage_now;
   cond_q = conditions & ~((1 << KIND_PHASE_OC) | (1 << KIND_LIMIT) | (1 << KIND_STAGE));
   if (stage_q) cond_q |= 1 << KIND_STAGE;

@@ -147,7 +147,7 @@ bit pr_ctrl_enable;
 
 function automatic void prot_shadow_reset();
   pr_enable = 32'h044;
-  pr_action = 32'h3030;
+  pr_action = 32'h3000;
   pr_hiccup = 32'h0003_00fa;
   pr_volt = 32'h0190_0280;
   pr_volt_warn = 32'h012c_01e0;
@@ -445,8 +445,7 @@ task automatic prot_pin(input int phase, input bit low);
   stage_fault_n[phase] = !low;
 endtask
 
-// Every protection source off but the two of reset, with the hiccup wait
-// short enough for the tests
+// Sources, actions, hiccup wait and retry limit in one go
 task automatic prot_setup(input int enable, input int action, input int wait_units,
                           input int retry);
   reg_write(AddrProtEnable, 32'(enable));
@@ -455,7 +454,7 @@ task automatic prot_setup(input int enable, input int action, input int wait_uni
 endtask
 
 function automatic int action_word(input int kind, input int action);
-  return 32'h3030 & ~(3 << (2 * kind)) | (action << (2 * kind));
+  return 32'h3000 & ~(3 << (2 * kind)) | (action << (2 * kind));
 endfunction
 
 task automatic prot_wait_state(input int state, input int limit, input string what);
@@ -597,7 +596,7 @@ task automatic prot_test_regs();
   setup_plant(12.0, 0.8);
   reset_block();
   entries.push_back('{AddrProtEnable, 32'h044, 32'h7ff, 0});
-  entries.push_back('{AddrProtAction, 32'h3030, 32'h3ff3ff, 0});
+  entries.push_back('{AddrProtAction, 32'h3000, 32'h3ff3ff, 0});
   entries.push_back('{AddrProtHiccup, 32'h0003_00fa, 32'hfffff, 0});
   entries.push_back('{AddrProtVolt, 32'h0190_0280, 32'h0fff_0fff, 0});
   entries.push_back('{AddrProtVoltWarn, 32'h012c_01e0, 32'h0fff_0fff, 0});
@@ -844,7 +843,7 @@ task automatic prot_test_change();
   reg_write(12'h604, 32'h0002_0401);
   reg_write(12'h600, 32'h1);
   power.monitor_period = 0;
-  prot_setup(32'h044, 32'h3030, 8, 3);
+  prot_setup(32'h044, 32'h3000, 8, 3);
   for (int step = 0; step < 3; step++) begin
     power.wvp_set_load(20.0 + 20.0 * step);
     waited = 0;
@@ -961,7 +960,7 @@ task automatic prot_test_ovp_priority();
   int low_clocks;
   prot_start(2, 64);
   prot_levels();
-  prot_setup(32'h06c, action_word(KindUvp, ActLatchCode), 8, 3);
+  prot_setup(32'h06c, action_word(KindUvp, ActLatchCode) | (ActLatchCode << (2 * KindOvp)), 8, 3);
   ticks(3000);
   power.wvp_set_short(0, 1);
   prot_wait_fault(4000, "OVP on a shorted stage");
@@ -1020,7 +1019,7 @@ task automatic prot_uvlo_cut_case(input int count, input int period, input int o
   prot_start(count, period);
   reg_write(AddrSlowAvg, 32'h0);
   staged.slow_avg_log2 = 4'd0;
-  prot_setup(32'h064, 32'h3030, 8, 3);
+  prot_setup(32'h064, 32'h3000, 8, 3);
   ticks(2000);
   adc.s_hold = 1;
   vin_volts = 7.0;
