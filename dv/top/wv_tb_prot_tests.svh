@@ -774,6 +774,14 @@ endtask
 
 task automatic prot_test_actions();
   int kinds[7];
+  int kind;
+  int action;
+  // single case from the command line
+  if ($value$plusargs("prot_kind=%d", kind) && $value$plusargs("prot_action=%d", action)) begin
+    prot_action_case(kind, action);
+    prot_summary();
+    return;
+  end
   kinds = '{KindPhaseOc, KindTotalOc, KindOvp, KindUvp, KindOtp, KindStage, KindSense};
   foreach (kinds[k]) begin
     for (int action = ActShutdownCode; action <= ActLatchCode; action++)
