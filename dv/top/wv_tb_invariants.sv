@@ -431,6 +431,7 @@ module wv_tb_invariants
 
   longint prot_edge;
   int prot_fault_clocks;  // rising edges with fault high in a row
+  longint prot_stop_taken = -1;
   longint prot_rise[NumPhases];
   bit prot_high[NumPhases];
   bit prot_cut_pending[NumPhases];
@@ -490,7 +491,9 @@ module wv_tb_invariants
   always @(posedge clk) begin
     longint deadline;
     prot_fault_clocks = fault === 1'b1 ? prot_fault_clocks + 1 : 0;
-    if (stop_edge >= 0 && prot_edge == stop_edge) begin
+    // the bench posts a new stop in the same time step, in either order
+    if (stop_edge >= 0 && stop_edge != prot_stop_taken) begin
+      prot_stop_taken = stop_edge;
       for (int n = 0; n < NumPhases; n++) prot_cut_pending[n] = prot_high[n];
     end
     for (int n = 0; n < NumPhases; n++) begin
