@@ -111,8 +111,8 @@ The stage-fault pins go through a two-flop synchronizer each, whose flops
 reset to the inactive level. A counter per pin counts the clocks in a row in
 which the synchronized pin is low. The deglitched fault rises on the edge
 where the count reaches ``DEGLITCH`` (0 acts as 1) and falls on the edge
-that ends the first clock in which the synchronized pin is high again. A low pulse shorter than
-``DEGLITCH`` clocks is therefore never seen.
+that ends the first clock in which the synchronized pin is high again. A
+low pulse shorter than ``DEGLITCH`` clocks is therefore never seen.
 
 Sense fault and residue error are sticky until ``rst_n`` in their own units.
 While one of them is enabled with an action, a release re-raises it at once,
@@ -206,7 +206,8 @@ The sequence has four states, readable in ``PROT_STATUS.STATE``.
      - The fault is latched. The outputs are safe and PWM high is blocked
        until every reason to hold is released.
 
-Run moves to Stop on an event of a kind with an action, or when UVLO rises.
+Run moves to Stop on an event of a kind with an action, and on any clock
+where UVLO is raised.
 Stop moves on once the DPWM reports that no phase is high. It goes to Hold
 when a Latch or Shutdown reason is set, and to Wait when a Hiccup reason is
 set. When the retry count has already reached ``RETRY``, the Hiccup reason
