@@ -504,12 +504,16 @@ endtask
 // Every held entry and the status word, read through the log monitor
 task automatic prot_read_log();
   logic [31:0] value;
+  logic [31:0] stamp;
   int count;
   reg_read(AddrLogStatus, value);
   count = int'(value[4:0]);
   for (int i = 0; i <= count && i < 16; i++) begin
     reg_read(AddrLogEntry + 12'(8 * i), value);
-    reg_read(AddrLogEntry + 12'(8 * i + 4), value);
+    reg_read(AddrLogEntry + 12'(8 * i + 4), stamp);
+    if (i < count)
+      $display("INFO log %0d: kind %0d phase %0d value %0d stamp %0d", i, value[3:0], value[6:4],
+               $signed(value[31:16]), stamp);
   end
 endtask
 
@@ -1008,6 +1012,10 @@ task automatic prot_test_ovp_priority();
   expect_true(pwm_oe == '0 && pwm == '0, $sformatf("outputs after OVP cleared under UVLO: oe %b",
                                                    pwm_oe));
   prot_compare_status("OVP cleared under UVLO");
+
+  // The output collapsed under the load, so the restart is a full soft start
+  // and OVP goes back to its reset level for it.
+  reg_write(AddrProtVolt, 32'h0190_0280);
   prot_set_vin(12.0);
   prot_wait_state(StateRun, 4000, "UVLO release");
   prot_expect_restart(80000, "UVLO release");
