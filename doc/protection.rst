@@ -94,6 +94,13 @@ or above the N in force and every phase while the regulator is not switching
 count as below the level. The total current is the sum that the reference's
 load line uses.
 
+The current registers keep their values across a stop, so a sample counts
+only once it was taken since switching last started. A phase counts from
+the clock its first such sample is written (two clocks after its
+``iadc_strobe`` with ``iadc_valid``), and the total counts from two clocks
+after every phase below N has one. A current from before a stop therefore
+never raises a fault or a warning after the restart.
+
 The current limit counts, for each phase, the periods in a row in which the
 balance unit reported a limit event for it. A period start (subcycle 0)
 without an event of that phase since the previous period start resets its
