@@ -185,6 +185,10 @@ int prot_fault_checks;
 int prot_alert_errors;
 int prot_alert_mismatch;
 bit prot_ovp_warn_held;
+logic [NumPhases-1:0] prot_fresh;  // a sample taken since switching started counts
+int prot_fresh_wait[NumPhases];
+bit prot_total_fresh;
+int prot_total_wait;
 bit prot_uvp_warn_held;
 int prot_stop_entries;
 int prot_run_returns;
@@ -239,6 +243,7 @@ always @(posedge clk) begin
   int warning_clear;
   int irq_clear;
   int warnings;
+  bit all_fresh;
   bit switching;
   if (dut.core_rst_n !== 1'b1) begin
     wvm_prot_reset();
@@ -345,16 +350,46 @@ always @(posedge clk) begin
                                   int'(pr_temp[27:16])) != 0;
     prot_uvlo_level = wvm_prot_uvlo(int'(prot_uvlo_level), int'(dut.sense_vin),
                                     int'(pr_uvlo[27:16]), int'(pr_uvlo[11:0])) != 0;
+    // A current counts from two clocks after its first strobe since
+    // switching started, the total from two clocks after every phase below
+    // N has one.
+    for (int n = 0; n < NumPhases; n++) begin
+      if (prot_fresh_wait[n] > 0) begin
+        prot_fresh_wait[n]--;
+        if (prot_fresh_wait[n] == 0) prot_fresh[n] = 1;
+      end
+    end
+    if (prot_total_wait > 0) begin
+      prot_total_wait--;
+      if (prot_total_wait == 0) prot_total_fresh = 1;
+    end
+    if (iadc_strobe === 1'b1 && iadc_valid === 1'b1 && !prot_fresh[iadc_phase] &&
+        prot_fresh_wait[iadc_phase] == 0)
+      prot_fresh_wait[iadc_phase] = 2;
+    if (!switching) begin
+      prot_fresh = '0;
+      prot_fresh_wait = '{default: 0};
+      prot_total_fresh = 0;
+      prot_total_wait = 0;
+    end
+    all_fresh = 1;
+    for (int n = 0; n < NumPhases; n++) if (n < int'(dut.tb_count) && !prot_fresh[n]) all_fresh = 0;
+    if (all_fresh && !prot_total_fresh && prot_total_wait == 0) prot_total_wait = 2;
+
     phase_oc = 0;
     warnings = 0;
     for (int n = 0; n < NumPhases; n++) begin
       values[n] = int'(dut.sense_phase_current[n]);
-      if (switching && n < int'(dut.tb_count) && values[n] > int'(pr_oc_phase[14:0]))
+      if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
+          values[n] > int'(pr_oc_phase[14:0]))
         phase_oc |= 1 << n;
-      if (switching && n < int'(dut.tb_count) && values[n] > int'(pr_oc_phase[30:16]))
+      if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
+          values[n] > int'(pr_oc_phase[30:16]))
         warnings |= 1;
     end
-    if (switching && int'(dut.sense_total_current) > int'(pr_oc_total_warn[17:0])) warnings |= 2;
+    if (switching && prot_total_fresh &&
+        int'(dut.sense_total_current) > int'(pr_oc_total_warn[17:0]))
+      warnings |= 2;
     if (prot_ovp_warn_held) warnings |= 4;
     if (prot_uvp_warn_held) warnings |= 8;
     if (int'(dut.sense_temp) > int'(pr_temp_warn[11:0])) warnings |= 16;
@@ -363,7 +398,8 @@ always @(posedge clk) begin
     values[10] = int'(dut.sense_temp);
     values[11] = int'(dut.sense_vin);
     conditions = 0;
-    if (switching && values[8] > int'(pr_oc_total[17:0])) conditions |= 1 << KindTotalOc;
+    if (switching && prot_total_fresh && values[8] > int'(pr_oc_total[17:0]))
+      conditions |= 1 << KindTotalOc;
     if (prot_ovp_held) conditions |= 1 << KindOvp;
     if (prot_uvp_held) conditions |= 1 << KindUvp;
     if (prot_otp_level) conditions |= 1 << KindOtp;
