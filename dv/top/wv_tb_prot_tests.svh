@@ -886,6 +886,8 @@ endtask
 // A fault during a phase-count change and during a transient event
 task automatic prot_test_change();
   int waited;
+  bit enable_stop;
+  enable_stop = $test$plusargs("prot_enable_stop");
   prot_start(2, 64);
   phase_thresholds();
   reg_write(12'h604, 32'h0002_0401);
@@ -900,13 +902,20 @@ task automatic prot_test_change();
       waited++;
     end
     expect_true(dut.phase_count != dut.tb_count, $sformatf("no N change at step %0d", step));
-    stage_fault_n[step] = 0;
-    prot_wait_fault(40, "stage pin at an N change");
-    stage_fault_n[step] = 1;
-    prot_wait_state(StateHold, 400, "stage pin at an N change");
-    prot_compare_status("N change");
-    prot_clear();
-    prot_wait_state(StateRun, 100, "N change clear");
+    if (enable_stop) begin
+      // the same stop through CTRL.ENABLE, to tell protection from the stop itself
+      write_ctrl(1'b0, 1'b0);
+      ticks(12);
+      write_ctrl(1'b1, 1'b0);
+    end else begin
+      stage_fault_n[step] = 0;
+      prot_wait_fault(40, "stage pin at an N change");
+      stage_fault_n[step] = 1;
+      prot_wait_state(StateHold, 400, "stage pin at an N change");
+      prot_compare_status("N change");
+      prot_clear();
+      prot_wait_state(StateRun, 100, "N change clear");
+    end
     prot_expect_restart(80000, "N change");
   end
   reg_write(12'h600, 32'h0);
