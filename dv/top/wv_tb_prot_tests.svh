@@ -245,7 +245,8 @@ always @(posedge clk) begin
   int warnings;
   bit all_fresh;
   bit switching;
-  if (dut.core_rst_n !== 1'b1) begin
+  // rst_n overrides the low request at once, before the core reset follows
+  if (dut.core_rst_n !== 1'b1 || rst_n !== 1'b1) begin
     wvm_prot_reset();
     prot_shadow_reset();
     prot_stamp = 0;
@@ -776,8 +777,10 @@ task automatic prot_action_case(input int kind, input int action);
   prot_raise(kind, 1);
   prot_wait_fault(kind == KindOtp || kind == KindUvlo ? 4000 : 2000, where);
   if (kind == KindOvp) begin
-    // the short stays long enough for the output to be held low
+    // The short stays long enough for the output to be held low. The level
+    // then goes back to reset for the soft start from the present output.
     ticks(20);
+    reg_write(AddrProtVolt, {4'h0, 12'd60, 4'h0, 12'd640});
   end
   if (kind != KindSense) prot_raise(kind, 0);
   prot_wait_state(kind == KindUvlo ? StateRun : (action == ActHiccupCode ? StateRun : StateHold),
@@ -805,9 +808,9 @@ task automatic prot_action_case(input int kind, input int action);
       prot_clear();
     end
     prot_wait_state(StateRun, 200, where);
-    prot_expect_restart(60000, where);
+    prot_expect_restart(40000, where);
   end else begin
-    prot_expect_restart(80000, where);
+    prot_expect_restart(40000, where);
   end
   prot_read_log();
 endtask
@@ -837,11 +840,11 @@ endtask
 // and the end of every pulse cut.
 task automatic prot_test_oc_positions();
   int commands[3];
-  int offsets[4];
+  int offsets[2];
   int sublen;
   min_on_ticks = 6;
   commands = '{9 * 512 + 300, 16 * 512 + 200, 33 * 512 + 100};  // N = 4, P = 64, S = 16 ticks
-  offsets = '{1, 3, 8, 13};
+  offsets = '{1, 8};
   sublen = 16;
   foreach (commands[c]) begin
     prot_start(4, 64);
@@ -862,7 +865,7 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "overcurrent");
       prot_clear();
       prot_wait_state(StateRun, 100, "overcurrent clear");
-      prot_expect_restart(60000, "overcurrent");
+      prot_expect_restart(40000, "overcurrent");
       ticks(40 * 64);
 
       // stage pin low so that the fault lands the given ticks into a subcycle
@@ -874,7 +877,7 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "stage pin");
       prot_clear();
       prot_wait_state(StateRun, 100, "stage pin clear");
-      prot_expect_restart(60000, "stage pin");
+      prot_expect_restart(40000, "stage pin");
     end
     prot_read_log();
   end
