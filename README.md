@@ -153,6 +153,8 @@ customer's.
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 106 and 199 mV, within 2 mV again after 3941 and 4412 ticks | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
 | current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | N = 2 within 1.6% at every P; N = 3 to 8 up to 8.0% at P = 64, 7.0% at P = 100, 2.4% at P = 256 (unmet) | `test-top_bal_share_p64`, `_p100`, `_p256` |
+| fault time of each hiccup with a stage-fault pin held low, WAIT of 1024 clocks, RETRY 3 | WAIT plus the stop, at most 40 clocks over | 1026 clocks at each of 3 restarts, then Hold at the fourth fault | `test-top_prot_hiccup` |
+| shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 6 pulses cut | `test-top_prot_uvlo_cut` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
