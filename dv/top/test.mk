@@ -225,3 +225,25 @@ TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extr
 TESTS += $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_telem/tb
 	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))),telem)
+
+# PROTECTION
+TOP_DEPS += dv/model/wv_model_prot.c
+TOP_C += dv/model/wv_model_prot.c
+
+TESTS += test-model_prot_selftest
+test-model_prot_selftest:
+	@mkdir -p $(BUILD)/model_prot_selftest
+	gcc -std=c11 -O2 -Wall -Wextra -Idv/model -o $(BUILD)/model_prot_selftest/test_model_prot \
+	  dv/model/test_model_prot.c dv/model/wv_model_prot.c
+	dv/scripts/run_test.sh model_prot_selftest 60 $(BUILD)/model_prot_selftest/test_model_prot
+
+$(BUILD)/top_prot/tb: $(TOP_DEPS)
+	$(call TOP_BUILD,prot,TOP_GROUP_PROT)
+
+TOP_PROT_SEEDS := top_prot_regs:101 top_prot_actions:102 top_prot_oc_positions:103 \
+                  top_prot_change:104 top_prot_hiccup:105 top_prot_ovp_priority:106 \
+                  top_prot_uvlo_cut:107 top_prot_reset:108 top_prot_log:109 top_prot_warning:110
+TOP_PROT_TESTS := $(foreach t,$(TOP_PROT_SEEDS),$(word 1,$(subst :, ,$(t))))
+TESTS += $(addprefix test-,$(TOP_PROT_TESTS))
+$(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(BUILD)/top_prot/tb
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))),prot)

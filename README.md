@@ -186,6 +186,8 @@ customer's.
 | periods until the balance stays within 2% from the worst mismatch, N = 2 to 8, P = 64 | (none stated) | 256 at N = 7, 32 or fewer otherwise | `test-top_bal_converge` |
 | stage-fault pin to the stop request at the DPWM, `DEGLITCH` D of 0, 1, 4 and 7 (D + 3 clocks in the protection note) | (none stated) | D + 3 clocks at each | `test-prot_directed` |
 | hiccup wait with `WAIT` of 2 (512 clocks in the protection note) | (none stated) | 512 clocks, every source | `test-prot_directed` |
+| fault time of each hiccup with a stage-fault pin held low, WAIT of 1024 clocks, RETRY 3 | WAIT plus the stop, at most 40 clocks over | 1026 clocks at each of 3 restarts, then Hold at the fourth fault | `test-top_prot_hiccup` |
+| shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 6 pulses cut | `test-top_prot_uvlo_cut` |
 | planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
 | planted faults caught, the 3 protection rows added after that run | every row | 3 of 3 | `make mutants MUTANT_UNITS=prot` |
 
