@@ -65,7 +65,7 @@ the top-level testbench may read by hierarchical name:
      - reference for the power-good window
    * - prot_telem_fault
      - logic
-     - fault from protection (tied low while protection is not built)
+     - a fault is in its sequence or latched in protection
 
 Units
 -----
