@@ -28,6 +28,7 @@ module wv_sense
     input  count_t                                    tb_count,
     input  count_t                                    tb_edges_count,
     input  count_t                                    tb_current_count,
+    input  count_t                                    tb_light_count,
     input  tick_t      [NumPhases-1:0][NumPhases-1:0] tb_starts,
     input  edge_t      [NumPhases-1:0]                dpwm_sense_pending,
     input  edge_t      [NumPhases-1:0]                dpwm_sense_active,
@@ -223,7 +224,7 @@ module wv_sense
   );
 
   // In diode emulation at one phase the rebuilt average stands for the total
-  assign light_total = phase_sense_diode && (tb_count == count_t'(1));
+  assign light_total = phase_sense_diode && (tb_light_count == count_t'(1));
   assign sense_total_current = light_total ? cur_total_t'(sense_light_current) : midpoint_total;
   assign sense_current_update = light_total ? sense_light_update : midpoint_update;
 

@@ -315,6 +315,7 @@ module wv_top
       .tb_count              (tb_count_copy[CopySense]),
       .tb_edges_count        (tb_count_copy[CopyEdges]),
       .tb_current_count      (tb_count_copy[CopyCurrent]),
+      .tb_light_count        (tb_count_copy[CopyLight]),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),

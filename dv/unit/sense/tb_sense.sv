@@ -100,6 +100,7 @@ module tb_sense;
       .tb_count              (tb_count),
       .tb_edges_count        (tb_count),
       .tb_current_count      (tb_count),
+      .tb_light_count        (tb_count),
       .tb_starts             (tb_starts),
       .dpwm_sense_pending    (pending),
       .dpwm_sense_active     (active),

@@ -33,7 +33,8 @@ line.
   and a learned ripple table that lets the loop regulate the ripple mean. A
   programmed ADC latency sets the strobe time-out. Per-phase current
   sampling at every on-time midpoint, slow-channel averages of Vin and
-  temperature, and the diode-emulation average current at light load.
+  temperature, and the diode-emulation average current at light load, with
+  the power stage's freewheel drop taken into account.
 - Reference with a fast command port, eight slew rates, clamping, load line
   and soft start into a pre-biased output.
 - Positional PID with one bank of 18-bit coefficients per phase count, a
@@ -53,17 +54,19 @@ line.
   from the difference of two window counts and one serial division, the
   clock high time from the share of ring transitions in the high half of the
   clock (kept to 1/16 fine LSB up to the falling-edge delay), plausibility
-  limits and a stopped-ring watchdog. Switching starts
-  once the first measurement is valid, or at once when software overrides
-  it with the SCALE and HIGH_TIME registers.
+  limits and a stopped-ring watchdog. Switching starts once the first
+  measurement is valid, or at once when software overrides it with the
+  SCALE and HIGH_TIME registers.
 - Active balance: one proportional-integral loop per phase against the
   mean of the fresh phase currents, with the zero on the inductor pole,
-  handed to the distributor as a running sum that closes to zero. A per-phase cycle-by-cycle current limit ends a pulse early in the
-  output stage without an extra edge. Both are off at reset.
+  handed to the distributor as a running sum that closes to zero. A
+  per-phase cycle-by-cycle current limit ends a pulse early in the output
+  stage without an extra edge. Both are off at reset.
 - Transient path: undershoot and overshoot events with thresholds, release
   levels, a consecutive-sample count, a bounded length and a lockout. It
-  forces the phases on or off at once, holds the comb, the residue and the
-  integrator, and hands back from the compensator's present output.
+  forces the phases on or off at once and holds the comb, the residue and
+  the integrator. A forced On ends where the loop's plan of the held token
+  would have ended it.
 - Phase manager: N chosen from the filtered total current with add and shed
   thresholds per N, a dwell and limits, carried to the loop in the token's
   tag. An undershoot restarts the grid with every populated phase. Diode
@@ -80,7 +83,6 @@ line.
   phase low until it is released, and a 16-entry fault log keeps kind,
   phase, value and timestamp. The stage-fault pins latch at reset, and OVP
   is reported only until software gives it an action.
-
 - Telemetry: block averages of Vout, Iout and Pout over a programmed power
   of two of samples, Pout from one 18 by 18 multiplier, peak and minimum of
   each with level interrupts, a 64-bit energy accumulator (4.07 hours at
