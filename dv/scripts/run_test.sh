@@ -9,6 +9,9 @@ shift 2
 dir=build/results
 mkdir -p "$dir"
 log=$dir/$name.log
+# The Verilated top level samples its assertions in one large frame, which
+# overflows the usual 8 MB stack in some test groups.
+ulimit -s unlimited 2>/dev/null || ulimit -s 262144
 if timeout "$limit" "$@" >"$log" 2>&1; then
   rc=0
 else

@@ -446,6 +446,7 @@ module wv_tb_invariants
 
   longint prot_edge;
   int prot_fault_clocks;  // rising edges with fault high in a row
+  bit prot_reset_seen;  // fault and pwm are random until the first core reset
   longint prot_stop_taken = -1;
   longint prot_rise[NumPhases];
   bit prot_high[NumPhases];
@@ -454,6 +455,7 @@ module wv_tb_invariants
   initial begin
     prot_edge = 0;
     prot_fault_clocks = 0;
+    prot_reset_seen = 0;
     prot_checks = 0;
     prot_errors = 0;
     prot_cuts = 0;
@@ -489,7 +491,7 @@ module wv_tb_invariants
         end
         // A pulse started on the edge where fault rose reaches the pin a
         // clock later, so only later on edges count.
-        if (fault === 1'b1 && core_rst_n === 1'b1 && prot_fault_clocks >= 2) begin
+        if (prot_reset_seen && fault === 1'b1 && core_rst_n === 1'b1 && prot_fault_clocks >= 2) begin
           prot_new_rises++;
           prot_checks++;
           prot_fail($sformatf("phase %0d turned on while fault is high", n));
@@ -505,6 +507,7 @@ module wv_tb_invariants
 
   always @(posedge clk) begin
     longint deadline;
+    if (core_rst_n === 1'b0) prot_reset_seen = 1;
     prot_fault_clocks = fault === 1'b1 ? prot_fault_clocks + 1 : 0;
     // the bench posts a new stop in the same time step, in either order
     if (stop_edge >= 0 && stop_edge != prot_stop_taken) begin
