@@ -142,7 +142,7 @@ customer's.
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
 | mean Vout after a restart at N = 1, P = 256, without the ripple table | within 0.5 mV | 3.4 mV (unmet) | `test-top_reset`, `test-top_review_8` |
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.15 to 0.40 mV at five points, 0.71 and 0.67 mV at N = 4, 8 A and N = 8, 16 A (unmet) | `test-top_loadline` |
-| light-load average against the plant's mean inductor current, diode emulation at N = 1, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.021 A worst, diode emulation held at 4.5 A | `test-top_phase_light_current` |
+| light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst at 1 A; 1.82 A low at 4.5 A, where diode emulation was left (unmet) | `test-top_phase_light_current` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
@@ -172,11 +172,14 @@ customer's.
 | grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | 7 to 17 ticks, none | `test-top_phase_restart_sweep` |
 | telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
 | VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
-| IOUT_AVG and POUT_AVG against the plant's mean current and power, same points | within 3% plus 0.25 A per phase | 6 to 19% low (unmet, the sense unit's total current) | `test-top_telem_accuracy` |
-| energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | 13% and 6% low (unmet, as above) | `test-top_telem_energy` |
+| IOUT_AVG against the plant's mean current, same points | within 3% plus 0.25 A per phase | -0.67, +2.90 and -0.79 A against bounds of 2.2, 5.0 and 0.95 A | `test-top_telem_accuracy` |
+| POUT_AVG against the plant's mean power, same points | the matching bound | -0.53, +2.91 and -0.63 W against 1.76, 5.0 and 0.76 W | `test-top_telem_accuracy` |
+| energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | -1.07 and +6.0 mJ against 3.5 and 10.0 mJ | `test-top_telem_energy` |
 | VOUT_PEAK and VOUT_MIN through a 10 to 60 A step against the plant's highest and lowest Vout | at most 1 mV outside | 2.0 mV and 2.2 mV inside | `test-top_telem_extremes` |
 | interrupt sets that land on the edge of a W1C clear, four sources | none lost | none lost (24 clamps, 16 transient events, 1300 publications) | `test-top_telem_irq_clear` |
-| power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 0 and 5 | one period plus 64 * PG_DELAY + 12 clocks | 0 and 215 clocks | `test-top_telem_power_good` |
+| power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 5 | one period plus 64 * PG_DELAY + 12 clocks | 215 clocks | `test-top_telem_power_good` |
+| the same with PG_DELAY 0 at N = 4, P = 64 and N = 2, P = 100 | at least one clock and within the bound | 1 clock, which the test fails, cause not found | `test-top_telem_power_good` |
+| power_good after a stage-fault hiccup and a latch, fall and rise after the restart | at once, within 716 clocks | 0 and 641 clocks | `test-top_telem_fault` |
 | the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1782 and 7898 clocks (unmet) | `test-top_telem_power_good` |
 | power_good fall after Vout leaves a 5 mV window by 2 mV, five cases | one period plus 12 clocks | 5 to 242 clocks, each within its bound | `test-top_telem_power_good` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
@@ -199,21 +202,26 @@ timed, because the reset trees are unbuffered until placement.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 214,531 | `make synth` |
-| cell area | (none stated) | 2.330 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner | 0 ns or more | -2.88 ns, total -25.7 ns over 21 endpoints (unmet) | `make sta` |
+| cells | (none stated) | 284,207 | `make synth` |
+| cell area | (none stated) | 3.074 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner | 0 ns or more | -6.55 ns, total -276 ns (unmet) | `make sta` |
 | distributor alone, worst setup slack at 64 MHz, slow corner | 0 ns or more | +2.00 ns, 37,048 cells | `make sta PNR_TOP=wv_dist` |
 
-Synthesis leaves high-fanout nets unbuffered, so before placement a register
-that drives a few hundred enables or selects costs 5 to 20 ns on its output
-alone. The RTL keeps such nets small. The distributor's data stages load
-without an enable, its residue mask is registered, the compensator, the V
-trim and the distributor pick their token-time settings without the token's
-valid, and the timebase gives the sense unit (twice), the phase manager and
-the DPWM their own copies of N. All 21 failing endpoints start at the sense
-unit's copy of N, which still drives 168 loads (6.5 ns), mostly the per-phase
-current selects of the current sampler and the total current that the phase
-manager filters.
+Synthesis leaves high-fanout nets unbuffered, so before placement a net
+that drives a few hundred enables or selects costs 5 to 20 ns on its own.
+The RTL keeps such nets small. The distributor's data stages load without
+an enable, its residue mask is registered, the compensator, the V trim and
+the distributor pick their token-time settings without the token's valid,
+and the timebase gives the V scheduler, the sense edge map, the current
+sampler, the light-load select, the phase manager and the DPWM their own
+kept copies of N. This took the worst register-to-register slack from
+-24.5 ns to -3.9 ns. The worst paths now start at the APB address port,
+which feeds the setup-phase decode of every register window (7.5 ns on
+the unbuffered input net and 4.8 ns on its first gate). Among the
+register-to-register paths the DPWM's guard-correction counter (-3.9 ns)
+and the top bits of the phase manager's current filter (-1.1 ns) fail.
+Before protection and telemetry were added, the same flow gave 214,531
+cells and -2.88 ns.
 
 ## Known issues
 
@@ -267,12 +275,33 @@ Failing tests stay in the suite and are listed, with their reasons, in
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
 - Setup timing fails 64 MHz at the slow corner before placement by
-  2.88 ns (`make sta`), from the sense unit's copy of N into the current
-  sampler and the phase manager's current filter. A separate copy of N for
-  the current sampler has not been tried yet. `make pnr` was not run on this
-  version, so routed timing at the slow and fast corners, hold slack and the
-  gate-level test are not measured.
+  6.55 ns (`make sta`) on the APB read decode from `paddr`, and by 3.9 ns
+  from register to register (DPWM guard-correction counter, phase-manager
+  current filter). No RTL change has been tried on the APB path yet. `make
+  pnr` was not run on this version, so routed timing at the slow and fast
+  corners, hold slack and the gate-level test are not measured.
 - Formal proofs and the coverage target are not set up yet. They join CI
   once every unit runs at the top level.
-- The top-level protection and telemetry tests are listed with their
-  results in `dv/known_issues.txt` and the table above.
+- A stop of switching during an automatic phase-count change, by a fault
+  or by clearing `CTRL.ENABLE`, leaves the loop's next plans different from
+  the reference model (`test-top_prot_change`).
+- After OVP has acted, each soft start that follows its release raises a
+  new OVP event, so OVP with Shutdown, Hiccup or Latch does not return to
+  power good (`test-top_prot_actions`, `test-top_prot_ovp_priority`). OTP
+  with Shutdown raises its event again at each return to Run while the
+  temperature stays above `RELEASE`, one clock earlier than the model.
+  `test-top_prot_oc_positions` runs into the cycle watchdog before its last
+  case, because each of its restarts waits for power good.
+- `power_good` rises 1782 and 7898 clocks after soft start at N = 2,
+  P = 100 and N = 1, P = 256, above the bounds of the telemetry notes, and
+  with `PG_DELAY` of 0 it falls again while the plant's Vout stays inside
+  the window (`test-top_telem_power_good`). In `test-top_telem_fault` the
+  fault and alert pins are not in the state the test expects around a
+  stage fault, although power-good falls and rises as specified.
+- The light-load average takes the stage's freewheel drop from
+  `PH_DIODE_DROP`, and the phase tests run the plant's 0.7 V body diode
+  with that drop programmed. The 1 A cases read within 0.013 A, but in
+  `test-top_phase_light_current` diode emulation is left during the ramp to
+  4.5 A at P = 256 and not entered again, so the average there is 1.82 A
+  low. With a 0 V freewheel drop in the plant the case passed. The cause of
+  the exit is not found.
