@@ -149,7 +149,7 @@ customer's.
 | the same at P = 256 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p256` |
 | calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.36 LSB | `test-top_cal_linearity_p64`, `_p256` |
 | DPWM mean on-time while the macro drifts by 1.5e-3 per ms | within 1 LSB | 0.54 LSB worst | `test-top_cal_drift` |
-| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 0.91 LSB worst | `test-top_cal_drift` |
+| DPWM mean on-time 0.73 ms after a 10% step of the macro delay | within 1 LSB | 0.64 LSB worst | `test-top_cal_drift` |
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
 | first pulse after the first valid calibration, macro at 1.25 | after VALID | 131 ticks after | `test-top_cal_start` |
 | core reset release after a 1- or 3-clock rst_n pulse in mid-switching | third edge after assertion | third edge | `test-top_short_reset` |
@@ -185,16 +185,15 @@ customer's.
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
 | overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 114 and 254 mV, within 2 mV again after 4277 ticks at N = 4 and not within the 19200-tick record at N = 8 | `test-top_nlt_overshoot` |
 | u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
-| current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | 1.32% at P = 64, 1.54% at P = 100, 0.74% at P = 256 | `test-top_bal_share_p64`, `_p100`, `_p256` |
-| current balance before and after N = 4 to 6 and 6 to 3 with load steps, P = 64 and 256 | within 2% | 1.66% worst | `test-top_bal_change` |
-| current balance with the chain bias of unequal subcycles, N = 5 and 7, Vin 5.5 V | within 2% | 0.88% and 0.92% | `test-top_bal_chain_bias` |
-| periods until the balance stays within 2% from the worst mismatch, N = 2 to 8, P = 64 | (none stated) | 256 at N = 7, 32 or fewer otherwise | `test-top_bal_converge` |
+| current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | 0.18% at P = 64, 0.40% at P = 100, 0.72% at P = 256 | `test-top_bal_share_p64`, `_p100`, `_p256` |
+| current balance before and after N = 4 to 6 and 6 to 3 with load steps, P = 64 and 256 | within 2% | 0.84% worst | `test-top_bal_change` |
+| current balance with the chain bias of unequal subcycles, N = 5 and 7, Vin 5.5 V | within 2% | 1.23% and 1.27% | `test-top_bal_chain_bias` |
+| periods until the balance stays within 2% from the worst mismatch, N = 2 to 8, P = 64 | (none stated) | 32 or fewer at every N | `test-top_bal_converge` |
 | stage-fault pin to the stop request at the DPWM, `DEGLITCH` D of 0, 1, 4 and 7 (D + 3 clocks in the protection note) | (none stated) | D + 3 clocks at each | `test-prot_directed` |
 | hiccup wait with `WAIT` of 2 (512 clocks in the protection note) | (none stated) | 512 clocks, every source | `test-prot_directed` |
 | fault time of each hiccup with a stage-fault pin held low, WAIT of 1024 clocks, RETRY 3 | WAIT plus the stop, at most 40 clocks over | 1026 clocks at each of 3 restarts, then Hold at the fourth fault | `test-top_prot_hiccup` |
 | shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 6 pulses cut | `test-top_prot_uvlo_cut` |
-| planted faults caught, the whole table of 38 rows over 13 units | every row | 38 of 38 | `make mutants` |
-| planted faults caught, the 3 protection rows added after that run | every row | 3 of 3 | `make mutants MUTANT_UNITS=prot` |
+| planted faults caught, the whole table of 44 rows over 15 units | every row | 44 of 44 | `make mutants` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
