@@ -31,7 +31,7 @@ module wv_sense_light
   localparam int unsigned StepW = $clog2(RatioFracW + 1);
 
   typedef logic [PeriodW-1:0] period_t;
-  typedef logic [OnW-1:0] ontime_t;
+  typedef logic [OnW-1:0] pulse_time_t;
   typedef logic [SpanW-1:0] span_t;
 
   // LATEST V SAMPLE
@@ -58,8 +58,8 @@ module wv_sense_light
   logic edge_q;
   period_t since_q;
   logic have_pulse_q;
-  ontime_t ontime;
-  ontime_t ontime_q;
+  pulse_time_t ontime;
+  pulse_time_t ontime_q;
   tick_t offset;
   span_t span_q;  // 32 m, m the ticks from the on edge to the sample
   logic full_q;
@@ -67,7 +67,7 @@ module wv_sense_light
   logic launch;
 
   assign ontime = {dpwm_sense_active.off_tick, dpwm_sense_active.falling, 2'b00}
-                + ontime_t'((7'(dpwm_sense_active.code) * 7'd3) >> 4);
+                + pulse_time_t'((7'(dpwm_sense_active.code) * 7'd3) >> 4);
   assign offset = tick_t'(({1'b0, dpwm_sense_active.off_tick} + (TickW + 1)'(1)) >> 1);
 
   assign timeout = run && have_pulse_q && (since_q == '1) && !edge_q;
@@ -107,7 +107,7 @@ module wv_sense_light
   logic [StepW-1:0] step_q;
   logic [NumW-1:0] numerator_q;
   logic [DenW-1:0] denominator_q;
-  ontime_t ontime_hold_q;
+  pulse_time_t ontime_hold_q;
   span_t span_hold_q;
   logic [MagW-1:0] magnitude_q;
   logic saturate_q;  // continuous conduction, the sample is the average
