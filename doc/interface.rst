@@ -171,11 +171,10 @@ outstanding from the clock after it is issued.
 
 * A strobe in a clock where a request is outstanding pairs with it and
   closes it, whatever its age.
-* A request issued at clock R that has no strobe by clock
-  R + ``V_LATENCY`` + ``V_TIMEOUT`` closes as a miss in that clock. So does an
-  outstanding request when the next one is issued, and a strobe with
-  ``vadc_valid`` low. A miss leaves the previous command in force for that
-  subcycle and counts in ``V_MISSED``.
+* A request issued at clock R that has no strobe by clock R + a closes as a
+  miss in that clock. So does an outstanding request when the next one is
+  issued, and a strobe with ``vadc_valid`` low. A miss leaves the previous
+  command in force for that subcycle and counts in ``V_MISSED``.
 * A strobe with no request outstanding is ignored and counted
   (``V_UNEXPECTED``). A strobe that comes after its request has closed is
   such a strobe, unless the next request is already outstanding, in which
@@ -186,35 +185,38 @@ outstanding from the clock after it is issued.
 * A request whose sampling instant could not be moved clear of every edge
   is issued at its nominal instant and counted (``V_UNBLANKED``).
 
-``V_LATENCY`` must not be below the ADC's latency, or every strobe comes
-after its time-out. A larger value only moves the time-out later, and its
-reset value of 6 suits every ADC.
+The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 if
+that is smaller, but never below ``V_LATENCY``. ``V_LEAD`` here is the value
+the request was placed with. A request goes ``V_LEAD`` ticks or more ahead
+of its subcycle start, or one tick less where the 5-tick spacing delays it,
+so a miss closes 13 ticks or more before the start and its plan is in place
+when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
+comes after its time-out. A larger value only moves the time-out later, and
+its reset value of 6 suits every ADC.
 
 The loop latency is 11 clocks from a strobe, or from the time-out or early
 close of a miss, to the pending edge register. A token that closes less than
 4 clocks after the previous one waits for the difference, because of the
-residue recurrence. No token waits when all of these hold:
+residue recurrence. With S_min = floor(P/N) the shortest subcycle and
+M = 2^``RIPPLE_STEPS`` the number of sampling offsets, the shortest spacing
+of two requests D_min is S_min for M = 1, and max(5, S_min - ceil(S_min/M)
+- 1) for M of 2 or more. The one exception is the request after an apply
+that raises ``V_LEAD``, which comes earlier by the increase.
 
-* ``V_LATENCY`` equals the ADC's latency,
-* ``V_TIMEOUT`` + 4 is at most D_min, the shortest spacing of two requests,
-* the strobe comes ``V_LATENCY`` clocks or more after the request it pairs
-  with, which a strobe late past its time-out and paired with the next
-  request does not.
+Every token, including one paired with a strobe late past the time-out of
+the previous request, reaches the pending edge register within 12 clocks
+when a + 2 is at most D_min. At M = 1 and ``V_LEAD`` up to S_min + 12 this
+holds for every ``V_LATENCY`` and ``V_TIMEOUT``, for example at N = 8,
+P = 64 and the reset ``V_LEAD`` of 20. No token waits at all when, in
+addition, ``V_LATENCY`` equals the ADC's latency, a + 4 is at most
+D_min + ``V_LATENCY``, and no strobe comes late past its time-out. The
+second condition holds whenever ``V_TIMEOUT`` + 4 is at most D_min.
+Requests are never less than 5 ticks apart, so ``V_TIMEOUT`` of 0 or 1
+meets it at every setting.
 
-With S_min = floor(P/N) the shortest subcycle and M = 2^``RIPPLE_STEPS`` the
-number of sampling offsets, D_min is S_min for M = 1, and
-max(5, S_min - ceil(S_min/M) - 1) for M of 2 or more. The one exception is
-the request after an apply that raises ``V_LEAD``, which comes earlier by the
-increase. Requests are never less than 5 ticks apart, so ``V_TIMEOUT`` of 0
-or 1 meets the rule at every setting. At
-N = 8 and P = 64 the largest ``V_TIMEOUT`` is 4, 1, 2 and 3 for M = 1, 2, 4
-and 8.
-
-Outside these conditions pairing and counting are unchanged and the
-residue recurrence stays safe, but a token can wait up to 3 clocks. The token
-after a miss waits 4 - L clocks at most at an ADC latency L below 4, so its
-loop latency can reach 15 - L clocks, above the 12-clock target at L of 1
-and 2.
+Outside these conditions pairing and counting are unchanged and the residue
+recurrence stays safe, but a token can wait up to 3 clocks, so its loop
+latency can reach 14 clocks.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
 phase, at most one per clock. The ADC must sample on the rising edge of
@@ -655,7 +657,8 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - RW
      - 6
      - staging
-     - Strobe time-out in clocks after ``V_LATENCY``.
+     - Strobe time-out in clocks after ``V_LATENCY``, shortened to close a
+       miss by ``V_LEAD`` - 14 (Sense ports).
    * - 
      - 
      - V_MISS_LIMIT [23:16]

@@ -269,9 +269,11 @@ after it is issued.
 
 * A strobe in a clock where a request is outstanding pairs with it and
   closes it. ``tag.sample_ok`` is ``vadc_valid``.
-* A request issued at clock R times out at clock
-  R + ``v_latency`` + ``v_timeout`` if no strobe has come by then. It closes
-  as a miss in that clock.
+* A request issued at clock R times out at clock R + a if no strobe has
+  come by then, and closes as a miss in that clock. The age a is
+  ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 if that is smaller, but
+  never below ``v_latency``. The ``v_lead`` is the one the request was
+  placed with, which for the marked request is the value before the apply.
 * If the next request is issued while one is still outstanding, the
   outstanding one closes as a miss in that clock.
 * A strobe while no request is outstanding is ignored and counted in
@@ -299,27 +301,40 @@ update of a learning token ends at its clock 3. A closing event less than 4
 clocks after the previous token's clock 0 waits in a one-entry hold until 4
 clocks have passed.
 
+The ``v_lead`` - 14 limit on the time-out serves two purposes:
+
+* A request goes ``v_lead`` ticks or more before its subcycle start (one less
+  when the 5-tick spacing delays it), so a miss closes at least 13 ticks
+  before the start. Its token writes the pending edge register by the clock
+  before the start, as a strobe at ``v_latency`` does, and the previous
+  command is in force for that subcycle.
+* A strobe late past the time-out that pairs with the next request comes no
+  sooner than the clock after that request. With the time-out one clock
+  earlier than the first point above needs, that strobe is at least 3 clocks
+  after the close at the reset lead, so it waits at most one clock.
+
 Take D as the spacing of a request from the previous one, L as the ADC
-latency and T as ``v_timeout``. With ``v_latency`` = L the closing events
-fall as follows:
+latency and a as the time-out age above. The previous request closes by its
+age a, so the next closing event, which is at least one clock after the next
+request, is at least D - a + 1 clocks later. With D_min the shortest spacing
+(interface notes, Sense ports):
 
-* A miss closed by its time-out comes T + L clocks after its request, and
-  the next strobe D + L clocks after it, so the two closing events are
-  D - T clocks apart. A late strobe inside the time-out is nearer its own
-  request and leaves more.
-* The next request closes a miss early only when D is at most L + T. The next
-  strobe is then L clocks after the early close.
+* a + 2 at most D_min keeps every wait to one clock, so every token meets
+  the 12-clock target. That holds at every ``v_latency`` and ``v_timeout``
+  for one sampling offset and ``v_lead`` up to S_min + 12.
+* With ``v_latency`` = L a strobe that is not late comes L clocks after its
+  request, so the gap to a miss before it is at least D - a + L. Nothing
+  waits when that is 4 or more and no strobe comes late past its time-out.
 
-The gap is therefore max(D - T, L), and nothing waits when T + 4 is at most
-D or L is 4 or more. The bound on T and the shortest spacing D_min are in the
-interface notes (Sense ports). The scheduler never lets a request advanced
-by blanking follow an outstanding request, and it places such a request at
-least 4 ticks after the previous close, so an advanced request never brings
-its token nearer.
+A token that waited once is never followed by another that waits in the
+first case, because a 3-clock gap needs a strobe in the clock after its own
+request, and the next request is at least 5 ticks later. The scheduler never
+lets a request advanced by blanking follow an outstanding request, and it
+places such a request at least 4 ticks after the previous close, so an
+advanced request never brings its token nearer.
 
-The hold is kept for the settings outside that bound, and for a strobe late
-past its time-out that pairs with the next request. A wait is at most
-3 clocks, because two closing events are at least 1 clock apart.
+The hold is kept for the settings outside those bounds. A wait is at most
+3 clocks there, because two closing events are at least 1 clock apart.
 
 V trim
 ------
@@ -450,7 +465,7 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
 * At most two requests between issue and token (one outstanding, one in the
   hold), and the hold never overruns.
 * Pairing as above, with the checker's own copy of ``v_latency`` and
-  ``v_timeout``: a token in every clock where a request closes and the
+  ``v_timeout`` and the lead of each request: a token in every clock where a request closes and the
   previous token is 4 clocks back, and a wait only after a strobe less than
   ``v_latency`` clocks after its request, a request less than
   ``v_timeout`` + 4 clocks after the previous one, or a token that waited

@@ -93,6 +93,7 @@ module wv_sense
   logic sched_copy;
   logic pair_idle_next;
   tag_t sched_tag;
+  logic [LeadW-1:0] sched_lead;
 
   wv_sense_vsched #(
       .Past (Past),
@@ -118,6 +119,7 @@ module wv_sense
       .sched_copy          (sched_copy),
       .vadc_req            (vadc_req),
       .sched_tag           (sched_tag),
+      .sched_lead          (sched_lead),
       .sense_tb_apply_arm  (sense_tb_apply_arm),
       .sense_tb_apply_count(sense_tb_apply_count),
       .sense_tb_apply_full (sense_tb_apply_full),
@@ -139,6 +141,7 @@ module wv_sense
       .cfg_v_miss_limit(cfg.v_miss_limit),
       .vadc_req        (vadc_req),
       .sched_tag       (sched_tag),
+      .sched_lead      (sched_lead),
       .vadc_strobe     (vadc_strobe),
       .vadc_valid      (vadc_valid),
       .vadc_data       (vadc_data),

@@ -10,6 +10,7 @@ module wv_sense_vpair
     input  logic [      7:0] cfg_v_miss_limit,
     input  logic             vadc_req,
     input  tag_t             sched_tag,
+    input  logic [LeadW-1:0] sched_lead,
     input  logic             vadc_strobe,
     input  logic             vadc_valid,
     input  logic [VAdcW-1:0] vadc_data,
@@ -26,10 +27,15 @@ module wv_sense_vpair
   localparam int unsigned LatencyMax = 6;
   localparam int unsigned TokenGap = 4;  // residue written at clock 10, read at clock 7
   localparam int unsigned CloseGap = 3;  // in the clock before the request
+  // A miss closes by 14 ticks before the start of its subcycle. Its plan is
+  // then written with a clock to spare, and a late strobe of the same request
+  // that pairs with the next one waits at most one clock.
+  localparam int unsigned DeadlineLead = 14;
 
   // FIELDS
   logic [2:0] latency;
-  logic [3:0] timeout_age_q;  // request age at which a miss closes
+  logic [2:0] latency_q;
+  logic [3:0] timeout_age_q;  // v_latency plus v_timeout
   logic [7:0] miss_limit_q;
 
   assign latency = (cfg_v_latency == 3'd0 || cfg_v_latency > 3'(LatencyMax))
@@ -37,17 +43,36 @@ module wv_sense_vpair
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      latency_q     <= 3'(LatencyMax);
       timeout_age_q <= 4'(LatencyMax);
       miss_limit_q  <= '0;
     end else if (cfg_copy) begin
+      latency_q     <= latency;
       timeout_age_q <= 4'(latency) + 4'(cfg_v_timeout);
       miss_limit_q  <= cfg_v_miss_limit;
+    end
+  end
+
+  // TIME-OUT AGE OF A NEW REQUEST
+  logic [LeadW-1:0] deadline_age;
+  logic [3:0] close_age;
+
+  assign deadline_age = (sched_lead > LeadW'(DeadlineLead)) ? sched_lead - LeadW'(DeadlineLead) : '0;
+
+  always_comb begin
+    close_age = timeout_age_q;
+    if (deadline_age < LeadW'(timeout_age_q)) begin
+      close_age = 4'(deadline_age);
+    end
+    if (close_age < 4'(latency_q)) begin
+      close_age = 4'(latency_q);
     end
   end
 
   // OUTSTANDING REQUEST
   logic outstanding_q;
   logic [3:0] age_q;
+  logic [3:0] close_age_q;  // age at which this request closes as a miss
   tag_t request_tag_q;
   logic [2:0] since_close_q;
 
@@ -61,7 +86,7 @@ module wv_sense_vpair
 
   assign paired = vadc_strobe && outstanding_q;
   assign unexpected = vadc_strobe && !outstanding_q;
-  assign timed_out = outstanding_q && !vadc_strobe && (age_q == timeout_age_q);
+  assign timed_out = outstanding_q && !vadc_strobe && (age_q == close_age_q);
   assign cut_short = outstanding_q && !vadc_strobe && !timed_out && vadc_req;
   assign close = paired || timed_out || cut_short;
   assign close_ok = paired && vadc_valid;
@@ -72,12 +97,14 @@ module wv_sense_vpair
     if (!rst_n) begin
       outstanding_q <= 1'b0;
       age_q         <= '0;
+      close_age_q   <= 4'(LatencyMax);
       request_tag_q <= '0;
       since_close_q <= '1;
     end else begin
       outstanding_q <= outstanding_next;
       if (vadc_req) begin
         age_q         <= 4'd1;
+        close_age_q   <= close_age;
         request_tag_q <= sched_tag;
       end else if (age_q != '1) begin
         age_q <= age_q + 4'd1;
@@ -92,10 +119,9 @@ module wv_sense_vpair
 
   // TOKEN SPACING
   // A closing event less than four clocks after the previous token waits in
-  // a one-entry hold. With v_latency at the ADC latency and v_timeout inside
-  // its bound a miss closes early enough that this never happens, so the
-  // hold only covers a time-out past the bound and a late strobe taken by
-  // the next request.
+  // a one-entry hold. Within the bounds of the interface notes it waits at
+  // most one clock, which only a late strobe taken by the next request
+  // needs.
   tag_t event_tag;
   logic [VAdcW-1:0] event_data;
   logic hold_valid_q;

@@ -24,6 +24,7 @@ module wv_sense_vsched
     output logic sched_copy,  // take the scheduling fields this clock
     output logic vadc_req,
     output tag_t sched_tag,  // tag of the request on vadc_req
+    output logic [LeadW-1:0] sched_lead,  // lead the request on vadc_req was placed with
     output logic sense_tb_apply_arm,
     output count_t sense_tb_apply_count,
     output logic sense_tb_apply_full,  // the arm is an apply, not only an N change
@@ -298,11 +299,13 @@ module wv_sense_vsched
   // REQUEST AND TAG
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vadc_req  <= 1'b0;
-      sched_tag <= '0;
+      vadc_req   <= 1'b0;
+      sched_tag  <= '0;
+      sched_lead <= '0;
     end else begin
       vadc_req <= issue;
       if (issue) begin
+        sched_lead              <= lead_q;
         sched_tag.sample_ok     <= 1'b0;
         sched_tag.apply         <= mark_now && target_apply_q;
         sched_tag.hold          <= 1'b0;

@@ -13,6 +13,7 @@ module wv_sense_chk
     input logic   [          2:0]                cfg_v_latency,
     input logic   [          2:0]                cfg_v_timeout,
     input tag_t                                  sched_tag,
+    input logic   [    LeadW-1:0]                sched_lead,
     input logic                                  launch,
     input logic                                  hold_overrun,
     input vtok_t                                 sense_comp_vtok,
@@ -90,6 +91,18 @@ module wv_sense_chk
     end
   end
 
+  // A miss closes at v_latency + v_timeout, or 14 ticks before the subcycle
+  // start of a request placed at its lead if that is sooner, never before
+  // v_latency.
+  int close_age;
+  logic [4:0] close_age_q;
+
+  always_comb begin
+    close_age = int'(latency_q) + int'(timeout_q);
+    if (int'(sched_lead) - 14 < close_age) close_age = int'(sched_lead) - 14;
+    if (close_age < int'(latency_q)) close_age = int'(latency_q);
+  end
+
   logic outstanding_q;
   logic [4:0] age_q;
   logic [4:0] since_request_q;
@@ -105,7 +118,7 @@ module wv_sense_chk
   logic enter_hold;
 
   assign strobe_paired = vadc_strobe && outstanding_q;
-  assign timed_out = outstanding_q && !vadc_strobe && (age_q == 5'(latency_q) + 5'(timeout_q));
+  assign timed_out = outstanding_q && !vadc_strobe && (age_q == close_age_q);
   assign cut_short = outstanding_q && !vadc_strobe && !timed_out && vadc_req;
   assign close = strobe_paired || timed_out || cut_short;
   assign expect_launch = (since_launch_q >= 3'd4) && (expect_hold_q || close);
@@ -115,6 +128,7 @@ module wv_sense_chk
     if (!rst_n) begin
       outstanding_q   <= 1'b0;
       age_q           <= '0;
+      close_age_q     <= '0;
       since_request_q <= '1;
       request_gap_q   <= '1;
       since_launch_q  <= '1;
@@ -124,6 +138,7 @@ module wv_sense_chk
       outstanding_q <= vadc_req || (outstanding_q && !close);
       if (vadc_req) begin
         age_q           <= 5'd1;
+        close_age_q     <= 5'(close_age);
         since_request_q <= 5'd1;
         request_gap_q   <= since_request_q;
       end else begin
@@ -257,6 +272,7 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .cfg_v_latency       (cfg.v_latency),
     .cfg_v_timeout       (cfg.v_timeout),
     .sched_tag           (sched_tag),
+    .sched_lead          (sched_lead),
     .launch              (launch),
     .hold_overrun        (hold_overrun),
     .sense_comp_vtok     (sense_comp_vtok),

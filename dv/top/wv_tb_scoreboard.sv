@@ -511,6 +511,16 @@ module wv_tb_scoreboard
     return (v_latency == 0 || v_latency == 7) ? 6 : v_latency;
   endfunction
 
+  // A miss closes at V_LATENCY + V_TIMEOUT, or at V_LEAD - 14 if that is
+  // sooner, and never before V_LATENCY.
+  function automatic int close_age();
+    int age;
+    age = latency_setting() + v_timeout;
+    if (int'(staged.v_lead) - 14 < age) age = int'(staged.v_lead) - 14;
+    if (age < latency_setting()) age = latency_setting();
+    return age;
+  endfunction
+
   // A close less than 4 clocks after the previous token's clock 0 is held
   // until 4 clocks have passed, because of the residue recurrence.
   function automatic void close_request(input outcome_t outcome);
@@ -531,7 +541,7 @@ module wv_tb_scoreboard
       if (!vadc_valid) misses_expected++;
       close_request(outcome);
     end else if (outstanding &&
-                 edge_count == request_edge + longint'(latency_setting() + v_timeout)) begin
+                 edge_count == request_edge + longint'(close_age())) begin
       outstanding  = 0;
       outcome.ok   = 0;
       outcome.data = 0;

@@ -551,6 +551,8 @@ module tb_sense;
   int stat_waits_early;  // waits after a strobe before its v_latency
   int stat_after_miss;  // tokens after a miss that did not wait
   int stat_after_miss_short;  // the same at an ADC latency of 1 or 2
+  int ref_close_age;  // age at which the outstanding request closes as a miss
+  int ref_request_lead;  // lead the latest request was placed with
   int ref_timeout;  // copies of the scheduling fields
   int ref_latency;
   int ref_miss_limit;
@@ -902,6 +904,8 @@ module tb_sense;
     trim_shift = 0;
     trim_enable = 0;
     ref_timeout = 0;
+    ref_close_age = LatencyMax;
+    ref_request_lead = 0;
     ref_latency = LatencyMax;
     ref_miss_limit = 0;
     for (int i = 0; i < Ring; i++) begin
@@ -985,6 +989,7 @@ module tb_sense;
             sched_started
         );
       check(run_log[(cyc-1)%Ring], "V request while stopped");
+      ref_request_lead = sched_lead;
       if (v_check && sched_locked) schedule_request();
       else request_tag = '0;
     end
@@ -1033,7 +1038,7 @@ module tb_sense;
     // Pairing
     paired = vadc_strobe && ref_out;
     unexpected = vadc_strobe && !ref_out;
-    timed_out = ref_out && !vadc_strobe && (ref_age == ref_latency + ref_timeout);
+    timed_out = ref_out && !vadc_strobe && (ref_age == ref_close_age);
     cut_short = ref_out && !vadc_strobe && !timed_out && vadc_req;
     close = paired || timed_out || cut_short;
     close_ok = paired && vadc_valid;
@@ -1092,6 +1097,10 @@ module tb_sense;
       ref_out = 1'b1;
       ref_age = 1;
       ref_out_tag = request_tag;
+      // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 if sooner, never before V_LATENCY
+      ref_close_age = ref_latency + ref_timeout;
+      if (ref_request_lead - 14 < ref_close_age) ref_close_age = ref_request_lead - 14;
+      if (ref_close_age < ref_latency) ref_close_age = ref_latency;
     end else begin
       if (close) ref_out = 1'b0;
       ref_age++;
