@@ -309,9 +309,10 @@ The ``v_lead`` - 14 limit on the time-out serves two purposes:
   before the start, as a strobe at ``v_latency`` does, and the previous
   command is in force for that subcycle.
 * A strobe late past the time-out that pairs with the next request comes no
-  sooner than the clock after that request. With the time-out one clock
-  earlier than the first point above needs, that strobe is at least 3 clocks
-  after the close at the reset lead, so it waits at most one clock.
+  sooner than the clock after that request. The time-out is one clock
+  earlier than the first point needs, so at the reset ``v_lead`` of 20 and
+  one sampling offset that strobe is at least 3 clocks after the close and
+  waits at most one clock. The general condition follows.
 
 Take D as the spacing of a request from the previous one, L as the ADC
 latency and a as the time-out age above. The previous request closes by its
