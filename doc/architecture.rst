@@ -200,9 +200,11 @@ The V request leads the subcycle start by at least 13 ticks plus the ADC
 latency, so the plan is in the pending register at least one tick before the
 earliest off edge of the subcycle. The residue written at clock 10 of one
 token is read at clock 7 of the next, so tokens are at least 4 clocks apart.
-The scheduler keeps requests at least 5 ticks apart, and only a miss closed
-shortly before the next strobe brings two tokens closer, in which case the
-later one waits in a short hold (see the sense notes).
+The scheduler keeps requests at least 5 ticks apart. A miss is closed at
+least 13 ticks before its subcycle, so its plan is in place when the
+subcycle starts. Only a late strobe taken by the next request can bring two
+tokens closer, and then the later one waits in a hold of at most one clock
+at the reset timing (see the sense notes).
 
 Bit-exact arithmetic
 --------------------
