@@ -11,7 +11,7 @@ TESTS     :=
 JOBS      ?= $(shell nproc)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants synth sta pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal mutants synth sta pnr clean
 all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run
@@ -38,6 +38,17 @@ test:
 elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+# SymbiYosys proofs, one run per file and task; a failed or undecided proof fails
+FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256
+
+formal:
+	@mkdir -p $(BUILD)/formal
+	@rc=0; for run in $(FORMAL_RUNS); do file=$${run%%:*}; task=$${run##*:}; \
+	  if (cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/$${file}_$$task $$file.sby $$task) \
+	      > $(BUILD)/formal/$${file}_$$task.log 2>&1; then echo "PASS formal $$file $$task"; \
+	  else echo "FAIL formal $$file $$task, log $(BUILD)/formal/$${file}_$$task.log"; rc=1; fi; \
+	done; exit $$rc
 
 # Release flow on the IHP SG13G2 platform, outside per-landing CI
 # FLOW_HOME names the OpenROAD flow scripts installation
