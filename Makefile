@@ -40,7 +40,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # SymbiYosys proofs, one run per file and task; a failed or undecided proof fails
-FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256
+FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256 dist:p19 dist:p64
 
 formal:
 	@mkdir -p $(BUILD)/formal

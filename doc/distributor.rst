@@ -391,6 +391,13 @@ bound to the unit and asserts:
 * the firing pointer advances after every plan except a skip,
 * one plan per token, three clocks after it.
 
+A second checker, ``wv_dist_edge_chk``, reads the stream of plans as the
+waveform at the pins and asserts the two-edge rule against its own model of
+the firing order, the minimum on and off times across subcycles, on edges of
+one phase at least P apart while N is unchanged, and that the next token
+reads the residue of the latest plan. The same rules are proved at N of 2 and
+3 (see the formal notes).
+
 .. list-table::
    :header-rows: 1
 

@@ -1,5 +1,6 @@
 DIST_SOURCES := rtl/wv_pkg.sv rtl/wv_dist_div.sv rtl/wv_dist_fine.sv rtl/wv_dist_phase.sv \
-                rtl/wv_dist.sv dv/checkers/wv_dist_chk.sv dv/unit/dist/tb_dist.sv \
+                rtl/wv_dist.sv dv/checkers/wv_dist_chk.sv dv/checkers/wv_dist_edge_chk.sv \
+                dv/unit/dist/tb_dist.sv \
                 dv/model/wv_model_dist.c
 
 $(BUILD)/dist_tb/tb: $(DIST_SOURCES)

@@ -1,0 +1,373 @@
+// Edge, slot and residue rules of the plan stream, bound to every wv_dist instance.
+module wv_dist_edge_chk
+  import wv_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     switching,
+    input logic                     restart,
+    input ctok_t                    comb_dist_ctok,
+    input plan_t                    dist_dpwm_plan,
+    input logic                     dist_dpwm_forced,
+    input fine_t    [NumPhases-1:0] amount,              // on-time of the Mod phase
+    input residue_t                 dist_comb_residue,
+    input logic                     dist_residue_error,
+    input logic     [ MinTimeW-1:0] min_on,              // values the token plans with
+    input logic     [ MinTimeW-1:0] min_off,
+    input tick_t                    period
+);
+
+  // A plan is read as the pin waveform of its subcycle. Off is low from the
+  // subcycle start, On is high all through, Mod is high from the start for
+  // its amount, and Tri is not driven, which counts as low. Consecutive plans
+  // are consecutive subcycles, so the times below are sums of subcycle
+  // lengths in fine LSB.
+
+  localparam int unsigned TimeW = 24;
+  localparam int unsigned WideW = CmdW + 4;
+  localparam logic [TimeW-1:0] TimeMax = '1;
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic signed [WideW-1:0] wide_t;
+
+  // POWER-UP
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // TOKEN HISTORY
+  // The distributor takes a restart with the next token, so the pending
+  // flag is mirrored here.
+  logic restart_pending_q;
+  logic token_restart;
+  logic [5:0] spacing_q;  // clocks since the latest token, saturating
+  residue_t residue_read_q;  // what the comb added, one clock before the token
+
+  assign token_restart = restart_pending_q || restart || !switching;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      restart_pending_q <= 1'b0;
+      spacing_q         <= '1;
+    end else begin
+      restart_pending_q <= comb_dist_ctok.valid ? 1'b0 : token_restart;
+      if (comb_dist_ctok.valid) begin
+        spacing_q <= 6'd1;
+      end else if (spacing_q != '1) begin
+        spacing_q <= spacing_q + 6'd1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) residue_read_q <= dist_comb_residue;
+
+  typedef struct packed {
+    logic restart;
+    logic running;
+    logic [MinTimeW-1:0] min_on;
+    logic [MinTimeW-1:0] min_off;
+    tick_t period;
+    cmd_t command;
+  } token_t;
+
+  token_t token_now;
+  token_t [2:0] token_q;
+  token_t planned;  // the token of the plan in this clock
+
+  assign token_now = '{
+          restart: token_restart,
+          running: switching,
+          min_on: min_on,
+          min_off: min_off,
+          period: period,
+          command: comb_dist_ctok.command
+      };
+
+  always_ff @(posedge clk) token_q <= {token_q[1:0], token_now};
+
+  assign planned = token_q[2];
+
+  // PLAN AS A WAVEFORM
+  logic   plan_valid;
+  count_t count;
+  fine_t  sublen;
+  logic   fresh;  // history starts again at this plan
+  logic   loop_plan;  // a switching plan set by the loop, not by an event
+
+  assign plan_valid = dist_dpwm_plan.valid;
+  assign count = dist_dpwm_plan.tag.count;
+  assign sublen = {dist_dpwm_plan.tag.sublen, FineFracW'(0)};
+  assign fresh = planned.restart || !planned.running || dist_dpwm_forced;
+  assign loop_plan = plan_valid && planned.running && !dist_dpwm_forced;
+
+  // Grid continuity: the same P and the next subcycle of the same N, or
+  // subcycle 0 of a new N after the last subcycle of the old one.
+  logic   previous_valid_q;
+  count_t previous_count_q;
+  phase_t previous_subcycle_q;
+  tick_t  previous_period_q;
+  logic   grid_next;
+  logic   count_change;
+
+  assign count_change = count != previous_count_q;
+  assign grid_next = previous_valid_q && planned.period == previous_period_q
+                   && (count_change
+                       ? dist_dpwm_plan.tag.subcycle == '0
+                         && count_t'(previous_subcycle_q) + 1'b1 == previous_count_q
+                       : count_t'(dist_dpwm_plan.tag.subcycle)
+                         == ((count_t'(previous_subcycle_q) + 1'b1 == count)
+                             ? '0 : count_t'(previous_subcycle_q) + 1'b1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      previous_valid_q    <= 1'b0;
+      previous_count_q    <= '0;
+      previous_subcycle_q <= '0;
+      previous_period_q   <= '0;
+    end else if (plan_valid) begin
+      previous_valid_q    <= loop_plan;
+      previous_count_q    <= count;
+      previous_subcycle_q <= dist_dpwm_plan.tag.subcycle;
+      previous_period_q   <= planned.period;
+    end
+  end
+
+  // FIRING ORDER
+  // Phase n owns a slot when it is the newest phase of a plan. The order
+  // advances by one per plan, except that a newest phase that was low and
+  // stays Off keeps its slot for the next subcycle.
+  phase_t pointer_q;
+  phase_t newest;
+  logic newest_skipped;
+
+  phase_state_e [NumPhases-1:0] state_q;  // state in the plan before
+  phase_state_e [NumPhases-1:0] previous;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) previous[n] = fresh ? PhOff : state_q[n];
+  end
+
+  assign newest = (planned.restart || count_t'(pointer_q) >= count) ? '0 : pointer_q;
+  assign newest_skipped = previous[newest] != PhOn && dist_dpwm_plan.phase[newest].state == PhOff;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= {NumPhases{PhOff}};
+    end else if (plan_valid) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        state_q[n] <= planned.running ? dist_dpwm_plan.phase[n].state : PhOff;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (plan_valid) begin
+      if (!planned.running) begin
+        pointer_q <= '0;
+      end else if (newest_skipped && !dist_dpwm_forced) begin
+        pointer_q <= newest;
+      end else begin
+        pointer_q <= (count_t'(newest) + 1'b1 == count) ? '0 : newest + 1'b1;
+      end
+    end
+  end
+
+  // PER-PHASE EDGES AND TIMES
+  logic [NumPhases-1:0] slot_ok;  // turns on only in its own slot
+  logic [NumPhases-1:0] on_time_ok;
+  logic [NumPhases-1:0] off_time_ok;
+  logic [NumPhases-1:0] period_ok;  // on edges a period apart within one grid
+
+  function automatic time_t add_time(input time_t a, input time_t b);
+    return (a > TimeMax - b) ? TimeMax : a + b;
+  endfunction
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_phase
+    time_t                       high_q;  // high time since the on edge
+    time_t                       low_q;  // low time since the off edge
+    logic                        low_known_q;  // an off edge since the history began
+    time_t                       since_on_q;  // time from the latest on edge to this subcycle
+    logic                        same_grid_q;  // no N change or grid jump since that edge
+    logic         [MinTimeW-1:0] edge_min_on_q;  // min on at the on edge
+    logic         [MinTimeW-1:0] edge_min_off_q;  // min off at the off edge
+
+    phase_state_e                state;
+    logic                        high_before;
+    logic                        high_now;
+    logic                        on_edge;
+    logic                        off_at_start;
+    logic                        off_inside;
+    time_t                       pulse;
+    fine_t                       pulse_min;
+    fine_t                       gap_min;
+
+    assign state = dist_dpwm_plan.phase[n].state;
+    assign high_before = previous[n] == PhOn;
+    assign high_now = state inside {PhOn, PhMod};
+    assign on_edge = high_now && !high_before;
+    assign off_at_start = !high_now && high_before;
+    assign off_inside = state == PhMod;
+
+    assign pulse = off_inside ? add_time(high_before ? high_q : '0, time_t'(amount[n])) : high_q;
+    assign pulse_min = fine_t'({
+      (edge_min_on_q < planned.min_on && high_before) ? edge_min_on_q : planned.min_on,
+      FineFracW'(0)
+    });
+
+    // A new minimum applied in between is met in its smaller form
+    assign gap_min = fine_t'({
+      (edge_min_off_q < planned.min_off) ? edge_min_off_q : planned.min_off, FineFracW'(0)
+    });
+
+    assign slot_ok[n] = !on_edge || n == int'(newest);
+    assign on_time_ok[n] = !(off_inside || off_at_start) || pulse >= time_t'(pulse_min);
+    assign off_time_ok[n] = !on_edge || !low_known_q || fresh || low_q >= time_t'(gap_min);
+    assign period_ok[n] = !on_edge || !same_grid_q || fresh || !grid_next || count_change
+                        || since_on_q >= time_t'({planned.period, FineFracW'(0)});
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        high_q         <= '0;
+        low_q          <= '0;
+        low_known_q    <= 1'b0;
+        since_on_q     <= '0;
+        same_grid_q    <= 1'b0;
+        edge_min_on_q  <= '0;
+        edge_min_off_q <= '0;
+      end else if (plan_valid) begin
+        if (on_edge) begin
+          high_q        <= off_inside ? time_t'(amount[n]) : time_t'(sublen);
+          edge_min_on_q <= planned.min_on;
+        end else if (state == PhOn) begin
+          high_q <= add_time(high_q, time_t'(sublen));
+        end
+
+        if (off_inside) begin
+          low_q <= time_t'(sublen) - time_t'(amount[n]);
+        end else if (!high_now) begin
+          low_q <= (off_at_start || fresh) ? time_t'(sublen) : add_time(low_q, time_t'(sublen));
+        end
+        if (off_inside || off_at_start) begin
+          edge_min_off_q <= planned.min_off;
+        end
+        low_known_q <= !fresh && (low_known_q || off_inside || off_at_start);
+
+        if (on_edge) begin
+          since_on_q  <= time_t'(sublen);
+          same_grid_q <= !fresh;
+        end else begin
+          since_on_q  <= add_time(since_on_q, time_t'(sublen));
+          same_grid_q <= same_grid_q && !fresh && grid_next && !count_change;
+        end
+      end
+    end
+  end
+
+  // DELIVERED ON-TIME AND RESIDUE
+  wide_t delivered;
+  wide_t difference;
+  wide_t bound;
+  logic  clamped;
+  wide_t residue_expected;
+
+  always_comb begin
+    delivered = '0;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (dist_dpwm_plan.phase[n].state == PhOn) delivered += wide_t'(sublen);
+      if (dist_dpwm_plan.phase[n].state == PhMod) delivered += wide_t'(amount[n]);
+    end
+    difference = wide_t'(planned.command) - delivered;
+    bound = wide_t'(planned.period) <<< (FineFracW + 2);
+    clamped = difference >= bound || difference <= -bound;
+  end
+
+  // The residue that the next token must read
+  residue_t stored_q;
+  logic     clamped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clamped_q <= 1'b0;
+    end else begin
+      clamped_q <= loop_plan && clamped;
+    end
+  end
+
+  assign residue_expected = difference >= bound ? bound : difference <= -bound ? -bound
+                          : difference;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stored_q <= '0;
+    end else if (plan_valid) begin
+      if (!planned.running) begin
+        stored_q <= '0;
+      end else if (!dist_dpwm_forced) begin
+        stored_q <= residue_t'(residue_expected);
+      end
+    end
+  end
+
+  // PROPERTIES
+  logic checking;
+
+  assign checking = rst_n && reset_seen;
+
+`ifdef FORMAL
+  always_comb begin
+    if (checking && loop_plan) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        assert (slot_ok[n]);
+        assert (on_time_ok[n]);
+        assert (off_time_ok[n]);
+        assert (period_ok[n]);
+      end
+    end
+    if (checking && clamped_q) assert (dist_residue_error);
+    if (checking && comb_dist_ctok.valid && !token_restart && spacing_q >= 6'd5) begin
+      assert (residue_read_q == stored_q);
+    end
+  end
+`else
+  for (genvar n = 0; n < NumPhases; n++) begin : g_assert
+    // Two-edge rule: on edges only in the phase's own slot, a period apart
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> slot_ok[n]);
+
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> period_ok[n]);
+
+    // minimum times at the pins, across subcycles
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> on_time_ok[n]);
+
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> off_time_ok[n]);
+  end
+
+  // Residue conservation: the next token reads c - delivered of this one
+  assert property (@(posedge clk) disable iff (!checking)
+    comb_dist_ctok.valid && !token_restart && spacing_q >= 6'd5 |-> $past(
+      dist_comb_residue
+  ) == stored_q)
+  else $error("residue read %0d, stored %0d", $past(dist_comb_residue), stored_q);
+
+  // A clamped residue raises the error
+  assert property (@(posedge clk) disable iff (!checking) loop_plan && clamped |=> dist_residue_error);
+`endif
+
+endmodule
+
+bind wv_dist wv_dist_edge_chk u_dist_edge_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .switching         (switching),
+    .restart           (restart),
+    .comb_dist_ctok    (comb_dist_ctok),
+    .dist_dpwm_plan    (dist_dpwm_plan),
+    .dist_dpwm_forced  (dist_dpwm_forced),
+    .amount            (phase_amount_s10),
+    .dist_comb_residue (dist_comb_residue),
+    .dist_residue_error(dist_residue_error),
+    .min_on            (min_on_now),
+    .min_off           (min_off_now),
+    .period            (period_now)
+);
