@@ -68,6 +68,7 @@ phase that was low and stays Off keeps its slot.
        most once before its next slot
    * - one period per slot
      - while N is unchanged, on edges of one phase are at least P apart
+       (proved at P = 19 only)
    * - minimum on time
      - every pulse, across any number of On subcycles, lasts at least min_on
    * - minimum off time
@@ -92,8 +93,10 @@ The plan's tap count and launching edge do not enter any property, so the
 products of ``wv_dist_fine`` are cut from the proof and the plan carries free
 values there. Helper invariants tie the checker's copies of the machine
 states, the firing pointer and the residue to the design, bound the high and
-low times of each phase by its state, and bound the time since each phase's
-on edge by the distance to its next slot.
+low times of each phase by its state, and, for the period rule, bound the
+time since each phase's on edge by the distance to its next slot. The period
+rule and its invariant are compiled in with ``FORMAL_PERIOD``, which only the
+P = 19 run sets, because they make that run several times slower.
 
 Runs
 ----

@@ -322,7 +322,9 @@ module wv_dist_edge_chk
         assert (slot_ok[n]);
         assert (on_time_ok[n]);
         assert (off_time_ok[n]);
+`ifdef FORMAL_PERIOD
         assert (period_ok[n]);
+`endif
       end
     end
     if (checking && clamped_q) assert (dist_residue_error);

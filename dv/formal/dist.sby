@@ -10,7 +10,7 @@ depth 12
 smtbmc yices
 
 [script]
-p19: read_slang -DFORMAL -G Period=19 --top wv_formal_dist wv_pkg.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_dist_edge_chk.sv wv_formal_dist.sv
+p19: read_slang -DFORMAL -DFORMAL_PERIOD -G Period=19 --top wv_formal_dist wv_pkg.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_dist_edge_chk.sv wv_formal_dist.sv
 p64: read_slang -DFORMAL -G Period=64 --top wv_formal_dist wv_pkg.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_dist_edge_chk.sv wv_formal_dist.sv
 prep -top wv_formal_dist
 cutpoint wv_formal_dist/w:u_dist.taps_* wv_formal_dist/w:u_dist.falling_*

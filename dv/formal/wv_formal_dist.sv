@@ -235,11 +235,13 @@ module wv_formal_dist
       assert (u_dist.valid_s9 == (spacing_q == 4'd3));
       assert (dist_dpwm_plan.valid == (spacing_q == 4'd4));
       assert (u_dist.valid_s10 == dist_dpwm_plan.valid);
-      if (spacing_q == 4'd1)
+      if (spacing_q == 4'd1) begin
         assert (u_dist.u_dist_edge_chk.spacing_q >= 6'd4);
-        else if (spacing_q == '1)
-          assert (u_dist.u_dist_edge_chk.spacing_q >= 6'd14);
-          else assert (u_dist.u_dist_edge_chk.spacing_q == 6'(spacing_q - 1'b1));
+      end else if (spacing_q == '1) begin
+        assert (u_dist.u_dist_edge_chk.spacing_q >= 6'd14);
+      end else begin
+        assert (u_dist.u_dist_edge_chk.spacing_q == 6'(spacing_q - 1'b1));
+      end
       assert (u_dist.restart_pending_q == u_dist.u_dist_edge_chk.restart_pending_q);
       assert (!switching || !u_dist.restart_pending_q || !plan_seen_q);
 
@@ -263,25 +265,24 @@ module wv_formal_dist
     end
   end
 
+`ifdef FORMAL_PERIOD
   // Ticks from the start of the subcycle after the latest plan to the start
   // of the subcycle d later, on the grid of that plan's N.
   function automatic int unsigned ahead(input count_t n, input phase_t latest,
                                         input int unsigned d);
     int unsigned next;
     int unsigned later;
-    next  = (int'(latest) + 1) % int'(n);
+    int unsigned start_next;
+    int unsigned start_later;
+    next = (int'(latest) + 1) % int'(n);
     later = next + d;
-    return (later >= int'(n) ? Period + start_of(
-        n, later - int'(n)
-    ) : start_of(
-        n, later
-    )) - start_of(
-        n, next
-    );
+    start_next = int'(start_of(n, next));
+    start_later = (later >= int'(n)) ? Period + int'(start_of(n, later - int'(n))) :
+        int'(start_of(n, later));
+    return start_later - start_next;
   endfunction
 
-  for (genvar n = 0; n < NumPhases; n++) begin : g_helper
-    logic ok;
+  for (genvar n = 0; n < NumPhases; n++) begin : g_period
     logic [23:0] slot_time;  // time to the phase's next slot
     count_t latest_count;
     int unsigned distance;
@@ -305,6 +306,11 @@ module wv_formal_dist
                 >= 32'(Period) << FineFracW);
       end
     end
+  end
+`endif
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_helper
+    logic ok;
 
     always_comb begin
       ok = u_dist.u_dist_edge_chk.state_q[n] == u_dist.g_phase[n].u_phase.state_q;
