@@ -10,8 +10,12 @@ stays undecided.
 
 Each property is written twice. The proof form is an immediate assertion,
 which is what Yosys takes. The simulation form is a concurrent assertion in a
-checker bound to the unit, which runs in the unit tests and in every
-top-level test.
+checker bound to the unit (``wv_dist_edge_chk``, ``wv_timebase_chk``), which
+runs in the unit tests and in every top-level test. Two proof properties have
+no twin of their own: the restart count of the timebase, and the
+conservation identity of the distributor harness, which in simulation follows
+from the residue read below and from the check of r against c - delivered in
+``wv_dist_chk``.
 
 Timebase
 --------
@@ -129,6 +133,9 @@ At P = 19 the subcycles are 9 and 10 ticks at N = 2 and 6, 6 and 7 at N = 3,
 so unequal subcycle lengths occur at both N, and min_on and min_off are 3.
 P = 64 is the shortest period in the specification.
 
+``make formal`` took 5.7 minutes of processor time in all, 4.5 of them for
+``dist p19``.
+
 What is left out
 ----------------
 
@@ -139,8 +146,9 @@ What is left out
   because the table build would put every distributor trace beyond reach.
 * Transient events, grid restarts, stops of switching, applies of new
   minimum times and the calibration inputs are held off in the distributor
-  harness. The simulation twins check them in ``dist_directed`` and
-  ``dist_random``.
+  harness. The simulation twins see restarts, stops and applies in
+  ``dist_directed`` and ``dist_random``, and transient events in the
+  top-level tests.
 * The proof does not show that the residue stays below its bound. The
   distributor alone cannot keep it there, because a command held at the
   clamp never pays back the residue that a forming chain adds. The
