@@ -14,10 +14,14 @@ MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal n
 .PHONY: all ci lint lint-verilator lint-slang test elab formal mutants synth sta pnr clean
 all: lint test elab
 
-# What CI runs; every target runs, and the first failure fails the run
+# What CI runs; every target runs, and the first failure fails the run. The
+# proofs run on one core beside the others, and their output follows them.
 ci:
-	@rc=0; for t in lint elab mutants test; do \
-	  echo "=== make $$t"; $(MAKE) --no-print-directory $$t || rc=1; done; exit $$rc
+	@mkdir -p $(BUILD); rc=0; \
+	$(MAKE) --no-print-directory formal >$(BUILD)/formal.out 2>&1 & formal_pid=$$!; \
+	for t in lint elab mutants test; do \
+	  echo "=== make $$t"; $(MAKE) --no-print-directory $$t || rc=1; done; \
+	wait $$formal_pid || rc=1; echo "=== make formal"; cat $(BUILD)/formal.out; exit $$rc
 
 # Each unit and the top level add their tests here
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
