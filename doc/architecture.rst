@@ -482,7 +482,9 @@ ticks after that pulse's on edge. ``off_tick``, ``falling`` and ``code`` come
 from the pulse's plan (the active plan of phase 0 on the clock after its on
 edge), ``T`` is the tick count from the previous on edge to this one (at most
 4095), ``vin`` the averaged Vin code, ``d`` the stage's freewheel drop
-(``PH_DIODE_DROP``, Vin code) and ``v`` the latest trimmed V sample::
+(``PH_DIODE_DROP``, Vin code) when ``phase_diode`` was high on the clock
+after the pulse's on edge and zero otherwise, and ``v`` the latest trimmed V
+sample::
 
    ton8  = (off_tick << 3) + (falling << 2) + ((code * 3) >> 4)    1/8 tick
    m     = max(1, (off_tick + 1) >> 1)

@@ -181,7 +181,11 @@ t_on * (Vin + Vd) / ((Vout + Vd) * T). ``PH_DIODE_DROP`` holds Vd in Vin
 codes. Its reset value of zero suits a stage whose diode emulation
 conducts through its low-side FET. Left at zero with a 0.7 V body diode,
 the average reads high by Vin * (Vout + Vd) / (Vout * (Vin + Vd)), about
-1.8 at 12 V and 0.8 V.
+1.8 at 12 V and 0.8 V. The drop is used only for a pulse that started in
+diode emulation. Outside it the low-side FET carries the freewheel current,
+so a drop there would scale a continuous-conduction sample down (to 0.56 of
+the average at 12 V, 0.8 V and 0.7 V).
+
 Two serial dividers produce the result within 20 clocks of the on edge, far
 off the loop path. If no on edge comes within 4095 ticks, the average is set to
 zero.

@@ -214,6 +214,7 @@ module wv_sense
       .rst_n              (rst_n),
       .run                (run),
       .dpwm_sense_on_edge (dpwm_sense_on_edge),
+      .phase_sense_diode  (phase_sense_diode),
       .dpwm_sense_active  (dpwm_sense_active[0]),
       .sense_phase_current(sense_phase_current[0]),
       .sense_vin          (sense_vin),

@@ -6,6 +6,7 @@ module wv_sense_light
     input  logic                   rst_n,
     input  logic                   run,
     input  logic                   dpwm_sense_on_edge,     // phase 0 turned on
+    input  logic                   phase_sense_diode,
     input  edge_t                  dpwm_sense_active,      // phase 0 active plan
     input  cur_t                   sense_phase_current,    // phase 0 sampled current
     input  logic  [     SAdcW-1:0] sense_vin,
@@ -54,7 +55,9 @@ module wv_sense_light
   // PULSE TIMING
   // The active plan of phase 0 is its new pulse one clock after the on edge.
   // The tap code counts at its nominal 1/42 tick (3/16 of 1/8 tick), and a
-  // falling-edge launch as half a tick.
+  // falling-edge launch as half a tick. The drop is taken only for a pulse
+  // that starts in diode emulation, because otherwise the low-side FET
+  // carries the freewheel current and the conduction is continuous.
   logic edge_q;
   period_t since_q;
   logic have_pulse_q;
@@ -63,6 +66,7 @@ module wv_sense_light
   tick_t offset;
   span_t span_q;  // 32 m, m the ticks from the on edge to the sample
   logic full_q;
+  logic [DiodeDropW-1:0] drop_q;  // freewheel drop of the pulse
   logic timeout;
   logic launch;
 
@@ -88,6 +92,7 @@ module wv_sense_light
       ontime_q     <= '0;
       span_q       <= '0;
       full_q       <= 1'b0;
+      drop_q       <= '0;
     end else if (!run || timeout) begin
       since_q      <= '0;
       have_pulse_q <= 1'b0;
@@ -97,6 +102,7 @@ module wv_sense_light
       ontime_q     <= ontime;
       span_q       <= {((offset == '0) ? tick_t'(1) : offset), 5'b00000};
       full_q       <= dpwm_sense_active.state != PhMod;
+      drop_q       <= phase_sense_diode ? regs_sense_diode_drop : '0;
     end else if (since_q != '1) begin
       since_q <= since_q + period_t'(1);
     end
@@ -120,8 +126,8 @@ module wv_sense_light
   logic [VinSumW-1:0] vin_sum;
   logic [VoltSumW-1:0] volt_sum;
 
-  assign vin_sum     = VinSumW'(sense_vin) + VinSumW'(regs_sense_diode_drop);
-  assign volt_sum    = VoltSumW'(volt_q) + (VoltSumW'(regs_sense_diode_drop) << DropShift);
+  assign vin_sum     = VinSumW'(sense_vin) + VinSumW'(drop_q);
+  assign volt_sum    = VoltSumW'(volt_q) + (VoltSumW'(drop_q) << DropShift);
   assign numerator   = (NumW'(ontime_q) * NumW'(vin_sum)) << VinShift;
   assign denominator = DenW'(volt_sum) * DenW'(since_q);
 
