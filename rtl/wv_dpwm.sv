@@ -522,27 +522,37 @@ module wv_dpwm
   end
 
   // GUARD COUNTER AND RESET HOLD
+  // The corrections of a clock are registered first and added to the count
+  // in the next clock, outside the register. The stage decisions and the
+  // saturating add do not fit one clock in series, and the count seen at the
+  // output still includes the corrections of the clock just ended.
   localparam int unsigned CorrectionW = $clog2(NumPhases + 1);
+  localparam int unsigned GuardCountW = 16;
+
+  logic [  NumPhases-1:0] correction_q;
   logic [CorrectionW-1:0] correction_count;
+  logic [GuardCountW-1:0] guard_count_q;  // count before the latest clock
+  logic [  GuardCountW:0] guard_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      correction_q  <= '0;
+      guard_count_q <= '0;
+    end else begin
+      correction_q  <= stage_correction;
+      guard_count_q <= dpwm_guard_corrections;
+    end
+  end
 
   always_comb begin
     correction_count = '0;
     for (int n = 0; n < NumPhases; n++) begin
-      correction_count = correction_count + CorrectionW'(stage_correction[n]);
+      correction_count = correction_count + CorrectionW'(correction_q[n]);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dpwm_guard_corrections <= '0;
-    end else if (correction_count != '0) begin
-      if (17'(dpwm_guard_corrections) + 17'(correction_count) > 17'hffff) begin
-        dpwm_guard_corrections <= '1;
-      end else begin
-        dpwm_guard_corrections <= dpwm_guard_corrections + 16'(correction_count);
-      end
-    end
-  end
+  assign guard_sum = (GuardCountW + 1)'(guard_count_q) + (GuardCountW + 1)'(correction_count);
+  assign dpwm_guard_corrections = guard_sum[GuardCountW] ? '1 : guard_sum[GuardCountW-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
