@@ -32,7 +32,6 @@ module wv_phase
 );
 
   typedef logic signed [FilterW-1:0] filter_t;
-  typedef logic signed [FilterW:0] filter_diff_t;
 
   function automatic count_t legal_count(input count_t value);
     if (value == '0) begin
@@ -69,16 +68,31 @@ module wv_phase
                      : (start_legal < limit_low) ? limit_low : start_legal;
 
   // CURRENT FILTER
-  filter_t filter_input;
-  filter_t filter_q;
-  filter_diff_t filter_step;
-  logic evaluate_q;  // clock after a filter update
+  // The update f + ((x - f) >>> s) is taken apart so that the shifts come
+  // first and one carry-save add remains: f - (f >>> s) + (x >>> s), less one
+  // where the low s bits of x are below those of f. The subtract, shift and
+  // add in series do not fit one clock.
+  localparam int unsigned ShiftLowW = 2 ** FilterShiftW - 1;
+
+  typedef logic [ShiftLowW-1:0] shift_low_t;
+
+  filter_t    filter_input;
+  filter_t    filter_q;
+  filter_t    input_shifted;
+  filter_t    filter_shifted;
+  shift_low_t low_mask;
+  logic       low_borrow;
+  filter_t    filter_next;
+  logic       evaluate_q;  // clock after a filter update
 
   // Give the scaled current a signed type of its own width before widening it,
   // because the concatenation is unsigned and would be zero-extended.
   assign filter_input = {sense_total_current, FilterFracW'(0)};
-  assign filter_step = (filter_diff_t'(filter_input) - filter_diff_t'(filter_q))
-                       >>> cfg_phase.filter_shift;
+  assign input_shifted = filter_input >>> cfg_phase.filter_shift;
+  assign filter_shifted = filter_q >>> cfg_phase.filter_shift;
+  assign low_mask = shift_low_t'((ShiftLowW + 1)'(1) << cfg_phase.filter_shift) - shift_low_t'(1);
+  assign low_borrow = (shift_low_t'(filter_input) & low_mask) < (shift_low_t'(filter_q) & low_mask);
+  assign filter_next = filter_q + ~filter_shifted + input_shifted + filter_t'(!low_borrow);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,7 +100,7 @@ module wv_phase
     end else if (!switching) begin
       filter_q <= '0;
     end else if (tb_period_start) begin
-      filter_q <= filter_t'(filter_diff_t'(filter_q) + filter_step);
+      filter_q <= filter_next;
     end
   end
 
