@@ -24,14 +24,26 @@ module wv_sense_edges
 
   typedef logic signed [PosW-1:0] pos_t;
 
-  function automatic pos_t distance(input logic [TickW:0] at, input tick_t now);
-    distance = pos_t'({1'b0, at}) - pos_t'({1'b0, now});
+  // Distance from now to the tick base + offset. The three operands meet in
+  // one carry-save row ahead of a single add, because the table lookup, an
+  // add and a subtract in series miss the clock.
+  function automatic pos_t distance(input tick_t base, input tick_t offset, input tick_t now);
+    pos_t a;
+    pos_t b;
+    pos_t c;
+    pos_t carry;
+    a = pos_t'(base);
+    b = pos_t'(offset);
+    c = ~pos_t'(now);
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    carry[0] = 1'b1;  // the +1 of the negation
+    distance = (a ^ b ^ c) + carry;
   endfunction
 
   // ROW OF THE START TABLE
   phase_t row;
-  tick_t present_start;
-  logic [TickW:0] next_start;
+  tick_t  present_start;
+  tick_t  next_start;
 
   assign row = phase_t'(tb_count - count_t'(1));
   assign present_start = tb_starts[row][tb_subcycle];
@@ -48,10 +60,9 @@ module wv_sense_edges
       count_wide = (CountW + 1)'(tb_count);
       start_seen[m] = 1'b1;
       if (index < count_wide) begin
-        start_pos[m] = distance({1'b0, tb_starts[row][index[PhaseW-1:0]]}, tb_tick);
+        start_pos[m] = distance(tb_starts[row][index[PhaseW-1:0]], '0, tb_tick);
       end else if (index < (count_wide << 1)) begin
-        start_pos[m] =
-            distance({1'b0, period} + {1'b0, tb_starts[row][PhaseW'(index-count_wide)]}, tb_tick);
+        start_pos[m] = distance(period, tb_starts[row][PhaseW'(index-count_wide)], tb_tick);
       end else begin
         start_pos[m]  = '0;
         start_seen[m] = 1'b0;
@@ -60,8 +71,8 @@ module wv_sense_edges
   end
 
   assign next_start = (CountW'(tb_subcycle) + CountW'(1) < tb_count)
-                    ? {1'b0, tb_starts[row][tb_subcycle+phase_t'(1)]}
-                    : {1'b0, period};
+                    ? tb_starts[row][tb_subcycle+phase_t'(1)]
+                    : period;
 
   // OFF EDGES OF THE PRESENT AND NEXT PLANS
   edge_t [NumPhases-1:0] present_plan;
@@ -72,9 +83,8 @@ module wv_sense_edges
 
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
-      present_off_pos[n] =
-          distance({1'b0, present_start} + {1'b0, present_plan[n].off_tick}, tb_tick);
-      next_off_pos[n] = distance(next_start + {1'b0, dpwm_sense_pending[n].off_tick}, tb_tick);
+      present_off_pos[n] = distance(present_start, present_plan[n].off_tick, tb_tick);
+      next_off_pos[n] = distance(next_start, dpwm_sense_pending[n].off_tick, tb_tick);
     end
   end
 
