@@ -564,7 +564,7 @@ Ports
      - register file bus, decoded for the window at 0x400
    * - regs_cal_rsp
      - out
-     - mapped, read-only and read data for the setup-phase address
+     - mapped, read-only and read data for the registered transfer address
    * - regs_cal_cfg
      - out
      - the calibration registers

@@ -55,7 +55,8 @@ Ports
    * - pready
      - out
      - 1
-     - High in every access phase (zero wait states), low otherwise.
+     - High in the last clock of every access phase, low otherwise (one
+       wait state, see APB port).
    * - pslverr
      - out
      - 1
@@ -271,12 +272,30 @@ note.
 APB port
 --------
 
-The port is an APB4 completer with zero wait states. The address is decoded
-in the setup phase. The transfer completes in its access phase with
-``pready`` high, and a write takes effect on the clock edge that ends the
-access phase. A read returns the register as it was in the setup-phase
-clock, so an increment on the edge that ends the setup phase shows in the
-next read.
+The port is an APB4 completer. It registers the address in the setup
+phase and decodes it in the first clock of the access phase, which is a wait
+state with ``pready`` low. Reads and writes alike complete in the second
+access clock with ``pready`` high, and a write takes effect on the clock edge
+that ends it. The requester must hold ``paddr``, ``pwrite``, ``pwdata`` and
+``pstrb`` through the wait state, as APB4 requires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - transfer
+     - wait states
+     - clocks, setup included
+   * - read or write taken in its setup phase
+     - 1
+     - 3
+   * - transfer refused for the APB reset or for a missing setup phase
+     - 0
+     - 2
+
+A read returns the register as it was in the wait-state clock. An increment
+on the edge that ends the setup phase therefore shows in the read, and one
+on the edge that ends the wait state shows in the next read.
 
 A transfer completes with ``pslverr`` high and has no effect in these cases:
 
@@ -288,7 +307,9 @@ A transfer completes with ``pslverr`` high and has no effect in these cases:
   or whose setup phase fell in that reset,
 * an access phase that does not follow a setup phase.
 
-A read with an error returns zero. Writes with ``pstrb`` of zero to a
+A transfer refused for its address, its access type or a pending apply
+takes its wait state like any other, and one refused for a reset or a
+missing setup phase completes at once. A read with an error returns zero. Writes with ``pstrb`` of zero to a
 writable register complete without error and change nothing.
 
 Register map
@@ -1840,8 +1861,8 @@ Fault log window
 
 The log is read only, apart from its clear. Words of the window not listed
 are unmapped. An entry at or above COUNT reads as zero. A read returns the
-log as it was in the setup-phase clock, so an entry written on the edge
-that ends the setup phase shows in the next read. Entries of events decided
+log as it was in the wait-state clock, so an entry written on the edge
+that ends the wait state shows in the next read. Entries of events decided
 on one clock are written together in ascending kind order, and entries of
 events decided on the clock of a clear are written after the clear, from
 index 0.
@@ -2256,9 +2277,10 @@ presetn
 register keeps its value. The APB port reset is asserted as soon as
 ``presetn`` falls and released on the second edge after it rises. A
 transfer whose setup or access phase falls in the APB reset completes with
-``pslverr`` and no effect. So a transfer whose access phase ends on the
-first, second or third edge after the rise completes with ``pslverr``, and
-one ending on the fourth edge or later completes normally.
+``pslverr`` and no effect. So a transfer whose setup phase ends on the first
+or second edge after the rise completes with ``pslverr`` on the next edge,
+without a wait state, and one whose setup phase ends on the third edge or
+later completes normally after its wait state.
 
 Ordering
 --------
@@ -2287,21 +2309,21 @@ follows.
        period's subcycle-0 request was issued before the apply bit was
        written, the apply waits for the period after.
    * - Staging write against the apply taking effect
-     - A staging write whose access phase is on the clock where the apply
-       takes effect is refused with ``pslverr``. The next clock accepts
-       it.
+     - A staging write whose last access clock is the clock where the
+       apply takes effect is refused with ``pslverr``. One completing in
+       the next clock is accepted.
    * - W1C clear against a hardware set on the same clock
      - The set wins and the bit stays set.
    * - Counter read against its increment
-     - The read returns the count as it was in the setup phase. An
-       increment on the edge that ends the setup phase shows in the next
+     - The read returns the count as it was in the wait state. An
+       increment on the edge that ends the wait state shows in the next
        read.
    * - Fault-log clear against new entries on the same clock
      - The clear acts first. The new entries are written from index 0 and
        OVERFLOW stays clear.
    * - Fault-log read against a new entry
-     - The read returns the log as it was in the setup-phase clock. An
-       entry written on the edge that ends the setup phase reads as invalid
+     - The read returns the log as it was in the wait-state clock. An
+       entry written on the edge that ends the wait state reads as invalid
        and shows in the next read.
    * - Several fault events on one clock
      - One entry per kind, in ascending kind order. Within a kind the entry

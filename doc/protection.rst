@@ -345,10 +345,10 @@ oldest faults.
 ``LOG_CLEAR.CLEAR`` empties the log and clears OVERFLOW. Entries of events
 decided on the clock of the clear are written after it, from index 0.
 Software reads an entry as two words. A read returns the log as it was in
-the setup-phase clock, so an entry written on the edge that ends the setup
-phase reads as invalid (``VALID`` 0, every field 0) and shows in the next
-read. An entry never changes once written until the log is cleared, so the
-two words of an entry always belong together.
+the wait-state clock of the transfer, so an entry written on the edge that
+ends the wait state reads as invalid (``VALID`` 0, every field 0) and shows
+in the next read. An entry never changes once written until the log is
+cleared, so the two words of an entry always belong together.
 
 Interrupts
 ----------

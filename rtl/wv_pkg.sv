@@ -465,7 +465,8 @@ package wv_pkg;
   // REGISTER WINDOWS OF THE UNITS
   // Word addresses 0x100 to 0x2FF (bytes 0x400 to 0xBFF) are eight windows
   // of 64 words. Each window belongs to one unit's register block, which
-  // decodes the setup-phase address itself and answers in the same clock.
+  // decodes the word address of a read itself and answers in the same clock,
+  // the wait state of the APB transfer.
   localparam int unsigned RegAddrW = 10;  // word address
   localparam int unsigned ExtSlots = 8;
   localparam int unsigned ExtSlotW = 3;
@@ -482,16 +483,19 @@ package wv_pkg;
   localparam logic [ExtSlotW-1:0] SlotTelem = 3'd6;  // 0xA00
   localparam logic [ExtSlotW-1:0] SlotSpare = 3'd7;  // 0xB00
 
-  // Register file to the unit blocks
+  // Register file to the unit blocks. The read address is registered in the
+  // setup phase with one copy of the word per window, so that no address
+  // flop drives the read muxes of every unit.
   typedef struct packed {
-    logic [RegAddrW-1:0] setup_addr;  // live address of the setup phase
+    logic [ExtSlots-1:0] setup_hit;  // window of the transfer
+    logic [ExtSlots-1:0][ExtWordW-1:0] setup_word;  // word address, per window
     logic write;  // write takes effect on this clock edge
     logic [RegAddrW-1:0] addr;  // address of the write
     logic [31:0] wdata;  // write data merged under the byte strobes
     logic apply_done;  // a pending apply took effect
   } regbus_t;
 
-  // One unit block back to the register file, for setup_addr
+  // One unit block back to the register file, for the read address
   typedef struct packed {
     logic mapped;
     logic read_only;
@@ -502,6 +506,13 @@ package wv_pkg;
   function automatic logic ext_hit(input logic [RegAddrW-1:0] addr, input logic [ExtSlotW-1:0] slot);
     ext_hit = (addr >= ExtBase) && (addr < ExtBase + RegAddrW'(ExtSlots << ExtWordW))
             && (ExtSlotW'((addr - ExtBase) >> ExtWordW) == slot);
+  endfunction
+
+  // Window select of an address, one bit per window
+  function automatic logic [ExtSlots-1:0] ext_select(input logic [RegAddrW-1:0] addr);
+    for (int slot = 0; slot < ExtSlots; slot++) begin
+      ext_select[slot] = ext_hit(addr, ExtSlotW'(slot));
+    end
   endfunction
 
   // 1/N CONSTANTS

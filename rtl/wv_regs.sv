@@ -2,32 +2,32 @@
 module wv_regs
   import wv_pkg::*;
 (
-    input  logic            clk,
-    input  logic            apb_rst_n,
-    input  logic            core_rst_n,
+    input  logic                    clk,
+    input  logic                    apb_rst_n,
+    input  logic                    core_rst_n,
     // APB4
-    input  logic            psel,
-    input  logic            penable,
-    input  logic            pwrite,
-    input  logic     [11:0] paddr,
-    input  logic     [31:0] pwdata,
-    input  logic     [ 3:0] pstrb,
-    input  logic     [ 2:0] pprot,
-    output logic     [31:0] prdata,
-    output logic            pready,
-    output logic            pslverr,
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic     [        11:0] paddr,
+    input  logic     [        31:0] pwdata,
+    input  logic     [         3:0] pstrb,
+    input  logic     [         2:0] pprot,
+    output logic     [        31:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
     // regulator
-    output cfg_t            regs_cfg,
-    output logic            regs_apply_req,
-    input  logic            tb_regs_apply_done,
-    input  logic            switching,
-    input  status_t         status,
-    input  observe_t        observe,
-    output logic            regs_irq,
+    output cfg_t                    regs_cfg,
+    output logic                    regs_apply_req,
+    input  logic                    tb_regs_apply_done,
+    input  logic                    switching,
+    input  status_t                 status,
+    input  observe_t                observe,
+    output logic                    regs_irq,
     // unit register blocks
-    output regbus_t                        regs_ext_bus,
-    input  regrsp_t  [ExtSlots-1:0]        regs_ext_rsp,
-    input  logic     [ ExtIrqW-1:0]        ext_regs_irq_set
+    output regbus_t                 regs_ext_bus,
+    input  regrsp_t  [ExtSlots-1:0] regs_ext_rsp,
+    input  logic     [ ExtIrqW-1:0] ext_regs_irq_set
 );
 
   // WORD ADDRESSES
@@ -166,20 +166,27 @@ module wv_regs
   endfunction
 
   // STATE
-  cfg_t                  cfg_q;
-  logic                  apply_pending_q;
-  logic                  apply_refused_q;
-  tick_t                 period_active_q;
-  logic       [IrqW-1:0] irq_status_q;
-  logic       [IrqW-1:0] irq_enable_q;
-  logic       [     2:0] level_q;  // sense fault, residue error, target clamped
+  cfg_t                                    cfg_q;
+  logic                                    apply_pending_q;
+  logic                                    apply_refused_q;
+  tick_t                                   period_active_q;
+  logic       [    IrqW-1:0]               irq_status_q;
+  logic       [    IrqW-1:0]               irq_enable_q;
+  logic       [         2:0]               level_q;  // sense fault, residue error, target clamped
 
   // APB port state
-  logic                  setup_q;
-  logic                  write_q;
-  word_addr_t            addr_q;
-  decode_t               decode_q;
-  logic       [    31:0] rdata_q;
+  logic                                    setup_q;  // setup phase taken, transfer open
+  logic                                    ready_q;  // wait state done, response registered
+  logic                                    write_q;
+  word_addr_t                              addr_q;  // write decode
+  logic       [        31:0]               wdata_q;
+  logic       [         3:0]               strb_q;
+  logic                                    local_select_q;
+  word_addr_t                              local_addr_q;  // local read decode
+  logic       [ExtSlots-1:0]               ext_select_q;
+  logic       [ExtSlots-1:0][ExtWordW-1:0] ext_word_q;
+  decode_t                                 decode_q;
+  logic       [        31:0]               rdata_q;
 
   // READ MUX
   function automatic logic [31:0] read_word(input word_addr_t addr);
@@ -270,82 +277,143 @@ module wv_regs
     return word;
   endfunction
 
-  // APB SETUP PHASE
-  logic setup_phase;
-  logic access_phase;
+  // APB PHASES
+  // Every transfer taken in its setup phase has one wait state. The setup
+  // phase registers the address and the write data, the wait state decodes
+  // the address and reads the register, and the write of the last access
+  // clock acts from flops alone. Each read mux has its own copy of the
+  // address, so no flop drives the read decode of every unit.
+  logic                setup_phase;
+  logic                access_phase;
+  logic                wait_phase;
+  logic [ExtSlots-1:0] setup_ext_select;
 
-  assign setup_phase  = psel & ~penable;
-  assign access_phase = psel & penable;
+  assign setup_phase      = psel & ~penable;
+  assign access_phase     = psel & penable;
+  assign wait_phase       = access_phase & setup_q & ~ready_q;
+  assign setup_ext_select = ext_select(paddr[11:2]);
 
-  // UNIT WINDOWS
-  logic    [ExtSlots-1:0] ext_select;
-  regrsp_t                ext_rsp;
-  decode_t                setup_decode;
-  logic    [        31:0] setup_rdata;
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      setup_q <= 1'b0;
+    end else if (setup_phase || ready_q) begin
+      setup_q <= setup_phase;
+    end
+  end
 
-  always_comb begin
-    ext_rsp = '0;
-    for (int slot = 0; slot < ExtSlots; slot++) begin
-      ext_select[slot] = ext_hit(paddr[11:2], ExtSlotW'(slot));
-      if (ext_select[slot]) begin
-        ext_rsp = regs_ext_rsp[slot];
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= wait_phase;
+    end
+  end
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      write_q        <= 1'b0;
+      addr_q         <= '0;
+      wdata_q        <= '0;
+      strb_q         <= '0;
+      local_select_q <= 1'b0;
+      ext_select_q   <= '0;
+    end else if (setup_phase) begin
+      write_q        <= pwrite;
+      addr_q         <= paddr[11:2];
+      wdata_q        <= pwdata;
+      strb_q         <= pstrb;
+      local_select_q <= ~|setup_ext_select;
+      ext_select_q   <= setup_ext_select;
+    end
+  end
+
+  // The copies load only for their own window, which also keeps synthesis
+  // from merging them back into one flop.
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      local_addr_q <= '0;
+    end else if (setup_phase && !(|setup_ext_select)) begin
+      local_addr_q <= paddr[11:2];
+    end
+  end
+
+  for (genvar slot = 0; slot < ExtSlots; slot++) begin : g_ext_word
+    always_ff @(posedge clk or negedge apb_rst_n) begin
+      if (!apb_rst_n) begin
+        ext_word_q[slot] <= '0;
+      end else if (setup_phase && setup_ext_select[slot]) begin
+        ext_word_q[slot] <= paddr[ExtWordW+1:2];
       end
     end
   end
 
-  assign setup_decode = (|ext_select)
-                      ? '{mapped: ext_rsp.mapped, read_only: ext_rsp.read_only,
-                          staging: ext_rsp.staging}
-                      : decode(paddr[11:2]);
-  assign setup_rdata = (|ext_select) ? ext_rsp.rdata : read_word(paddr[11:2]);
+  // READ IN THE WAIT STATE
+  regrsp_t read_rsp;
+  decode_t local_decode;
+  decode_t read_decode;
 
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      setup_q  <= 1'b0;
-      write_q  <= 1'b0;
-      addr_q   <= '0;
-      decode_q <= '0;
-      rdata_q  <= '0;
-    end else if (setup_phase) begin
-      setup_q  <= 1'b1;
-      write_q  <= pwrite;
-      addr_q   <= paddr[11:2];
-      decode_q <= setup_decode;
-      rdata_q  <= setup_rdata;
-    end else if (access_phase) begin
-      setup_q <= 1'b0;
+  always_comb begin
+    read_rsp = '0;
+    for (int slot = 0; slot < ExtSlots; slot++) begin
+      read_rsp = read_rsp | (ext_select_q[slot] ? regs_ext_rsp[slot] : '0);
+    end
+    if (local_select_q) begin
+      local_decode   = decode(local_addr_q);
+      read_rsp.rdata = read_rsp.rdata | read_word(local_addr_q);
+    end else begin
+      local_decode = '0;
     end
   end
 
-  // APB ACCESS PHASE
-  // The error terms read core_rst_n and the pending flag live, so a reset or
-  // an apply that arrives between setup and access still refuses the write.
+  assign read_decode = '{
+          mapped: local_decode.mapped | read_rsp.mapped,
+          read_only: local_decode.read_only | read_rsp.read_only,
+          staging: local_decode.staging | read_rsp.staging
+      };
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      decode_q <= '0;
+      rdata_q  <= '0;
+    end else if (wait_phase) begin
+      decode_q <= read_decode;
+      rdata_q  <= read_rsp.rdata;
+    end
+  end
+
+  // APB RESPONSE
+  // An access phase without a taken setup phase (APB reset, or no setup
+  // before it) completes at once with an error. The error terms read
+  // core_rst_n and the pending flag in the last access clock, so a reset or
+  // an apply that comes during the wait state still refuses the write.
+  logic        transfer_error;
   logic        access_error;
   logic        write_en;
   logic        read_en;
   logic [31:0] byte_mask;
   logic [31:0] write_word;
 
-  assign access_error = ~setup_q | ~core_rst_n | ~decode_q.mapped
-                      | (write_q & decode_q.read_only)
-                      | (write_q & decode_q.staging & apply_pending_q);
+  assign transfer_error = ~core_rst_n | ~decode_q.mapped
+                        | (write_q & decode_q.read_only)
+                        | (write_q & decode_q.staging & apply_pending_q);
+  assign access_error = ~setup_q | transfer_error;
 
-  assign write_en = access_phase & write_q & ~access_error;
-  assign read_en = access_phase & ~write_q & ~access_error;
+  assign pready = access_phase & (ready_q | ~setup_q);
+  assign pslverr = pready & access_error;
 
-  assign pready = access_phase;
-  assign pslverr = access_phase & access_error;
+  assign write_en = ready_q & write_q & ~transfer_error;
+  assign read_en = pready & ~write_q & ~access_error;
   assign prdata = read_en ? rdata_q : '0;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      byte_mask[8*b+:8] = {8{pstrb[b]}};
+      byte_mask[8*b+:8] = {8{strb_q[b]}};
     end
   end
 
-  // rdata_q holds the register as read in the setup phase. Only APB writes
+  // rdata_q holds the register as read in the wait state. Only APB writes
   // change RW fields, so it is also the old value for the byte merge.
-  assign write_word = (rdata_q & ~byte_mask) | (pwdata & byte_mask);
+  assign write_word = (rdata_q & ~byte_mask) | (wdata_q & byte_mask);
 
   // CONTROL AND APPLY
   logic apply_write;
@@ -354,12 +422,12 @@ module wv_regs
   logic apply_done;
   logic target_write;
 
-  assign apply_write = write_en & (addr_q == AddrCtrl) & pstrb[0] & pwdata[1];
+  assign apply_write = write_en & (addr_q == AddrCtrl) & strb_q[0] & wdata_q[1];
   assign apply_refuse = apply_write & ~apply_pending_q & switching
                       & (cfg_q.period != period_active_q);
   assign apply_accept = apply_write & ~apply_pending_q & ~apply_refuse;
   assign apply_done = tb_regs_apply_done & apply_pending_q;
-  assign target_write = write_en & (addr_q == AddrTarget) & (|pstrb[1:0]);
+  assign target_write = write_en & (addr_q == AddrTarget) & (|strb_q[1:0]);
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -399,8 +467,8 @@ module wv_regs
       if (write_en) begin
         unique case (addr_q) inside
           AddrCtrl: begin
-            if (pstrb[0]) begin
-              cfg_q.enable <= pwdata[0];
+            if (strb_q[0]) begin
+              cfg_q.enable <= wdata_q[0];
             end
           end
           AddrPhase: begin
@@ -489,7 +557,7 @@ module wv_regs
 
   assign irq_status_write          = write_en & (addr_q == AddrIrqStatus);
   assign irq_enable_write          = write_en & (addr_q == AddrIrqEnable);
-  assign irq_clear                 = irq_status_write ? pwdata & byte_mask : '0;
+  assign irq_clear                 = irq_status_write ? wdata_q & byte_mask : '0;
 
   // A hardware set on the clock of a software clear wins
   always_ff @(posedge clk or negedge core_rst_n) begin
@@ -509,11 +577,12 @@ module wv_regs
   end
 
   // OUTPUTS
-  assign regs_cfg       = cfg_q;
-  assign regs_apply_req = apply_pending_q;
-  assign regs_irq       = |(irq_status_q & irq_enable_q);
+  assign regs_cfg                = cfg_q;
+  assign regs_apply_req          = apply_pending_q;
+  assign regs_irq                = |(irq_status_q & irq_enable_q);
 
-  assign regs_ext_bus.setup_addr = paddr[11:2];
+  assign regs_ext_bus.setup_hit  = ext_select_q;
+  assign regs_ext_bus.setup_word = ext_word_q;
   assign regs_ext_bus.write      = write_en & (addr_q >= ExtBase);
   assign regs_ext_bus.addr       = addr_q;
   assign regs_ext_bus.wdata      = write_word;

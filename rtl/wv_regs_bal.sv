@@ -81,8 +81,8 @@ module wv_regs_bal
   logic  hit;
   word_t word;
 
-  assign hit  = ext_hit(regs_bal_bus.setup_addr, SlotBal);
-  assign word = regs_bal_bus.setup_addr[ExtWordW-1:0];
+  assign hit  = regs_bal_bus.setup_hit[SlotBal];
+  assign word = regs_bal_bus.setup_word[SlotBal];
 
   always_comb begin
     bal_regs_rsp = '0;

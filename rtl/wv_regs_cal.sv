@@ -46,8 +46,8 @@ module wv_regs_cal
   word_t           setup_word;
   logic     [31:0] setup_rdata;
 
-  assign setup_hit  = ext_hit(regs_ext_bus.setup_addr, SlotCal);
-  assign setup_word = regs_ext_bus.setup_addr[ExtWordW-1:0];
+  assign setup_hit  = regs_ext_bus.setup_hit[SlotCal];
+  assign setup_word = regs_ext_bus.setup_word[SlotCal];
 
   always_comb begin
     setup_rdata = '0;

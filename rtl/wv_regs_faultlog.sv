@@ -45,8 +45,8 @@ module wv_regs_faultlog
   prot_log_t                entry;
   logic                     entry_valid;
 
-  assign setup_hit   = ext_hit(regs_ext_bus.setup_addr, SlotFaultLog);
-  assign setup_word  = regs_ext_bus.setup_addr[ExtWordW-1:0];
+  assign setup_hit   = regs_ext_bus.setup_hit[SlotFaultLog];
+  assign setup_word  = regs_ext_bus.setup_word[SlotFaultLog];
   assign index       = setup_word[ProtLogW:1];
   assign entry       = log_entries[index];
   assign entry_valid = {1'b0, index} < log_count;

@@ -95,8 +95,8 @@ module wv_regs_nlt
   logic  setup_hit;
   word_t setup_word;
 
-  assign setup_hit  = ext_hit(regs_ext_bus.setup_addr, SlotNlt);
-  assign setup_word = regs_ext_bus.setup_addr[ExtWordW-1:0];
+  assign setup_hit  = regs_ext_bus.setup_hit[SlotNlt];
+  assign setup_word = regs_ext_bus.setup_word[SlotNlt];
 
   always_comb begin
     regs_nlt_rsp = '0;

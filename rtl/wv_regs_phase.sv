@@ -38,8 +38,8 @@ module wv_regs_phase
   logic  add_word;
   logic  shed_word;
 
-  assign setup_hit = ext_hit(regs_ext_bus.setup_addr, SlotPhase);
-  assign setup_word = word_t'(regs_ext_bus.setup_addr);
+  assign setup_hit = regs_ext_bus.setup_hit[SlotPhase];
+  assign setup_word = regs_ext_bus.setup_word[SlotPhase];
   assign add_word = (setup_word >= WordAdd) && (setup_word <= WordAdd + word_t'(6));
   assign shed_word = (setup_word >= WordShed + word_t'(1)) && (setup_word <= WordShed + word_t'(7));
 

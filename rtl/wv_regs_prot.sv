@@ -155,8 +155,8 @@ module wv_regs_prot
   word_t setup_word;
   logic [31:0] status_word;
 
-  assign setup_hit  = ext_hit(regs_ext_bus.setup_addr, SlotProt);
-  assign setup_word = regs_ext_bus.setup_addr[ExtWordW-1:0];
+  assign setup_hit  = regs_ext_bus.setup_hit[SlotProt];
+  assign setup_word = regs_ext_bus.setup_word[SlotProt];
 
   always_comb begin
     status_word        = '0;

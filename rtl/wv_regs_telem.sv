@@ -102,8 +102,8 @@ module wv_regs_telem
   logic  mapped;
   logic  read_only;
 
-  assign setup_hit  = ext_hit(regs_ext_bus.setup_addr, SlotTelem);
-  assign setup_word = regs_ext_bus.setup_addr[ExtWordW-1:0];
+  assign setup_hit  = regs_ext_bus.setup_hit[SlotTelem];
+  assign setup_word = regs_ext_bus.setup_word[SlotTelem];
 
   always_comb begin
     mapped    = 1'b1;

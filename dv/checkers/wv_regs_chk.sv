@@ -42,9 +42,16 @@ module wv_regs_chk
   assert property (@(posedge clk) pslverr |-> psel && penable)
   else $error("pslverr outside an access phase");
 
-  a_ready_every_access :
-  assert property (@(posedge clk) psel && penable |-> pready)
-  else $error("wait state inserted");
+  // The requester holds psel and penable until pready, so a transfer taken
+  // in its setup phase has exactly one wait state.
+  a_wait_after_setup :
+  assert property (@(posedge clk) disable iff (!apb_rst_n)
+    psel && !penable ##1 psel && penable |-> !pready)
+  else $error("no wait state after a setup phase");
+
+  a_one_wait_state :
+  assert property (@(posedge clk) psel && penable && !pready |=> !(psel && penable) || pready)
+  else $error("more than one wait state");
 
   a_prdata_quiet :
   assert property (@(posedge clk) prdata != '0 |-> psel && penable && !pwrite && !pslverr)
@@ -60,8 +67,12 @@ module wv_regs_chk
   else $error("a transfer with pslverr changed a register");
 
   a_error_in_reset :
-  assert property (@(posedge clk) psel && penable && (!core_rst_n || !apb_rst_n) |-> pslverr)
+  assert property (@(posedge clk) pready && (!core_rst_n || !apb_rst_n) |-> pslverr)
   else $error("transfer accepted in reset");
+
+  a_no_wait_in_reset :
+  assert property (@(posedge clk) psel && penable && !apb_rst_n |-> pready)
+  else $error("wait state in APB reset");
 
   // CONFIGURATION CHANGES ONLY BY A WRITE OR AN APPLY
   a_cfg_stable :

@@ -42,8 +42,8 @@ module wv_top_chk
   always @(posedge clk) if (!core_rst_n) started <= 1'b1;
 
   // APB
-  apb_ready_in_access :
-  assert property (@(posedge clk) disable iff (!started) (psel && penable) |-> pready);
+  apb_one_wait_state :
+  assert property (@(posedge clk) disable iff (!started) psel && penable && !pready |=> pready);
   apb_ready_only_in_access :
   assert property (@(posedge clk) disable iff (!started) !(psel && penable) |-> !pready);
   apb_error_only_with_ready :

@@ -361,7 +361,8 @@ module tb_bal;
       logic [31:0] expected;
       bit mapped;
       bit read_only;
-      bus.setup_addr = WindowBase + RegAddrW'(w);
+      bus.setup_hit = ext_select(WindowBase + RegAddrW'(w));
+      bus.setup_word = {ExtSlots{ExtWordW'(WindowBase + RegAddrW'(w))}};
       #1;
       expected = '0;
       mapped = 1;
@@ -400,7 +401,8 @@ module tb_bal;
       compare($sformatf("word %0d data", w), longint'(rsp.rdata), longint'(expected));
     end
     // an address of another window is not this unit's
-    bus.setup_addr = WindowBase - RegAddrW'(1);
+    bus.setup_hit = ext_select(WindowBase - RegAddrW'(1));
+    bus.setup_word = {ExtSlots{ExtWordW'(WindowBase - RegAddrW'(1))}};
     #1;
     compare("other window mapped", longint'(rsp.mapped), 0);
   endtask

@@ -497,7 +497,8 @@ module tb_cal;
   // a read needs to settle.
   task automatic read_word(input int word, output int value, output bit mapped,
                            output bit read_only);
-    bus.setup_addr = RegAddrW'(ExtBase + word);
+    bus.setup_hit = ext_select(RegAddrW'(ExtBase + word));
+    bus.setup_word = {ExtSlots{ExtWordW'(RegAddrW'(ExtBase + word))}};
     #1;
     mapped = rsp.mapped;
     read_only = rsp.read_only;
@@ -592,7 +593,8 @@ module tb_cal;
     end
 
     // Other windows are not ours
-    bus.setup_addr = RegAddrW'(ExtBase + 64);
+    bus.setup_hit = ext_select(RegAddrW'(ExtBase + 64));
+    bus.setup_word = {ExtSlots{ExtWordW'(RegAddrW'(ExtBase + 64))}};
     #1;
     check(!rsp.mapped && rsp.rdata == '0, "the calibration block answers the next window");
 

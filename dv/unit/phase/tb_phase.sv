@@ -113,7 +113,8 @@ module tb_phase;
 
   task automatic reg_read(input int word, output logic [31:0] value, output bit mapped,
                          output bit read_only);
-    bus.setup_addr = Window + RegAddrW'(word);
+    bus.setup_hit = ext_select(Window + RegAddrW'(word));
+    bus.setup_word = {ExtSlots{ExtWordW'(Window + RegAddrW'(word))}};
     #1;
     mapped = rsp.mapped;
     read_only = rsp.read_only;

@@ -206,7 +206,8 @@ module tb_prot;
 
   task automatic bus_read(input int word, output logic [31:0] data, output bit mapped);
     @(negedge clk);
-    bus.setup_addr = RegAddrW'(word);
+    bus.setup_hit = ext_select(RegAddrW'(word));
+    bus.setup_word = {ExtSlots{ExtWordW'(RegAddrW'(word))}};
     #1;
     if (word >= LogBase) begin
       data   = log_rsp.rdata;

@@ -86,6 +86,7 @@ class regs_env;
 
   localparam int HoldBound = 66;  // edges from the fall of rst_n to core reset
   localparam int WatchdogCycles = 400000;
+  localparam int WaitLimit = 16;  // clocks a requester waits for pready
 
 
   virtual wv_regs_tb_if vif;
@@ -187,6 +188,7 @@ class regs_env;
 
   // APB port state
   bit m_setup_seen;
+  bit m_waited;  // wait state of the open transfer done
   bit m_cap_write;
   int m_cap_addr;
   bit [31:0] m_cap_rdata;
@@ -202,6 +204,9 @@ class regs_env;
   int m_req_clocks;  // consecutive clocks with the request high
   int m_high_edges;
   int m_apb_high_edges;
+
+  // pready of the access phase that ended on the latest edge
+  bit bus_ready = 1'b0;
 
   // Drives of the asynchronous resets, applied 1 ns into a cycle
   logic rst_n_drive = 1'b0;
@@ -337,19 +342,25 @@ class regs_env;
   int errors_seen = 0;
 
   // Compare every output with the model in the present cycle
+  // A transfer taken in its setup phase completes after one wait state, any
+  // other access phase at once
+  function bit model_ready();
+    return psel && penable && (m_waited || !m_setup_seen);
+  endfunction
+
   function void check_outputs();
-    bit access;
+    bit ready;
     bit error;
     bit [31:0] rdata;
-    access = psel && penable;
-    error  = access && model_error(m_cap_addr, pwrite);
-    rdata  = (access && !pwrite && !error) ? m_cap_rdata : '0;
+    ready = model_ready();
+    error = ready && model_error(m_cap_addr, pwrite);
+    rdata = (ready && !pwrite && !error) ? m_cap_rdata : '0;
     check(vif.rst_req === m_rst_req, $sformatf("rst_req %b, expected %b", vif.rst_req, m_rst_req));
     check(vif.core_rst_n === !m_core_reset, $sformatf(
           "core_rst_n %b, expected %b", vif.core_rst_n, !m_core_reset));
     check(vif.apb_rst_n === !m_apb_reset, $sformatf(
           "apb_rst_n %b, expected %b", vif.apb_rst_n, !m_apb_reset));
-    check(vif.pready === access, $sformatf("pready %b, expected %b", vif.pready, access));
+    check(vif.pready === ready, $sformatf("pready %b, expected %b", vif.pready, ready));
     check(vif.pslverr === error, $sformatf(
           "pslverr %b, expected %b at 0x%03x write %b", vif.pslverr, error, m_cap_addr, pwrite));
     check(vif.prdata === rdata, $sformatf(
@@ -361,7 +372,7 @@ class regs_env;
             "regs_irq %b, status %h enable %h", vif.regs_irq, m_irq, m_word[AddrIrqEnable]));
       check(vif.regs_cfg === model_cfg(), "regs_cfg differs from the register map");
     end
-    if (access) begin
+    if (psel && penable && vif.pready === 1'b1) begin
       last_error = vif.pslverr;
       last_rdata = vif.prdata;
       if (vif.pslverr) errors_seen++;
@@ -388,10 +399,10 @@ class regs_env;
     int staged_period;
     bit [31:0] read_value;
 
-    access = psel && penable;
+    access = model_ready();
     error = access && model_error(m_cap_addr, pwrite);
     write_ok = access && pwrite && !error;
-    read_value = model_read(int'(paddr[11:2]) * 4);
+    read_value = model_read(m_cap_addr);
     for (int b = 0; b < 4; b++) byte_mask[8*b+:8] = {8{pstrb[b]}};
 
     // Register state
@@ -452,11 +463,15 @@ class regs_env;
     if (!m_apb_reset) begin
       if (psel && !penable) begin
         m_setup_seen = 1'b1;
+        m_waited     = 1'b0;
         m_cap_write  = pwrite;
         m_cap_addr   = int'(paddr[11:2]) * 4;
-        m_cap_rdata  = read_value;
       end else if (access) begin
         m_setup_seen = 1'b0;
+        m_waited     = 1'b0;
+      end else if (psel && penable) begin
+        m_waited    = 1'b1;
+        m_cap_rdata = read_value;
       end
     end
 
@@ -516,6 +531,7 @@ class regs_env;
       model_core_reset();
     end
     #1;
+    bus_ready = psel && penable && vif.pready === 1'b1;
     if (checking) begin
       check_outputs();
       model_edge();
@@ -546,11 +562,38 @@ class regs_env;
     pstrb   = 4'($urandom);
   endtask
 
+  // Access phase until the edge that ends it
+  task apb_access();
+    int waits;
+    penable = 1'b1;
+    waits   = 0;
+    do begin
+      tick();
+      waits++;
+    end while (!bus_ready && waits <= WaitLimit);
+    check(bus_ready, $sformatf("no pready within %0d clocks", WaitLimit));
+  endtask
+
+  // Access phase up to the start of its last clock, for an event that must
+  // meet the completing edge. pready is looked at before the clock's edge.
+  task apb_wait();
+    int waits;
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      drive();
+      #0.1;
+      if (vif.pready === 1'b1 || waits > WaitLimit) break;
+      tick();
+      waits++;
+    end
+    check(vif.pready === 1'b1, $sformatf("no pready within %0d clocks", WaitLimit));
+  endtask
+
   task apb_xfer(input bit write, input int addr, input bit [31:0] data, input bit [3:0] strb);
     apb_setup(write, addr, data, strb);
     tick();
-    penable = 1'b1;
-    tick();
+    apb_access();
     apb_idle();
   endtask
 
@@ -774,7 +817,7 @@ class regs_env;
     // The done pulse and a write to the same register on one clock
     apb_setup(1'b1, AddrTarget, 32'h7100, 4'hf);
     tick();
-    penable = 1'b1;
+    apb_wait();
     tb_regs_apply_done = 1'b1;
     tick();
     tb_regs_apply_done = 1'b0;
@@ -850,7 +893,7 @@ class regs_env;
     // Level rise on the clock of the clear
     apb_setup(1'b1, AddrIrqStatus, 32'h1f, 4'hf);
     tick();
-    penable = 1'b1;
+    apb_wait();
     status.sense_fault = 1'b1;
     tick();
     apb_idle();
@@ -865,7 +908,7 @@ class regs_env;
     apb_write(AddrCtrl, 32'h2);
     apb_setup(1'b1, AddrIrqStatus, 32'h1, 4'hf);
     tick();
-    penable = 1'b1;
+    apb_wait();
     tb_regs_apply_done = 1'b1;
     tick();
     tb_regs_apply_done = 1'b0;
@@ -877,8 +920,9 @@ class regs_env;
     apb_write(AddrIrqEnable, 0);
   endtask
 
-  // A transfer with rst_n or presetn rising so that its access phase ends on
-  // the given edge after the rise
+  // A transfer with rst_n or presetn rising, started so that it would end on
+  // the given edge after the rise without a wait state. A transfer refused in
+  // reset ends there, a taken one a wait state later.
   task rise_transfer(input bit use_rst_n, input bit write, input int edge_index, output bit error);
     int lead;
     if (use_rst_n) hold_rst_n(40, 5);
@@ -891,18 +935,16 @@ class regs_env;
     if (lead < 0) begin
       apb_setup(write, AddrLoadLine, 32'h0000_00a5 + edge_index, 4'hf);
       tick();
-      penable = 1'b1;
-      rst_n_drive = 1'b1;
+      rst_n_drive   = 1'b1;
       presetn_drive = 1'b1;
-      tick();
+      apb_access();
     end else begin
       rst_n_drive   = 1'b1;
       presetn_drive = 1'b1;
       repeat (lead) tick();
       apb_setup(write, AddrLoadLine, 32'h0000_00a5 + edge_index, 4'hf);
       tick();
-      penable = 1'b1;
-      tick();
+      apb_access();
     end
     error = last_error;
     apb_idle();
@@ -930,8 +972,7 @@ class regs_env;
     apb_setup(1'b1, AddrIrqEnable, 32'h1f, 4'hf);
     tick();
     presetn_drive = 1'b0;
-    penable = 1'b1;
-    tick();
+    apb_access();
     check(last_error, "write with presetn low accepted");
     apb_idle();
     tick();
@@ -951,8 +992,7 @@ class regs_env;
     for (int i = 0; i < 45; i++) begin
       apb_setup(i[0], AddrScale, 32'h3333, 4'hf);
       tick();
-      penable = 1'b1;
-      tick();
+      apb_access();
       check(last_error, $sformatf("transfer %0d accepted while rst_n is low", i));
       if (i == 2) check(vif.core_rst_n === 1'b1, "core reset asserted before the hold ended");
     end
@@ -1033,7 +1073,7 @@ class regs_env;
         while (!seen && edges < HoldBound + 8) begin
           if (edges == widths[w]) rst_n_drive = 1'b1;
           dpwm_rst_safe = safe != 0 && edges >= 9;
-          if (edges % 2 == 0) begin
+          if (!psel || bus_ready) begin
             apb_setup(1'(edges % 4 == 0), AddrScale, 32'h5555, 4'hf);
           end else begin
             penable = 1'b1;
@@ -1059,6 +1099,14 @@ class regs_env;
   endtask
 
   // RANDOM TRAFFIC
+  // Apply and level events in a clock of an access phase
+  function void access_events();
+    tb_regs_apply_done = m_pending && $urandom_range(0, 49) == 0;
+    if ($urandom_range(0, 19) == 0) status.sense_fault = !status.sense_fault;
+    if ($urandom_range(0, 19) == 0) status.residue_error = !status.residue_error;
+    if ($urandom_range(0, 19) == 0) status.target_clamped = !status.target_clamped;
+  endfunction
+
   task test_random(input int cycles_total);
     int done_delay;
     int low_cycles;
@@ -1112,10 +1160,9 @@ class regs_env;
           apb_setup(write, addr, $urandom, 4'($urandom));
           tick();
           penable = 1'b1;
-          tb_regs_apply_done = m_pending && $urandom_range(0, 49) == 0;
-          if ($urandom_range(0, 19) == 0) status.sense_fault = !status.sense_fault;
-          if ($urandom_range(0, 19) == 0) status.residue_error = !status.residue_error;
-          if ($urandom_range(0, 19) == 0) status.target_clamped = !status.target_clamped;
+          access_events();
+          apb_wait();
+          access_events();
           tick();
           // Now and then a second access phase with no setup phase before it
           if ($urandom_range(0, 49) == 0) begin
