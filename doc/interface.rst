@@ -276,8 +276,9 @@ The port is an APB4 completer. It registers the address in the setup
 phase and decodes it in the first clock of the access phase, which is a wait
 state with ``pready`` low. Reads and writes alike complete in the second
 access clock with ``pready`` high, and a write takes effect on the clock edge
-that ends it. The requester must hold ``paddr``, ``pwrite``, ``pwdata`` and
-``pstrb`` through the wait state, as APB4 requires.
+that ends it. ``pwrite``, ``pwdata`` and ``pstrb`` are registered with the
+address, and the requester must hold every signal of the transfer through
+the wait state, as APB4 requires.
 
 .. list-table::
    :header-rows: 1
@@ -308,9 +309,10 @@ A transfer completes with ``pslverr`` high and has no effect in these cases:
 * an access phase that does not follow a setup phase.
 
 A transfer refused for its address, its access type or a pending apply
-takes its wait state like any other, and one refused for a reset or a
-missing setup phase completes at once. A read with an error returns zero. Writes with ``pstrb`` of zero to a
-writable register complete without error and change nothing.
+takes its wait state like any other, and one refused for the APB reset or a
+missing setup phase completes at once. A read with an error returns zero.
+Writes with ``pstrb`` of zero to a writable register complete without error
+and change nothing.
 
 Register map
 ------------

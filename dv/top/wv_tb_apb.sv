@@ -130,7 +130,8 @@ module wv_tb_apb (
   endtask
 
   // Back-to-back writes of one word, a setup phase in the clock after every
-  // access phase, so the access phases end on every second clock edge.
+  // access phase, so with one wait state the writes end on every third clock
+  // edge.
   task automatic write_stream(input logic [11:0] address, input logic [31:0] data,
                               input int count, output int error_count);
     int ticket;

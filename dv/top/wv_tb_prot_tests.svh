@@ -197,14 +197,14 @@ int prot_low_gone;  // clocks since the model dropped the low request
 longint prot_stop_cycle;  // cycle of the latest entry to Stop
 longint prot_run_cycle;  // cycle of the latest return to Run
 int unsigned prot_stamp;
-int unsigned prot_stamp_reads[2];  // monitor count in the setup phases of TIMESTAMP reads
+int unsigned prot_stamp_reads[2];  // monitor count in the wait states of TIMESTAMP reads
 bit prot_ovp_held;
 bit prot_uvp_held;
 bit prot_otp_level;
 bit prot_uvlo_level;
 int prot_volt_last;
 
-// expected results of log-window reads, taken in their setup phase
+// expected results of log-window reads, taken in their wait state
 logic [31:0] prot_read_expected;
 logic [31:0] prot_read_mask;
 bit prot_read_pending;
@@ -302,7 +302,7 @@ always @(posedge clk) begin
       endcase
     end
 
-    // log reads, checked against the model as it was in the setup phase
+    // log reads, checked against the model as it was in the wait state
     if (prot_read_pending && psel && penable && pready === 1'b1) begin
       prot_log_reads++;
       if (pslverr === 1'b1 || (prdata & prot_read_mask) !== prot_read_expected) begin
@@ -312,12 +312,13 @@ always @(posedge clk) begin
       end
       prot_read_pending = 0;
     end
-    if (psel && !penable && !pwrite && paddr == AddrTimestamp) begin
+    if (psel && penable && pready !== 1'b1 && !pwrite && paddr == AddrTimestamp) begin
       prot_stamp_reads[1] = prot_stamp_reads[0];
       prot_stamp_reads[0] = prot_stamp;
     end
-    if (psel && !penable && !pwrite && (paddr >= AddrLogEntry && paddr <= AddrLogStatus ||
-        paddr == AddrIrqStatus || paddr == AddrProtWarning || paddr == AddrProtAlert)) begin
+    if (psel && penable && pready !== 1'b1 && !pwrite && (paddr >= AddrLogEntry &&
+        paddr <= AddrLogStatus || paddr == AddrIrqStatus || paddr == AddrProtWarning ||
+        paddr == AddrProtAlert)) begin
       prot_read_expected = prot_log_word(paddr & 12'hffc);
       // IRQ_STATUS holds other units' bits beside bits 23 to 16
       prot_read_mask = paddr == AddrIrqStatus ? 32'h00ff_0000 : 32'hffff_ffff;
