@@ -231,12 +231,12 @@ task automatic telem_compare(input logic [11:0] address, input int which, input 
   int expected[TelemLags];
   string line;
 
-  // The register reads as it was in the setup-phase clock, so the models
-  // are read as the setup phase starts, after that clock's first edge.
+  // The register reads as it was in the wait-state clock, so the models
+  // are read as the access phase starts, after that clock's first edge.
   fork
     apb.read(address, value, error);
     begin
-      wait (psel === 1'b1 && penable !== 1'b1 && pwrite !== 1'b1 && paddr == address);
+      wait (psel === 1'b1 && penable === 1'b1 && pwrite !== 1'b1 && paddr == address);
       for (int k = 0; k < TelemLags; k++) begin
         wvm_telem_select(k);
         expected[k] = wvm_telem_read(which);
