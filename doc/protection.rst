@@ -213,8 +213,9 @@ The sequence has four states, readable in ``PROT_STATUS.STATE``.
      - The fault is latched. The outputs are safe and PWM high is blocked
        until every reason to hold is released.
 
-Run moves to Stop on an event of a kind with an action, and on any clock
-where UVLO is raised.
+Run moves to Stop on an event of a kind with an action, on any clock
+where UVLO is raised, and on a clock where a reason is held (an event that
+came on the clock that left Hold).
 Stop moves on once the DPWM reports that no phase is high. It goes to Hold
 when a Latch or Shutdown reason is set, and to Wait when a Hiccup reason is
 set. When the retry count has already reached ``RETRY``, the Hiccup reason
@@ -229,13 +230,25 @@ Wait counts ``WAIT`` times 256 clocks from its first clock (``WAIT`` of 0
 acts as 1). A Latch or Shutdown event during the wait moves it to Hold at
 once. At the end of the count the Hiccup reason is cleared, the retry count
 rises by one, ``IRQ_STATUS.PROT_HICCUP`` is set, and the state returns to Run,
-or goes to Hold if UVLO is raised.
+or goes to Hold if UVLO is raised. A clear during the wait drops the reasons
+and the retry count, but the wait still runs to its end, so the stage gets
+its whole rest.
 
-Hold returns to Run on the first clock where no Latch, Shutdown or Hiccup
-reason is set and UVLO is dropped. ``PROT_CLEAR.CLEAR`` clears every reason
-and the retry count in Wait and Hold, and is ignored in Run and Stop.
-``CTRL.ENABLE`` low clears the Shutdown reason and the retry count in Wait
-and Hold.
+Hold is decided on the reasons held at the start of a clock. It returns to
+Run at the end of the first clock in which no Latch, Shutdown or Hiccup
+reason is held and UVLO is dropped. ``PROT_CLEAR.CLEAR`` clears every reason
+and the retry count in Wait and Hold, on the edge that ends its access
+phase, and is ignored in Run and Stop. ``CTRL.ENABLE`` low clears the
+Shutdown reason and the retry count in Wait and Hold. The bit is read as
+the register holds it, so a write that clears it acts on the edge that ends
+the clock after its access phase.
+
+For a write whose access phase ends on edge w, Run therefore starts after
+edge w+1 for a clear and after edge w+2 for ``CTRL.ENABLE`` low. While
+``CTRL.ENABLE`` stays low and a Shutdown fault persists, the sequence goes
+round Run, Stop and Hold every 6 clocks: the event is decided in the second
+clock of Run, Stop lasts two clocks when no phase is high, and the first
+clock of Hold clears the reason.
 
 The retry count also clears once the reference has stayed settled after
 soft start (the power-good condition) for ``WAIT`` times 256 clocks in a row

@@ -118,7 +118,8 @@ module wv_prot_seq
 
     unique case (state_q)
       ProtRun: begin
-        if (|starting) begin
+        // A reason added on the clock that left Hold stops at once
+        if (|starting || latch_q || shutdown_q || hiccup_q) begin
           state_d = ProtStop;
         end else if (ref_settled) begin
           if (timer_done) begin
@@ -149,17 +150,15 @@ module wv_prot_seq
         end
       end
 
+      // A clear in Wait drops the reasons but the wait still runs out
       ProtWait: begin
         if (latch_d || shutdown_d) begin
           hiccup_d = 1'b0;
           state_d  = ProtHold;
-        end else if (!hiccup_d) begin
-          state_d = detect_uvlo ? ProtHold : ProtRun;
-          timer_d = '0;
         end else if (timer_done) begin
           hiccup_d   = 1'b0;
           hiccup_end = 1'b1;
-          retries_d  = (retries_q == '1) ? retries_q : retries_q + ProtRetryW'(1);
+          retries_d  = (retries_d == '1) ? retries_d : retries_d + ProtRetryW'(1);
           state_d    = detect_uvlo ? ProtHold : ProtRun;
           timer_d    = '0;
         end else begin
@@ -167,8 +166,10 @@ module wv_prot_seq
         end
       end
 
+      // Decided on the reasons held at the start of the clock, so a clear
+      // or ENABLE low releases on the edge after the one that acts on it
       ProtHold: begin
-        if (!latch_d && !shutdown_d && !hiccup_d && !detect_uvlo) begin
+        if (!latch_q && !shutdown_q && !hiccup_q && !detect_uvlo) begin
           state_d = ProtRun;
           timer_d = '0;
         end
