@@ -1634,12 +1634,21 @@ currents, temperature and Vin levels with the slow-channel averages
      - Total overcurrent warning level, 1/16 I-ADC LSB.
    * - 0x820
      - PROT_OC_COUNT
-     - [3:0]
+     - LIMIT [3:0]
      - RW
      - 4
      - direct
      - Periods in a row with a limit event of one phase that raise
        the current-limit fault (0 acts as 1).
+   * - 
+     - 
+     - SAMPLES [7:4]
+     - RW
+     - 0
+     - direct
+     - Current samples of one phase in a row above
+       ``PROT_OC_PHASE.FAULT`` that raise the phase overcurrent fault
+       (0 acts as 1).
    * - 0x824
      - PROT_TEMP
      - FAULT [11:0]

@@ -34,7 +34,8 @@ enabled never raises a fault or a warning.
    * - 0
      - phase overcurrent
      - The latest current sample of a phase below N exceeds
-       ``PROT_OC_PHASE.FAULT`` while switching.
+       ``PROT_OC_PHASE.FAULT`` while switching, and so did the
+       ``PROT_OC_COUNT.SAMPLES`` - 1 samples of that phase before it.
    * - 1
      - total overcurrent
      - The total current exceeds ``PROT_OC_TOTAL.FAULT`` while switching.
@@ -70,7 +71,7 @@ enabled never raises a fault or a warning.
    * - 10
      - current limit
      - The balance unit's cycle-by-cycle limit acted on one phase in
-       ``PROT_OC_COUNT`` consecutive periods.
+       ``PROT_OC_COUNT.LIMIT`` consecutive periods.
 
 Measures and levels
 ~~~~~~~~~~~~~~~~~~~
@@ -101,11 +102,23 @@ the clock its first such sample is written (two clocks after its
 after every phase below N has one. A current from before a stop therefore
 never raises a fault or a warning after the restart.
 
+A single sample above the phase level is not always a fault, because one
+sample per period is taken near the on-time midpoint and a switching spike
+can land on it. Each phase therefore keeps a count of the samples in a row
+before its latest one that were above ``PROT_OC_PHASE.FAULT``. A sample is
+judged in the clock before the next sample of its phase is written (one
+clock after that sample's ``iadc_strobe``), so a level changed between
+samples counts from then on. A sample below the level, or one from before
+switching started, sets the count to 0, and the count saturates at 15. The
+condition of a phase is present while its latest sample is above the level
+and the count is at least ``SAMPLES`` - 1 (``SAMPLES`` of 0 acts as 1, so at
+reset a single sample raises the fault, as the warning always does).
+
 The current limit counts, for each phase, the periods in a row in which the
 balance unit reported a limit event for it. A period start (subcycle 0)
 without an event of that phase since the previous period start resets its
-count. The fault is raised when a count reaches ``PROT_OC_COUNT`` (0 acts
-as 1).
+count. The fault is raised when a count reaches ``PROT_OC_COUNT.LIMIT``
+(0 acts as 1).
 
 OTP and UVLO read the slow-channel averages (``TEMP`` and ``VIN``) on every
 clock. Their hysteresis is the pair of levels. OTP is raised when the
@@ -129,7 +142,8 @@ Warnings
 ~~~~~~~~
 
 Phase and total overcurrent, OVP, UVP and OTP also have a warning level,
-evaluated exactly as the fault level. A warning sets its bit in
+evaluated exactly as the fault level, except that the phase warning takes
+the latest sample alone. A warning sets its bit in
 ``PROT_WARNING``, asserts ``alert_n`` and sets ``IRQ_STATUS.PROT_WARNING``
 on the clock its condition rises. It never stops switching. Software
 should set each warning level below its fault level, otherwise the fault is

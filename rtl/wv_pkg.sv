@@ -373,6 +373,7 @@ package wv_pkg;
     logic [ProtTotalW-1:0] total_oc;
     logic [ProtTotalW-1:0] total_oc_warn;
     logic [ProtOcCountW-1:0] oc_count;
+    logic [ProtOcCountW-1:0] oc_samples;
     logic [SAdcW-1:0] temp_fault;
     logic [SAdcW-1:0] temp_release;
     logic [SAdcW-1:0] temp_warn;

@@ -151,12 +151,47 @@ module wv_prot_detect
   end
 
   // CURRENT
+  logic [NumPhases-1:0] phase_over;
   logic [NumPhases-1:0] phase_oc_q;
   logic [NumPhases-1:0] phase_warn_q;
   logic total_oc_q;
   logic total_warn_q;
   cur_t [NumPhases-1:0] phase_current_q;
   cur_total_t total_current_q;
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_over
+    assign phase_over[n] = switching && fresh_q[n] && (count_t'(n) < tb_count)
+                           && (sense_prot_phase_current[n] > $signed(
+        {1'b0, cfg.phase_oc}
+    ));
+  end
+
+  // Samples in a row above the level before the latest one. A sample is
+  // judged in its last clock as the latest, the clock in which sample_q
+  // announces the next one, so a single count covers every position.
+  logic [ProtOcCountW-1:0] oc_samples;
+  logic [NumPhases-1:0][ProtOcCountW-1:0] streak_q;
+  logic [NumPhases-1:0] streak_met;
+
+  assign oc_samples = (cfg.oc_samples == '0) ? ProtOcCountW'(1) : cfg.oc_samples;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      streak_q <= '0;
+    end else if (!switching) begin
+      streak_q <= '0;
+    end else if (sample_q) begin
+      if (!phase_over[sample_phase_q]) begin
+        streak_q[sample_phase_q] <= '0;
+      end else if (streak_q[sample_phase_q] != '1) begin
+        streak_q[sample_phase_q] <= streak_q[sample_phase_q] + ProtOcCountW'(1);
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_streak
+    assign streak_met[n] = ({1'b0, streak_q[n]} + (ProtOcCountW + 1)'(1)) >= {1'b0, oc_samples};
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,15 +202,10 @@ module wv_prot_detect
       phase_current_q <= '0;
       total_current_q <= '0;
     end else begin
+      phase_oc_q <= phase_over & streak_met;
       for (int n = 0; n < NumPhases; n++) begin
-        phase_oc_q[n] <= switching && fresh_q[n] && (count_t'(n) < tb_count)
-                         && (sense_prot_phase_current[n] > $signed(
-            {1'b0, cfg.phase_oc}
-        ));
         phase_warn_q[n] <= switching && fresh_q[n] && (count_t'(n) < tb_count)
-                           && (sense_prot_phase_current[n] > $signed(
-            {1'b0, cfg.phase_oc_warn}
-        ));
+                           && (sense_prot_phase_current[n] > $signed({1'b0, cfg.phase_oc_warn}));
       end
       total_oc_q <= switching && all_fresh_q[1] && (sense_prot_total_current > $signed(
           {1'b0, cfg.total_oc}

@@ -109,7 +109,10 @@ module wv_regs_prot
         end
         WordOcTotal:     cfg_q.total_oc <= wdata[ProtTotalW-1:0];
         WordOcTotalWarn: cfg_q.total_oc_warn <= wdata[ProtTotalW-1:0];
-        WordOcCount:     cfg_q.oc_count <= wdata[ProtOcCountW-1:0];
+        WordOcCount: begin
+          cfg_q.oc_count   <= wdata[ProtOcCountW-1:0];
+          cfg_q.oc_samples <= wdata[4+:ProtOcCountW];
+        end
         WordTemp: begin
           cfg_q.temp_fault   <= wdata[SAdcW-1:0];
           cfg_q.temp_release <= wdata[16+:SAdcW];
@@ -197,7 +200,10 @@ module wv_regs_prot
         end
         WordOcTotal:     regs_prot_rsp.rdata[ProtTotalW-1:0] = cfg_q.total_oc;
         WordOcTotalWarn: regs_prot_rsp.rdata[ProtTotalW-1:0] = cfg_q.total_oc_warn;
-        WordOcCount:     regs_prot_rsp.rdata[ProtOcCountW-1:0] = cfg_q.oc_count;
+        WordOcCount: begin
+          regs_prot_rsp.rdata[ProtOcCountW-1:0] = cfg_q.oc_count;
+          regs_prot_rsp.rdata[4+:ProtOcCountW]  = cfg_q.oc_samples;
+        end
         WordTemp: begin
           regs_prot_rsp.rdata[SAdcW-1:0] = cfg_q.temp_fault;
           regs_prot_rsp.rdata[16+:SAdcW] = cfg_q.temp_release;

@@ -485,8 +485,10 @@
 
 #define WV_PROT_OC_COUNT                       0x820u
 #define WV_PROT_OC_COUNT_RESET                 0x00000004u
-#define WV_PROT_OC_COUNT_VALUE_SHIFT           0u
-#define WV_PROT_OC_COUNT_VALUE_MASK            0xFu
+#define WV_PROT_OC_COUNT_LIMIT_SHIFT           0u
+#define WV_PROT_OC_COUNT_LIMIT_MASK            0xFu
+#define WV_PROT_OC_COUNT_SAMPLES_SHIFT         4u
+#define WV_PROT_OC_COUNT_SAMPLES_MASK          0xFu
 
 #define WV_PROT_TEMP                           0x824u
 #define WV_PROT_TEMP_RESET                     0x0F000FFFu

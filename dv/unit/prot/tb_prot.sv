@@ -619,6 +619,55 @@ module tb_prot;
     tidy(KindTotalOc);
   endtask
 
+  // DIRECTED: PHASE SAMPLES IN A ROW
+  // SAMPLES of 3: the fault follows the second strobe after the rise, and a
+  // sample below the level in between starts the count again.
+  task automatic wait_strobe(input int phase);
+    @(posedge clk iff (iadc_strobe && iadc_valid && (int'(iadc_phase) == phase)));
+    #1;
+  endtask
+
+  task automatic test_oc_samples();
+    bus_write(WEnable, 32'h1 << KindPhaseOc);
+    set_actions(KindPhaseOc, 3);
+    bus_write(WOcCount, {24'h0, 4'd3, 4'd3});
+    start_running();
+    clocks(80);
+
+    // three samples in a row
+    wait_strobe(2);
+    clocks(4);
+    raise(KindPhaseOc, 2);
+    wait_strobe(2);
+    clocks(10);
+    check(state_now() == StRun, "phase overcurrent after one sample of three");
+    wait_strobe(2);
+    clocks(6);
+    check(state_now() != StRun, "no phase overcurrent after three samples");
+    tidy(KindPhaseOc);
+
+    // a low sample restarts the count
+    start_running();
+    clocks(80);
+    wait_strobe(2);
+    clocks(4);
+    raise(KindPhaseOc, 2);
+    wait_strobe(2);
+    clocks(4);
+    phase_current[2] = cur_t'(PhaseLevel - 1);
+    wait_strobe(2);
+    clocks(4);
+    phase_current[2] = cur_t'(PhaseLevel + 1);
+    wait_strobe(2);
+    clocks(10);
+    check(state_now() == StRun, "phase overcurrent across a sample below the level");
+    wait_strobe(2);
+    clocks(6);
+    check(state_now() != StRun, "no phase overcurrent after three samples in a row");
+    tidy(KindPhaseOc);
+    bus_write(WOcCount, 32'd3);
+  endtask
+
   // DIRECTED: SAME-CLOCK FAULTS AND LOG ORDER
   task automatic test_same_clock();
     int count;
@@ -870,6 +919,7 @@ module tb_prot;
     end
     test_ovp_priority();
     test_stale_current();
+    test_oc_samples();
     test_same_clock();
     test_overflow();
     test_clear_meets_entry();
