@@ -227,9 +227,8 @@ The sequence has four states, readable in ``PROT_STATUS.STATE``.
      - The fault is latched. The outputs are safe and PWM high is blocked
        until every reason to hold is released.
 
-Run moves to Stop on an event of a kind with an action, on any clock
-where UVLO is raised, and on a clock where a reason is held (an event that
-came on the clock that left Hold).
+Run moves to Stop on an event of a kind with an action, and on any clock
+where UVLO is raised.
 Stop moves on once the DPWM reports that no phase is high. It goes to Hold
 when a Latch or Shutdown reason is set, and to Wait when a Hiccup reason is
 set. When the retry count has already reached ``RETRY``, the Hiccup reason
@@ -250,7 +249,7 @@ its whole rest.
 
 Hold is decided on the reasons held at the start of a clock. It returns to
 Run at the end of the first clock in which no Latch, Shutdown or Hiccup
-reason is held and UVLO is dropped. ``PROT_CLEAR.CLEAR`` clears every reason
+reason is held, no Latch or Shutdown event comes and UVLO is dropped. ``PROT_CLEAR.CLEAR`` clears every reason
 and the retry count in Wait and Hold, on the edge that ends its access
 phase, and is ignored in Run and Stop. ``CTRL.ENABLE`` low clears the
 Shutdown reason and the retry count in Wait and Hold. The bit is read as

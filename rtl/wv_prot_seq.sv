@@ -89,6 +89,7 @@ module wv_prot_seq
   logic timer_done;
   logic retry_limit;
   logic hiccup_end;
+  logic hold_free;
 
   assign timer_end = {
     ((cfg.hiccup_wait == '0) ? ProtWaitW'(1) : cfg.hiccup_wait) - ProtWaitW'(1),
@@ -98,6 +99,8 @@ module wv_prot_seq
   assign held = (state_q == ProtWait) || (state_q == ProtHold);
   assign release_write = regs_prot_clear && held;
   assign enable_low = !regs_enable && held;
+  assign hold_free = !latch_q && !shutdown_q && !hiccup_q && !new_latch && !new_shutdown
+      && !detect_uvlo;
 
   always_comb begin
     state_d     = state_q;
@@ -118,8 +121,7 @@ module wv_prot_seq
 
     unique case (state_q)
       ProtRun: begin
-        // A reason added on the clock that left Hold stops at once
-        if (|starting || latch_q || shutdown_q || hiccup_q) begin
+        if (|starting) begin
           state_d = ProtStop;
         end else if (ref_settled) begin
           if (timer_done) begin
@@ -167,9 +169,10 @@ module wv_prot_seq
       end
 
       // Decided on the reasons held at the start of the clock, so a clear
-      // or ENABLE low releases on the edge after the one that acts on it
+      // or ENABLE low releases on the edge after the one that acts on it. A
+      // new Latch or Shutdown event on that clock keeps the state.
       ProtHold: begin
-        if (!latch_q && !shutdown_q && !hiccup_q && !detect_uvlo) begin
+        if (hold_free) begin
           state_d = ProtRun;
           timer_d = '0;
         end
