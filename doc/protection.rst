@@ -312,6 +312,12 @@ Protection drives three levels into the DPWM and reads one back.
   when its own reasons are cleared, that is when no Latch, Shutdown or
   Hiccup reason is left. A fault that follows OVP (UVLO, UVP, a stage pin)
   adds its reason but never tri-states the outputs while OVP holds them low.
+  While the phases are held low, current circulates between them and
+  decays only through their DCR, so a phase can still carry well over 100 A
+  when the low request falls. The body diodes then hand that current to the
+  output over some tens of microseconds. The restart is an ordinary soft
+  start, and its rest check (reference notes, Soft start) waits until the
+  output has stopped rising before it reads the start voltage.
 * ``prot_dpwm_block`` is high in Wait and Hold, so while a fault is
   latched or UVLO holds the regulator. No phase turns on while it is high,
   whatever the loop, the transient path or a restart asks.

@@ -213,12 +213,31 @@ Soft start runs each time ``run`` rises and ends in regulation. Its states are
 Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
 
 #. Idle. The outputs are off. When ``run`` is high the unit goes to Wait.
-#. Wait. The unit waits for the first token of ``sense_ref_vtok`` with
-   ``valid`` and ``tag.sample_ok`` both high. On that clock it takes the
+#. Wait. The unit waits until the output is at rest and then takes one
+   sample of ``sense_ref_vtok`` (a token with ``valid`` and
+   ``tag.sample_ok`` both high) as the start. On that clock it takes the
    start voltage ``vstart = min(max(volt, 0), 65535)``, loads
    ``ramp = vstart << 8`` and captures ``sense_ref_vin``. A pre-biased output
    therefore starts the ramp at its own voltage and is never pulled down to
    zero. An output at or below zero starts the ramp at zero.
+
+   The rest check compares samples at least 256 clocks apart. The first
+   sample in Wait becomes the base. A later sample that comes 256 or more
+   clocks after the base is the start when ``volt`` differs from the base
+   by at most 512 (32 ADC LSB, taken signed and unclamped) and lies above
+   256 and below 65024 (8 mV and 2.032 V). Otherwise it becomes the new
+   base. Samples that come earlier than 256 clocks after the base are
+   ignored. After 15 new bases the next sample 256 clocks on is taken
+   whatever its value, so a drifting output delays soft start by about
+   64 us at most. The range excludes readings that the ADC may have
+   clipped, because a negative output that is still rising reads a steady
+   zero. An output that really sits at 0 V (a start from a discharged
+   rail) therefore always waits the full 64 us. The check exists because an inductor can still
+   carry a large current when the outputs are released, for example after
+   OVP has held every phase low, and the body diodes hand that current to
+   the output over some tens of microseconds. A ramp started below the
+   voltage it reaches would trip OVP again. With samples exactly 256 clocks
+   apart (one phase at P = 256) consecutive samples are compared.
 #. Scale and Divide. The preset on-time is the duty ``Vout / Vin`` times the
    period in fine LSB. With ``vstart`` in 31.25 uV and Vin in 4 mV codes::
 
@@ -240,8 +259,10 @@ Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
 #. Regulate. ``ref_settled`` is high and the ramp follows every new target at
    the rate of that target's slew code.
 
-Counting the Wait clock that takes the sample as clock 0, the preset strobe
-is high on clock 29 and ``ref_switching`` is first high on clock 38.
+Counting the Wait clock that takes the start sample as clock 0, the preset
+strobe is high on clock 29 and ``ref_switching`` is first high on clock 38.
+Because of the rest check, a soft start takes at least 256 clocks more from
+its first sample.
 
 .. list-table::
    :header-rows: 1
@@ -332,8 +353,8 @@ its output clamp and the preset wait.
      - the same sequence on other seeds
    * - ref_random
      - 13
-     - fast port after reset, soft start into pre-bias, zero and
-       over-range starts and a Vin of zero, target sources and the tie,
+     - fast port after reset, soft start into pre-bias after the rest
+       check, zero and over-range starts and a Vin of zero, target sources and the tie,
        clamping, every slew code, load line, random traffic with run
        toggles and resets
    * - ref_random_b

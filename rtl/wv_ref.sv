@@ -39,6 +39,11 @@ module wv_ref
   localparam int unsigned RemW = SAdcW + 1;
   localparam int unsigned DivCountW = $clog2(DividendW);
   localparam int unsigned SettleClocks = 8;
+  localparam int unsigned RestWindow = 256;  // clocks between compared samples
+  localparam logic signed [VoltW:0] RestTolerance = 512;  // 32 ADC LSB
+  localparam int unsigned RestTries = 16;
+  localparam volt_t RestFloor = 256;  // 8 mV
+  localparam volt_t RestCeiling = 65024;  // 2.032 V, just below ADC full scale
   localparam int unsigned CurLowW = 9;  // load-line product split
   localparam int unsigned CurHighW = CurTotW - CurLowW;
   localparam int unsigned LineProdW = CurTotW + LoadLineW;
@@ -157,12 +162,64 @@ module wv_ref
   ontime_t preset_value_q;
   ramp_t ramp_q;
   ramp_t ramp_target;
+  logic start_take;
 
   assign start_sample = sense_ref_vtok.valid && sense_ref_vtok.tag.sample_ok;
   assign start_volt = sense_ref_vtok.volt[VoltW-1] ? '0 :
       (|sense_ref_vtok.volt[VoltW-2:RefW]) ? '1 : sense_ref_vtok.volt[RefW-1:0];
 
   assign ramp_target = {target_q, {SlewFracW{1'b0}}};
+
+  // OUTPUT AT REST
+  // The start voltage is taken only once the output has stopped moving. After
+  // OVP has held the phases low, an inductor can still carry a large current
+  // that the body diodes hand to the output over some tens of microseconds,
+  // and a ramp started below that would trip OVP again.
+  logic rest_base_valid_q;
+  volt_t rest_base_q;
+  logic [$clog2(RestWindow)-1:0] rest_clocks_q;
+  logic [$clog2(RestTries)-1:0] rest_tries_q;
+  logic rest_window_done;
+  volt_t rest_volt;
+  logic signed [VoltW:0] rest_drift;
+  logic rest_still;
+  logic rest_in_range;
+  logic rest_rebase;
+
+  assign rest_window_done = rest_clocks_q == $clog2(RestWindow)'(RestWindow - 1);
+  assign rest_volt = sense_ref_vtok.volt;
+  assign rest_drift = (VoltW + 1)'(rest_volt) - (VoltW + 1)'(rest_base_q);
+  assign rest_still = (rest_drift <= RestTolerance) && (rest_drift >= -RestTolerance);
+  // A reading near either end of the ADC range may be clipped, so a
+  // negative output that is still rising looks still. Such samples never
+  // count as at rest, which makes a start from 0 V wait out every try.
+  assign rest_in_range = (rest_volt > RestFloor) && (rest_volt < RestCeiling);
+  assign start_take = (state_q == SsWait) && start_sample && rest_base_valid_q
+      && rest_window_done && ((rest_still && rest_in_range) || (rest_tries_q == '1));
+  assign rest_rebase = (state_q == SsWait) && start_sample && !start_take
+      && (!rest_base_valid_q || rest_window_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rest_base_valid_q <= 1'b0;
+      rest_base_q       <= '0;
+      rest_clocks_q     <= '0;
+      rest_tries_q      <= '0;
+    end else if (!run || (state_q != SsWait)) begin
+      rest_base_valid_q <= 1'b0;
+      rest_clocks_q     <= '0;
+      rest_tries_q      <= '0;
+    end else if (rest_rebase) begin
+      rest_base_valid_q <= 1'b1;
+      rest_base_q       <= rest_volt;
+      rest_clocks_q     <= '0;
+      if (rest_base_valid_q) begin
+        rest_tries_q <= rest_tries_q + 1'b1;
+      end
+    end else if (!rest_window_done) begin
+      rest_clocks_q <= rest_clocks_q + 1'b1;
+    end
+  end
 
   // Restoring division, one quotient bit per clock
   assign remainder_shift = {remainder_q, divide_q[DividendW-1]};
@@ -183,7 +240,7 @@ module wv_ref
       unique case (state_q)
         SsIdle: state_q <= SsWait;
         SsWait: begin
-          if (start_sample) begin
+          if (start_take) begin
             state_q <= SsScale;
           end
         end
@@ -214,7 +271,7 @@ module wv_ref
     if (!rst_n) begin
       start_q <= '0;
       vin_q   <= '0;
-    end else if (state_q == SsWait && start_sample) begin
+    end else if (start_take) begin
       start_q <= start_volt;
       vin_q   <= sense_ref_vin;
     end
@@ -297,7 +354,7 @@ module wv_ref
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ramp_q <= '0;
-    end else if (run && state_q == SsWait && start_sample) begin
+    end else if (run && start_take) begin
       ramp_q <= {start_volt, {SlewFracW{1'b0}}};
     end else if (ramp_moving) begin
       ramp_q <= ramp_next;

@@ -108,6 +108,10 @@ module tb_ref;
   longint m_drop;
   longint m_reference;
   bit m_preset;
+  bit m_base_valid;
+  longint m_base;
+  int m_rest_clocks;
+  int m_tries;
   longint m_preset_value;
 
   function automatic longint preset_formula(input longint vstart, input longint period,
@@ -141,6 +145,10 @@ module tb_ref;
     m_reference = 0;
     m_preset = 0;
     m_preset_value = 0;
+    m_base_valid = 0;
+    m_base = 0;
+    m_rest_clocks = 0;
+    m_tries = 0;
   endfunction
 
   function automatic void model_edge();
@@ -188,7 +196,9 @@ module tb_ref;
       case (m_state)
         MIdle:   next_state = MWait;
         MWait: begin
-          if (sample) begin
+          if (sample && m_base_valid && m_rest_clocks >= 255 &&
+              ((longint'(vtok.volt) - m_base <= 512 && m_base - longint'(vtok.volt) <= 512 &&
+                longint'(vtok.volt) > 256 && longint'(vtok.volt) < 65024) || m_tries == 15)) begin
             next_state = MBusy;
             next_clock = 1;
             m_vstart = vstart;
@@ -210,6 +220,19 @@ module tb_ref;
         end
         default: next_state = MRegulate;
       endcase
+    end
+    // rest check of the Wait state, on the state before this edge
+    if (!run || m_state != MWait) begin
+      m_base_valid = 0;
+      m_rest_clocks = 0;
+      m_tries = 0;
+    end else if (sample && next_state == MWait && (!m_base_valid || m_rest_clocks >= 255)) begin
+      if (m_base_valid) m_tries++;
+      m_base_valid = 1;
+      m_base = longint'(vtok.volt);
+      m_rest_clocks = 0;
+    end else if (m_rest_clocks < 255) begin
+      m_rest_clocks++;
     end
     if (m_state == MRamp || m_state == MRegulate) m_ramp = next_ramp;
 
@@ -411,12 +434,20 @@ module tb_ref;
     tick();
     run = 1'b1;
     idle(6);
-    tick();
-    vtok = '0;
-    vtok.valid = 1'b1;
-    vtok.tag.sample_ok = 1'b1;
-    vtok.volt = VoltW'(volt);
-    vin = SAdcW'(vin_code);
+    // The same voltage every 256 clocks. Inside the range the second sample
+    // starts, at either end the seventeenth, after fifteen new bases.
+    for (int k = 0; k < (volt > 256 && volt < 65024 ? 2 : 17); k++) begin
+      if (k > 0) begin
+        idle(255);
+        check_int("no start before the rest check", int'(preset || switching), 0);
+      end
+      tick();
+      vtok = '0;
+      vtok.valid = 1'b1;
+      vtok.tag.sample_ok = 1'b1;
+      vtok.volt = VoltW'(volt);
+      vin = SAdcW'(vin_code);
+    end
     sample_clock = cycle;
     preset_clock = 0;
     switch_clock = 0;
