@@ -117,8 +117,10 @@ reset a single sample raises the fault, as the warning always does).
 The current limit counts, for each phase, the periods in a row in which the
 balance unit reported a limit event for it. A period start (subcycle 0)
 without an event of that phase since the previous period start resets its
-count. The fault is raised when a count reaches ``PROT_OC_COUNT.LIMIT``
-(0 acts as 1).
+count. The count rises in the clock of the first event of the phase in a
+period, and the condition is a level that holds from the next clock while
+the count is at or above ``PROT_OC_COUNT.LIMIT`` (0 acts as 1). A clock
+without switching clears every count, so a count never survives a stop.
 
 OTP and UVLO read the slow-channel averages (``TEMP`` and ``VIN``) on every
 clock. Their hysteresis is the pair of levels. OTP is raised when the
