@@ -696,6 +696,10 @@ every phase is low or tri-stated.
    * - prot_telem_fault
      - logic
      - a fault is in its sequence or latched, power-good drops at once
+   * - prot_ref_rest
+     - logic
+     - OVP has held the phases low, so the next soft start waits for the
+       output to come to rest
    * - prot_telem_warning
      - logic
      - a warning level is exceeded

@@ -317,9 +317,11 @@ Protection drives three levels into the DPWM and reads one back.
   While the phases are held low, current circulates between them and
   decays only through their DCR, so a phase can still carry well over 100 A
   when the low request falls. The body diodes then hand that current to the
-  output over some tens of microseconds. The restart is an ordinary soft
-  start, and its rest check (reference notes, Soft start) waits until the
-  output has stopped rising before it reads the start voltage.
+  output over some tens of microseconds. ``prot_ref_rest`` is therefore set
+  while the low request is high and kept until a soft start reaches
+  regulation, and the reference's rest check (reference notes, Soft start)
+  then waits until the output has stopped rising before it reads the start
+  voltage. Every other restart reads the first sample, as before.
 * ``prot_dpwm_block`` is high in Wait and Hold, so while a fault is
   latched or UVLO holds the regulator. No phase turns on while it is high,
   whatever the loop, the transient path or a restart asks.

@@ -29,6 +29,9 @@ Ports
    * - run
      - in
      - switching enabled and timebase ready
+   * - prot_ref_rest
+     - in
+     - wait for the output to come to rest before the start sample
    * - cmd_valid, cmd_ready
      - in, out
      - fast command handshake
@@ -213,15 +216,18 @@ Soft start runs each time ``run`` rises and ends in regulation. Its states are
 Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
 
 #. Idle. The outputs are off. When ``run`` is high the unit goes to Wait.
-#. Wait. The unit waits until the output is at rest and then takes one
-   sample of ``sense_ref_vtok`` (a token with ``valid`` and
-   ``tag.sample_ok`` both high) as the start. On that clock it takes the
+#. Wait. The unit takes one sample of ``sense_ref_vtok`` (a token with
+   ``valid`` and ``tag.sample_ok`` both high) as the start. It is the first
+   such token, or, while ``prot_ref_rest`` is high, the first one after the
+   rest check below has passed. On that clock it takes the
    start voltage ``vstart = min(max(volt, 0), 65535)``, loads
    ``ramp = vstart << 8`` and captures ``sense_ref_vin``. A pre-biased output
    therefore starts the ramp at its own voltage and is never pulled down to
    zero. An output at or below zero starts the ramp at zero.
 
-   The rest check compares samples at least 256 clocks apart. The first
+   Protection raises ``prot_ref_rest`` when OVP has held the phases low, and
+   keeps it high until a soft start has reached Regulate. The rest check
+   compares samples at least 256 clocks apart. The first
    sample in Wait becomes the base. A later sample that comes 256 or more
    clocks after the base is the start when ``volt`` differs from the base
    by at most 512 (32 ADC LSB, taken signed and unclamped) and lies above
@@ -232,7 +238,7 @@ Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
    64 us at most. The range excludes readings that the ADC may have
    clipped, because a negative output that is still rising reads a steady
    zero. An output that really sits at 0 V (a start from a discharged
-   rail) therefore always waits the full 64 us. The check exists because an inductor can still
+   rail) therefore always waits the full 64 us when the check applies. The check exists because an inductor can still
    carry a large current when the outputs are released, for example after
    OVP has held every phase low, and the body diodes hand that current to
    the output over some tens of microseconds. A ramp started below the
@@ -261,8 +267,8 @@ Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
 
 Counting the Wait clock that takes the start sample as clock 0, the preset
 strobe is high on clock 29 and ``ref_switching`` is first high on clock 38.
-Because of the rest check, a soft start takes at least 256 clocks more from
-its first sample.
+With ``prot_ref_rest`` high a soft start takes at least 256 clocks more
+from its first sample.
 
 .. list-table::
    :header-rows: 1

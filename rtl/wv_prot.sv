@@ -41,6 +41,7 @@ module wv_prot
     output prot_fault_e                 prot_fault_kind,
     output phase_t                      prot_fault_phase,
     output logic                        prot_telem_fault,
+    output logic                        prot_ref_rest,
     output logic                        prot_telem_warning,
     output logic                        fault,
     output logic                        alert_n
@@ -156,6 +157,7 @@ module wv_prot
       .prot_dpwm_low      (prot_dpwm_low),
       .prot_dpwm_block    (prot_dpwm_block),
       .prot_telem_fault   (prot_telem_fault),
+      .prot_ref_rest      (prot_ref_rest),
       .seq_status         (seq_status),
       .seq_irq_hold       (seq_irq_hold),
       .seq_irq_hiccup     (seq_irq_hiccup),

@@ -20,6 +20,7 @@ module wv_prot_seq
     output logic                         prot_dpwm_low,
     output logic                         prot_dpwm_block,
     output logic                         prot_telem_fault,
+    output logic                         prot_ref_rest,
     output prot_status_t                 seq_status,
     output logic                         seq_irq_hold,
     output logic                         seq_irq_hiccup,
@@ -209,6 +210,23 @@ module wv_prot_seq
       ovp_low_q <= ovp_acts || (ovp_low_q && (latch_d || shutdown_d || hiccup_d));
     end
   end
+
+  // REST REQUEST
+  // Set by the OVP low drive and kept until a soft start has reached
+  // regulation, so the restart waits for the inductors to empty first
+  logic rest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rest_q <= 1'b0;
+    end else if (ovp_low_q) begin
+      rest_q <= 1'b1;
+    end else if (ref_settled) begin
+      rest_q <= 1'b0;
+    end
+  end
+
+  assign prot_ref_rest = rest_q;
 
   // FIRST FAULT
   prot_fault_e first_kind_q;

@@ -11,6 +11,7 @@ module wv_ref
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         tb_apply_done,
     input  logic                         run,
+    input  logic                         prot_ref_rest,
     input  logic                         rst_req,
     input  logic                         cmd_valid,
     output logic                         cmd_ready,
@@ -171,10 +172,10 @@ module wv_ref
   assign ramp_target = {target_q, {SlewFracW{1'b0}}};
 
   // OUTPUT AT REST
-  // The start voltage is taken only once the output has stopped moving. After
-  // OVP has held the phases low, an inductor can still carry a large current
-  // that the body diodes hand to the output over some tens of microseconds,
-  // and a ramp started below that would trip OVP again.
+  // After OVP has held the phases low, the start voltage is taken only once
+  // the output has stopped moving. An inductor can then still carry a large
+  // current that the body diodes hand to the output over some tens of
+  // microseconds, and a ramp started below that would trip OVP again.
   logic rest_base_valid_q;
   volt_t rest_base_q;
   logic [$clog2(RestWindow)-1:0] rest_clocks_q;
@@ -194,8 +195,9 @@ module wv_ref
   // negative output that is still rising looks still. Such samples never
   // count as at rest, which makes a start from 0 V wait out every try.
   assign rest_in_range = (rest_volt > RestFloor) && (rest_volt < RestCeiling);
-  assign start_take = (state_q == SsWait) && start_sample && rest_base_valid_q
-      && rest_window_done && ((rest_still && rest_in_range) || (rest_tries_q == '1));
+  assign start_take = (state_q == SsWait) && start_sample && (!prot_ref_rest
+      || (rest_base_valid_q && rest_window_done
+      && ((rest_still && rest_in_range) || (rest_tries_q == '1))));
   assign rest_rebase = (state_q == SsWait) && start_sample && !start_take
       && (!rest_base_valid_q || rest_window_done);
 

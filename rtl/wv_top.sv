@@ -358,6 +358,7 @@ module wv_top
   ontime_t ref_comp_preset_value;
   logic ref_settled;
   logic ref_prot_ramp_down;
+  logic prot_ref_rest;
 
   wv_ref u_ref (
       .clk                     (clk),
@@ -365,6 +366,7 @@ module wv_top
       .cfg                     (regs_cfg),
       .tb_apply_done           (tb_apply_done),
       .run                     (run),
+      .prot_ref_rest           (prot_ref_rest),
       .rst_req                 (rst_req),
       .cmd_valid               (cmd_valid),
       .cmd_ready               (cmd_ready),
@@ -632,6 +634,7 @@ module wv_top
       .prot_fault_kind         (prot_fault_kind),
       .prot_fault_phase        (prot_fault_phase),
       .prot_telem_fault        (prot_telem_fault),
+      .prot_ref_rest           (prot_ref_rest),
       .prot_telem_warning      (prot_telem_warning),
       .fault                   (fault),
       .alert_n                 (alert_n)

@@ -136,6 +136,7 @@ module tb_prot;
       .prot_fault_kind         (fault_kind),
       .prot_fault_phase        (fault_phase),
       .prot_telem_fault        (telem_fault),
+      .prot_ref_rest           (),
       .prot_telem_warning      (telem_warning),
       .fault                   (fault),
       .alert_n                 (alert_n)

@@ -39,6 +39,7 @@ module tb_ref;
       .cfg                     (cfg),
       .tb_apply_done           (apply),
       .run                     (run),
+      .prot_ref_rest           (1'b1),
       .rst_req                 (1'b0),
       .cmd_valid               (cmd_valid),
       .cmd_ready               (cmd_ready),
