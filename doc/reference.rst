@@ -225,25 +225,25 @@ Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
    therefore starts the ramp at its own voltage and is never pulled down to
    zero. An output at or below zero starts the ramp at zero.
 
-   Protection raises ``prot_ref_rest`` when OVP has held the phases low, and
-   keeps it high until a soft start has reached Regulate. The rest check
-   compares samples at least 256 clocks apart. The first
+   Protection raises ``prot_ref_rest`` when OVP has held the phases low and
+   keeps it high until a soft start has reached Regulate, because an
+   inductor can then still carry a large current that the body diodes hand
+   to the output over some tens of microseconds. A ramp started below the
+   voltage the output reaches would trip OVP again.
+
+   The rest check compares samples at least 256 clocks apart. The first
    sample in Wait becomes the base. A later sample that comes 256 or more
    clocks after the base is the start when ``volt`` differs from the base
    by at most 512 (32 ADC LSB, taken signed and unclamped) and lies above
    256 and below 65024 (8 mV and 2.032 V). Otherwise it becomes the new
    base. Samples that come earlier than 256 clocks after the base are
-   ignored. After 15 new bases the next sample 256 clocks on is taken
-   whatever its value, so a drifting output delays soft start by about
-   64 us at most. The range excludes readings that the ADC may have
-   clipped, because a negative output that is still rising reads a steady
-   zero. An output that really sits at 0 V (a start from a discharged
-   rail) therefore always waits the full 64 us when the check applies. The check exists because an inductor can still
-   carry a large current when the outputs are released, for example after
-   OVP has held every phase low, and the body diodes hand that current to
-   the output over some tens of microseconds. A ramp started below the
-   voltage it reaches would trip OVP again. With samples exactly 256 clocks
-   apart (one phase at P = 256) consecutive samples are compared.
+   ignored, so with samples exactly 256 clocks apart (one phase at
+   P = 256) consecutive samples are compared. After 15 new bases the next
+   sample 256 clocks on is taken whatever its value, so a drifting output
+   delays soft start by about 64 us at most. The range excludes readings
+   that the ADC may have clipped, because a negative output that is still
+   rising reads a steady zero. An output that really sits at 0 V therefore
+   waits the full 64 us when the check applies.
 #. Scale and Divide. The preset on-time is the duty ``Vout / Vin`` times the
    period in fine LSB. With ``vstart`` in 31.25 uV and Vin in 4 mV codes::
 
