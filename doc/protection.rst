@@ -34,7 +34,8 @@ enabled never raises a fault or a warning.
    * - 0
      - phase overcurrent
      - The latest current sample of a phase below N exceeds
-       ``PROT_OC_PHASE.FAULT`` while switching.
+       ``PROT_OC_PHASE.FAULT`` while switching, and so did the
+       ``PROT_OC_COUNT.SAMPLES`` - 1 samples of that phase before it.
    * - 1
      - total overcurrent
      - The total current exceeds ``PROT_OC_TOTAL.FAULT`` while switching.
@@ -70,7 +71,7 @@ enabled never raises a fault or a warning.
    * - 10
      - current limit
      - The balance unit's cycle-by-cycle limit acted on one phase in
-       ``PROT_OC_COUNT`` consecutive periods.
+       ``PROT_OC_COUNT.LIMIT`` consecutive periods.
 
 Measures and levels
 ~~~~~~~~~~~~~~~~~~~
@@ -101,11 +102,25 @@ the clock its first such sample is written (two clocks after its
 after every phase below N has one. A current from before a stop therefore
 never raises a fault or a warning after the restart.
 
+A single sample above the phase level is not always a fault, because one
+sample per period is taken near the on-time midpoint and a switching spike
+can land on it. Each phase therefore keeps a count of the samples in a row
+before its latest one that were above ``PROT_OC_PHASE.FAULT``. A sample is
+judged in the clock before the next sample of its phase is written (one
+clock after that sample's ``iadc_strobe``), so a level changed between
+samples counts from then on. A sample below the level, or one from before
+switching started, sets the count to 0, and the count saturates at 15. The
+condition of a phase is present while its latest sample is above the level
+and the count is at least ``SAMPLES`` - 1 (``SAMPLES`` of 0 acts as 1, so at
+reset a single sample raises the fault, as the warning always does).
+
 The current limit counts, for each phase, the periods in a row in which the
 balance unit reported a limit event for it. A period start (subcycle 0)
 without an event of that phase since the previous period start resets its
-count. The fault is raised when a count reaches ``PROT_OC_COUNT`` (0 acts
-as 1).
+count. The count rises in the clock of the first event of the phase in a
+period, and the condition is a level that holds from the next clock while
+the count is at or above ``PROT_OC_COUNT.LIMIT`` (0 acts as 1). A clock
+without switching clears every count, so a count never survives a stop.
 
 OTP and UVLO read the slow-channel averages (``TEMP`` and ``VIN``) on every
 clock. Their hysteresis is the pair of levels. OTP is raised when the
@@ -129,7 +144,8 @@ Warnings
 ~~~~~~~~
 
 Phase and total overcurrent, OVP, UVP and OTP also have a warning level,
-evaluated exactly as the fault level. A warning sets its bit in
+evaluated exactly as the fault level, except that the phase warning takes
+the latest sample alone. A warning sets its bit in
 ``PROT_WARNING``, asserts ``alert_n`` and sets ``IRQ_STATUS.PROT_WARNING``
 on the clock its condition rises. It never stops switching. Software
 should set each warning level below its fault level, otherwise the fault is
@@ -229,13 +245,25 @@ Wait counts ``WAIT`` times 256 clocks from its first clock (``WAIT`` of 0
 acts as 1). A Latch or Shutdown event during the wait moves it to Hold at
 once. At the end of the count the Hiccup reason is cleared, the retry count
 rises by one, ``IRQ_STATUS.PROT_HICCUP`` is set, and the state returns to Run,
-or goes to Hold if UVLO is raised.
+or goes to Hold if UVLO is raised. A clear during the wait drops the reasons
+and the retry count, but the wait still runs to its end, so the stage gets
+its whole rest.
 
-Hold returns to Run on the first clock where no Latch, Shutdown or Hiccup
-reason is set and UVLO is dropped. ``PROT_CLEAR.CLEAR`` clears every reason
-and the retry count in Wait and Hold, and is ignored in Run and Stop.
-``CTRL.ENABLE`` low clears the Shutdown reason and the retry count in Wait
-and Hold.
+Hold is decided on the reasons held at the start of a clock. It returns to
+Run at the end of the first clock in which no Latch, Shutdown or Hiccup
+reason is held, no Latch or Shutdown event comes and UVLO is dropped. ``PROT_CLEAR.CLEAR`` clears every reason
+and the retry count in Wait and Hold, on the edge that ends its access
+phase, and is ignored in Run and Stop. ``CTRL.ENABLE`` low clears the
+Shutdown reason and the retry count in Wait and Hold. The bit is read as
+the register holds it, so a write that clears it acts on the edge that ends
+the clock after its access phase.
+
+For a write whose access phase ends on edge w, Run therefore starts after
+edge w+1 for a clear and after edge w+2 for ``CTRL.ENABLE`` low. While
+``CTRL.ENABLE`` stays low and a Shutdown fault persists, the sequence goes
+round Run, Stop and Hold every 6 clocks: the event is decided in the second
+clock of Run, Stop lasts two clocks when no phase is high, and the first
+clock of Hold clears the reason.
 
 The retry count also clears once the reference has stayed settled after
 soft start (the power-good condition) for ``WAIT`` times 256 clocks in a row
@@ -286,6 +314,14 @@ Protection drives three levels into the DPWM and reads one back.
   when its own reasons are cleared, that is when no Latch, Shutdown or
   Hiccup reason is left. A fault that follows OVP (UVLO, UVP, a stage pin)
   adds its reason but never tri-states the outputs while OVP holds them low.
+  While the phases are held low, current circulates between them and
+  decays only through their DCR, so a phase can still carry well over 100 A
+  when the low request falls. The body diodes then hand that current to the
+  output over some tens of microseconds. ``prot_ref_rest`` is therefore set
+  while the low request is high and kept until a soft start reaches
+  regulation, and the reference's rest check (reference notes, Soft start)
+  then waits until the output has stopped rising before it reads the start
+  voltage. Every other restart reads the first sample, as before.
 * ``prot_dpwm_block`` is high in Wait and Hold, so while a fault is
   latched or UVLO holds the regulator. No phase turns on while it is high,
   whatever the loop, the transient path or a restart asks.

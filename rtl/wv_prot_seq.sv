@@ -20,6 +20,7 @@ module wv_prot_seq
     output logic                         prot_dpwm_low,
     output logic                         prot_dpwm_block,
     output logic                         prot_telem_fault,
+    output logic                         prot_ref_rest,
     output prot_status_t                 seq_status,
     output logic                         seq_irq_hold,
     output logic                         seq_irq_hiccup,
@@ -89,6 +90,7 @@ module wv_prot_seq
   logic timer_done;
   logic retry_limit;
   logic hiccup_end;
+  logic hold_free;
 
   assign timer_end = {
     ((cfg.hiccup_wait == '0) ? ProtWaitW'(1) : cfg.hiccup_wait) - ProtWaitW'(1),
@@ -98,6 +100,8 @@ module wv_prot_seq
   assign held = (state_q == ProtWait) || (state_q == ProtHold);
   assign release_write = regs_prot_clear && held;
   assign enable_low = !regs_enable && held;
+  assign hold_free = !latch_q && !shutdown_q && !hiccup_q && !new_latch && !new_shutdown
+      && !detect_uvlo;
 
   always_comb begin
     state_d     = state_q;
@@ -149,17 +153,15 @@ module wv_prot_seq
         end
       end
 
+      // A clear in Wait drops the reasons but the wait still runs out
       ProtWait: begin
         if (latch_d || shutdown_d) begin
           hiccup_d = 1'b0;
           state_d  = ProtHold;
-        end else if (!hiccup_d) begin
-          state_d = detect_uvlo ? ProtHold : ProtRun;
-          timer_d = '0;
         end else if (timer_done) begin
           hiccup_d   = 1'b0;
           hiccup_end = 1'b1;
-          retries_d  = (retries_q == '1) ? retries_q : retries_q + ProtRetryW'(1);
+          retries_d  = (retries_d == '1) ? retries_d : retries_d + ProtRetryW'(1);
           state_d    = detect_uvlo ? ProtHold : ProtRun;
           timer_d    = '0;
         end else begin
@@ -167,8 +169,11 @@ module wv_prot_seq
         end
       end
 
+      // Decided on the reasons held at the start of the clock, so a clear
+      // or ENABLE low releases on the edge after the one that acts on it. A
+      // new Latch or Shutdown event on that clock keeps the state.
       ProtHold: begin
-        if (!latch_d && !shutdown_d && !hiccup_d && !detect_uvlo) begin
+        if (hold_free) begin
           state_d = ProtRun;
           timer_d = '0;
         end
@@ -205,6 +210,23 @@ module wv_prot_seq
       ovp_low_q <= ovp_acts || (ovp_low_q && (latch_d || shutdown_d || hiccup_d));
     end
   end
+
+  // REST REQUEST
+  // Set by the OVP low drive and kept until a soft start has reached
+  // regulation, so the restart waits for the inductors to empty first
+  logic rest_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rest_q <= 1'b0;
+    end else if (ovp_low_q) begin
+      rest_q <= 1'b1;
+    end else if (ref_settled) begin
+      rest_q <= 1'b0;
+    end
+  end
+
+  assign prot_ref_rest = rest_q;
 
   // FIRST FAULT
   prot_fault_e first_kind_q;
