@@ -81,10 +81,36 @@ static void hiccup(void) {
   expect(wvm_prot_state() == WVM_PROT_RUN && wvm_prot_retries() == 0, "clear releases the latch");
 }
 
+// Four periods in a row with an event of phase 2 raise the condition, a
+// period without one clears the count, and a stop clears it too.
+static void limit_count(void) {
+  wvm_prot_reset();
+  for (int p = 0; p < 3; p++) {
+    wvm_prot_limit_edge(0, 1, 1, 4);
+    wvm_prot_limit_edge(1 << 2, 0, 1, 4);
+    wvm_prot_limit_edge(1 << 2, 0, 1, 4);
+  }
+  expect(wvm_prot_limit_condition() == 0, "three periods stay below a level of four");
+  wvm_prot_limit_edge(0, 1, 1, 4);
+  wvm_prot_limit_edge(0, 1, 1, 4);
+  wvm_prot_limit_edge(1 << 2, 0, 1, 4);
+  expect(wvm_prot_limit_condition() == 0, "a period without an event restarts the count");
+  for (int p = 0; p < 3; p++) {
+    wvm_prot_limit_edge(0, 1, 1, 4);
+    wvm_prot_limit_edge(1 << 2, 0, 1, 4);
+  }
+  expect(wvm_prot_limit_condition() == 1 << 2, "the fourth period in a row reaches the level");
+  wvm_prot_limit_edge(0, 0, 0, 4);
+  expect(wvm_prot_limit_condition() == 0, "a stop clears the count");
+  wvm_prot_limit_edge(1 << 5, 0, 1, 0);
+  expect(wvm_prot_limit_condition() == 1 << 5, "a level of 0 acts as 1");
+}
+
 int main(void) {
   stage_timing();
   log_order();
   hiccup();
+  limit_count();
   printf("INFO %d checks, %d failures\n", checks, failures);
   printf(failures == 0 && checks > 0 ? "RESULT PASS\n" : "RESULT FAIL\n");
   return 0;

@@ -73,6 +73,11 @@ static int alert_clear_in;
 static int warning_clear_in;
 static int irq_clear_in;
 
+// CURRENT-LIMIT COUNT
+static int limit_count[PHASES];
+static int limit_seen;  // an event of the phase since the latest period start
+static int limit_level = 4;
+
 // LOG
 static entry_t log_entries[WVM_PROT_LOG_DEPTH];
 static int log_count;
@@ -149,6 +154,40 @@ void wvm_prot_reset(void) {
   warning_clear_in = 0;
   irq_clear_in = 0;
   for (int k = 0; k < 12; k++) values_q[k] = 0;
+  for (int n = 0; n < PHASES; n++) limit_count[n] = 0;
+  limit_seen = 0;
+  limit_level = 4;
+}
+
+int wvm_prot_limit_condition(void) {
+  int level = limit_level == 0 ? 1 : limit_level;
+  int mask = 0;
+  for (int n = 0; n < PHASES; n++)
+    if (limit_count[n] >= level) mask |= 1 << n;
+  return mask;
+}
+
+// A period start without an event of the phase since the previous one
+// clears its count, and the first event of a period adds one. The count
+// stops at 15, above every level.
+void wvm_prot_limit_edge(int events, int period_start, int switching, int level) {
+  limit_level = level & 0xf;
+  if (!switching) {
+    for (int n = 0; n < PHASES; n++) limit_count[n] = 0;
+    limit_seen = 0;
+    return;
+  }
+  if (period_start) {
+    for (int n = 0; n < PHASES; n++)
+      if (!(limit_seen & (1 << n))) limit_count[n] = 0;
+    limit_seen = 0;
+  }
+  for (int n = 0; n < PHASES; n++) {
+    if ((events & (1 << n)) && !(limit_seen & (1 << n))) {
+      if (limit_count[n] < 15) limit_count[n]++;
+      limit_seen |= 1 << n;
+    }
+  }
 }
 
 void wvm_prot_config(int enable, int action, int hiccup_wait, int retry, int glitch) {

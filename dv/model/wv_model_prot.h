@@ -43,6 +43,13 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
                    int any_high, unsigned stamp, int good, int clear, int enable_low,
                    int log_clear);
 
+// Current-limit count of each phase. wvm_prot_limit_condition gives the
+// condition of the present clock (bit n for phase n); wvm_prot_limit_edge
+// then takes the limit events and the period start of that clock, whether
+// the regulator was switching, and PROT_OC_COUNT.
+int wvm_prot_limit_condition(void);
+void wvm_prot_limit_edge(int events, int period_start, int switching, int level);
+
 // Warning conditions (bit 0 phase overcurrent to bit 4 OTP) of the clock
 // that the next wvm_prot_clock call ends, and the software requests on that
 // edge: PROT_CLEAR.ALERT, PROT_CLEAR.WARNING and the W1C mask of IRQ_STATUS
