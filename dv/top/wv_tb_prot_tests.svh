@@ -48,6 +48,13 @@ import "DPI-C" function void wvm_prot_side(
   input int warning_clear,
   input int irq_clear
 );
+import "DPI-C" function int wvm_prot_limit_condition();
+import "DPI-C" function void wvm_prot_limit_edge(
+  input int events,
+  input int period_start,
+  input int switching,
+  input int level
+);
 import "DPI-C" function int wvm_prot_alert();
 import "DPI-C" function int wvm_prot_warning_bits();
 import "DPI-C" function int wvm_prot_irq();
@@ -92,6 +99,9 @@ localparam logic [11:0] AddrLogEntry = 12'h900;
 localparam logic [11:0] AddrLogStatus = 12'h980;
 localparam logic [11:0] AddrLogClear = 12'h984;
 localparam logic [11:0] AddrTimestamp = 12'h988;
+localparam logic [11:0] AddrBalanceCtrl = 12'h700;
+localparam logic [11:0] AddrBalanceLimit = 12'h70c;
+localparam logic [11:0] AddrCalStatus = 12'h414;
 
 localparam int KindPhaseOc = 0;
 localparam int KindTotalOc = 1;
@@ -101,6 +111,9 @@ localparam int KindOtp = 4;
 localparam int KindUvlo = 5;
 localparam int KindStage = 6;
 localparam int KindSense = 7;
+localparam int KindResidue = 8;
+localparam int KindCal = 9;
+localparam int KindLimit = 10;
 localparam int ActShutdownCode = 1;
 localparam int ActHiccupCode = 2;
 localparam int ActLatchCode = 3;
@@ -111,7 +124,7 @@ localparam int StateHold = 3;
 localparam real ProtCodesPerAmp = 128.0;  // trimmed current, 1/16 I-ADC LSB per ampere
 
 function automatic bit prot_is_test(input string name);
-  string names[10];
+  string names[13];
   names = '{
       "top_prot_regs",
       "top_prot_actions",
@@ -122,7 +135,10 @@ function automatic bit prot_is_test(input string name);
       "top_prot_uvlo_cut",
       "top_prot_reset",
       "top_prot_log",
-      "top_prot_warning"
+      "top_prot_warning",
+      "top_prot_residue",
+      "top_prot_cal",
+      "top_prot_limit"
   };
   foreach (names[k]) if (names[k] == name) return 1;
   return 0;
@@ -143,6 +159,7 @@ logic [31:0] pr_oc_total;
 logic [31:0] pr_temp;
 logic [31:0] pr_uvlo;
 logic [31:0] pr_stage;
+logic [31:0] pr_oc_count;
 bit pr_ctrl_enable;
 
 function automatic void prot_shadow_reset();
@@ -158,6 +175,7 @@ function automatic void prot_shadow_reset();
   pr_temp = 32'h0f00_0fff;
   pr_uvlo = 32'h084d_08ca;
   pr_stage = 32'h4;
+  pr_oc_count = 32'h4;
   pr_ctrl_enable = 0;
 endfunction
 
@@ -290,6 +308,7 @@ always @(posedge clk) begin
         AddrProtTemp: pr_temp = strobed(pr_temp, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtUvlo: pr_uvlo = strobed(pr_uvlo, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtStage: pr_stage = strobed(pr_stage, pwdata, pstrb) & 32'hff;
+        AddrProtOcCount: pr_oc_count = strobed(pr_oc_count, pwdata, pstrb) & 32'hf;
         AddrProtClear: begin
           clear = int'(pstrb[0] && pwdata[0]);
           alert_clear = int'(pstrb[0] && pwdata[1]);
@@ -406,7 +425,8 @@ always @(posedge clk) begin
     if (prot_otp_level) conditions |= 1 << KindOtp;
     if (prot_uvlo_level) conditions |= 1 << KindUvlo;
     if (dut.status.sense_fault === 1'b1) conditions |= 1 << KindSense;
-    if (dut.status.residue_error === 1'b1) conditions |= 1 << 8;
+    if (dut.status.residue_error === 1'b1) conditions |= 1 << KindResidue;
+    if (dut.cal_prot_fault === 1'b1) conditions |= 1 << KindCal;
     any_high = 0;
     for (int n = 0; n < NumPhases; n++) if (pwm[n] === 1'b1 && pwm_oe[n] === 1'b1) any_high = 1;
 
@@ -441,9 +461,13 @@ always @(posedge clk) begin
     prot_fault_seen = fault;
     prot_state_last = prot_state;
     wvm_prot_side(warnings, alert_clear, warning_clear, irq_clear);
-    prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc, 0, values, any_high,
-                                prot_stamp, int'(power_good === 1'b1), clear,
-                                int'(!pr_ctrl_enable), log_clear);
+    // The limit event that completes the count is the clock of the condition.
+    wvm_prot_limit_edge(int'(dut.bal_prot_limit), int'(dut.tb_period_start === 1'b1),
+                        int'(switching), int'(pr_oc_count[3:0]));
+    prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc,
+                                wvm_prot_limit_condition(), values, any_high, prot_stamp,
+                                int'(power_good === 1'b1), clear, int'(!pr_ctrl_enable),
+                                log_clear);
     prot_stamp++;
     if (prot_state == StateStop && prot_state_last == StateRun) begin
       prot_stop_entries++;
@@ -468,6 +492,16 @@ always @(posedge clk) begin
         prot_low_gone > 4;
   end
 end
+
+// BALANCE LIMIT
+// The scoreboard plans with the balance trims and the integrator hold of
+// limit events, and a cut pulse is exempt from the conservation check.
+always_comb begin
+  for (int n = 0; n < NumPhases; n++) sb.trim_now[n] = int'(dut.bal_dist_trim[n]);
+  sb.hold_now = dut.bal_comp_hold;
+end
+
+always @(posedge clk) inv.cut_seen = |dut.bal_prot_limit;
 
 // STIMULUS
 task automatic prot_set_vin(input real volts);
@@ -575,6 +609,46 @@ task automatic prot_expect_restart(input int limit, input string what);
                                              waited));
 endtask
 
+// Every phase driven low leaves the output ringing on its filter for
+// several tenths of a millisecond. A soft start takes its start voltage from
+// one sample, so a release in that time ramps from a point of the ringing
+// and the next swing trips OVP again. The release therefore waits until the
+// output has stayed within 30 mV of zero for 2000 clocks.
+task automatic prot_wait_rail_settled(input int limit, input string what);
+  int waited;
+  int quiet;
+  waited = 0;
+  quiet = 0;
+  while (quiet < 2000 && waited < limit) begin
+    ticks(1);
+    waited++;
+    if (power.vout < 0.03 && power.vout > -0.03) quiet++;
+    else quiet = 0;
+  end
+  expect_true(quiet >= 2000, $sformatf("%s: output not settled after %0d clocks (%0.3f V)", what,
+                                       waited, power.vout));
+  $display("INFO %s: output settled %0d clocks after the low drive", what, waited);
+endtask
+
+// An open-loop command holds the output far from the reference, so power
+// good never comes back. The restart shows as pulses of every active phase.
+task automatic prot_expect_pulses(input int count, input int limit, input string what);
+  int rises[NumPhases];
+  int waited;
+  bit all_pulsed;
+  foreach (rises[n]) rises[n] = power.pulse_rises[n];
+  waited = 0;
+  all_pulsed = 0;
+  while (!all_pulsed && waited < limit) begin
+    ticks(16);
+    waited += 16;
+    all_pulsed = 1;
+    for (int n = 0; n < count; n++) if (power.pulse_rises[n] < rises[n] + 2) all_pulsed = 0;
+  end
+  expect_true(all_pulsed, $sformatf("%s: not every phase pulsed twice within %0d clocks of the release",
+                                    what, limit));
+endtask
+
 // Summary of the monitor, at the end of every protection test
 task automatic prot_summary();
   $display("INFO protection: %0d stops, %0d returns to Run, %0d model events, %0d register reads, %0d pin cuts, %0d pin checks",
@@ -607,6 +681,30 @@ task automatic prot_raise(input int kind, input bit on);
           ticks(2);
         end
       end
+    end
+    // A full open-loop command keeps the residue that the chain built when
+    // it formed, because the chain then delivers exactly the command. Each
+    // overshoot event forces every phase off, and the chain that forms again
+    // after it adds as much once more, past the bound of four periods.
+    KindResidue: begin
+      if (on) begin
+        force_command(40000);
+        write_banks_and_apply();
+        nlt_setup(1);
+      end
+    end
+    // The replica ring stops toggling, and a clean block clears the fault
+    // once it runs again.
+    KindCal: power.ring_stuck = on;
+    // Every current sample of phase 1 lies above the balance limit, so each
+    // period has a limit event of that phase.
+    KindLimit: begin
+      if (on) begin
+        reg_write(AddrBalanceLimit, 32'(int'(30.0 * ProtCodesPerAmp)));
+        reg_write(AddrBalanceCtrl, 32'h2);
+        apply_and_wait();
+      end
+      adc.i_extra_amps[1] = on ? 40.0 : 0.0;
     end
     default: fail($sformatf("no stimulus for kind %0d", kind));
   endcase
@@ -768,7 +866,8 @@ task automatic prot_action_case(input int kind, input int action);
   string where;
   int wait_units;
   where = $sformatf("kind %0d action %0d", kind, action);
-  wait_units = 8;
+  // An OVP hiccup waits out the ringing of the low drive, as below.
+  wait_units = kind == KindOvp ? 256 : 8;
   prot_start(2, 64);
   prot_levels();
   power.wvp_set_load(4.0);
@@ -786,6 +885,7 @@ task automatic prot_action_case(input int kind, input int action);
   prot_wait_state(kind == KindUvlo ? StateRun : (action == ActHiccupCode ? StateRun : StateHold),
                   action == ActHiccupCode ? wait_units * 256 + 4000 : 6000, where);
   prot_compare_status(where);
+  if (kind == KindOvp && action != ActHiccupCode) prot_wait_rail_settled(100000, where);
   if (kind == KindSense) begin
     // sticky until rst_n, so the release raises it again at once
     if (action != ActHiccupCode) begin
@@ -834,6 +934,132 @@ task automatic prot_test_actions();
   prot_summary();
 endtask
 
+// Residue error, calibration fault and current limit with each action. The
+// residue error is sticky until rst_n, so every release raises it again.
+task automatic prot_source_case(input int kind, input int action);
+  string where;
+  int wait_units;
+  int count;
+  int waited;
+  logic [31:0] value;
+  where = $sformatf("kind %0d action %0d", kind, action);
+  count = kind == KindResidue ? 8 : 2;
+  // The hiccup wait outlasts the clean calibration block that clears the fault.
+  wait_units = kind == KindCal ? 400 : 8;
+  prot_start(count, 64);
+  power.wvp_set_load(4.0);
+  reg_write(AddrIrqStatus, 32'hffff_ffff);
+  prot_setup(32'h040 | (1 << kind), action_word(kind, action), wait_units, 3);
+  ticks(2000);
+  expect_true(fault === 1'b0 && alert_n === 1'b1, {where, ": fault or alert before the source"});
+
+  if (kind == KindLimit) begin
+    // limit events in fewer periods in a row than PROT_OC_COUNT
+    prot_raise(kind, 1);
+    ticks(2 * 64 + 20);
+    prot_raise(kind, 0);
+    ticks(20 * 64);
+    expect_true(wvm_prot_events() == 0 && fault === 1'b0,
+                {where, ": limit events in three periods raised a fault"});
+  end
+
+  prot_raise(kind, 1);
+  waited = 0;
+  while (wvm_prot_events() == 0 && waited < 60000) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(wvm_prot_events() > 0, $sformatf("%s: no event in %0d clocks", where, waited));
+  if (kind == KindResidue) begin
+    reg_read(AddrStatus, value);
+    expect_true(value[5] && sb.residue_errors > 0, $sformatf(
+                "%s: STATUS 0x%08h, %0d plans of the model at the bound", where, value,
+                sb.residue_errors));
+  end
+  if (kind == KindCal) begin
+    reg_read(AddrCalStatus, value);
+    expect_true(value[1] && value[2], $sformatf("%s: CAL_STATUS 0x%08h", where, value));
+  end
+  ticks(20);
+  if (action == 0) begin
+    ticks(4000);
+    expect_true(fault === 1'b0 && alert_n === 1'b0 && wvm_prot_events() == 1,
+                $sformatf("%s: fault %b alert_n %b after a report-only source, %0d events", where,
+                          fault, alert_n, wvm_prot_events()));
+    if (kind != KindResidue) prot_raise(kind, 0);
+  end else if (kind == KindResidue) begin
+    if (action == ActHiccupCode) begin
+      // every restart meets the error again until the retry limit latches
+      prot_wait_state(StateHold, 4 * (wait_units * 256 + 2000), where);
+      expect_true(wvm_prot_limit_hits() == 1, {where, ": no retry limit"});
+    end else begin
+      prot_wait_state(StateHold, 2000, where);
+      if (action == ActShutdownCode) begin
+        write_ctrl(1'b0, 1'b0);
+        ticks(10);
+        write_ctrl(1'b1, 1'b0);
+      end else begin
+        prot_clear();
+      end
+      ticks(20);
+      expect_true(fault === 1'b1, {where, ": released with the residue error set"});
+    end
+  end else begin
+    prot_raise(kind, 0);
+    if (kind == KindCal) begin
+      waited = 0;
+      while (dut.cal_prot_fault === 1'b1 && waited < 200000) begin
+        ticks(64);
+        waited += 64;
+      end
+      expect_true(dut.cal_prot_fault === 1'b0, {where, ": no clean block after the ring restarted"});
+      $display("INFO %s: calibration fault clear %0d clocks after the ring restarted", where, waited);
+    end
+    if (action == ActHiccupCode) begin
+      prot_wait_state(StateRun, 2 * wait_units * 256 + 4000, where);
+    end else begin
+      prot_wait_state(StateHold, 2000, where);
+      ticks(1000);
+      expect_true(fault === 1'b1, {where, ": released on its own"});
+      if (action == ActShutdownCode) begin
+        write_ctrl(1'b0, 1'b0);
+        ticks(10);
+        write_ctrl(1'b1, 1'b0);
+      end else begin
+        prot_clear();
+      end
+      prot_wait_state(StateRun, 200, where);
+    end
+    prot_expect_restart(40000, where);
+  end
+  prot_compare_status(where);
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[16], $sformatf("%s: IRQ_STATUS 0x%08h without PROT_FAULT", where, value));
+  if (kind == KindLimit)
+    expect_true(value[14], $sformatf("%s: IRQ_STATUS 0x%08h without BAL_LIMIT", where, value));
+  if (kind == KindCal)
+    expect_true(value[9], $sformatf("%s: IRQ_STATUS 0x%08h without CAL_RING_STOP", where, value));
+  prot_read_log();
+
+  // rst_n clears the sticky residue error
+  if (kind == KindResidue) begin
+    reset_block();
+    reg_read(AddrStatus, value);
+    expect_true(!value[5] && fault === 1'b0, $sformatf("%s: STATUS 0x%08h, fault %b after rst_n",
+                                                       where, value, fault));
+  end
+endtask
+
+task automatic prot_test_source(input int kind);
+  int action;
+  if ($value$plusargs("prot_action=%d", action)) begin
+    prot_source_case(kind, action);
+  end else begin
+    for (int a = 0; a <= ActLatchCode; a++) prot_source_case(kind, a);
+  end
+  prot_summary();
+endtask
+
 // Overcurrent and a stage pin inside a subcycle, with the phases at each
 // chain position: the newest Mod pulse, a chained pulse, and a phase on for
 // the full subcycle. The pin monitors check every pulse's minimum on time
@@ -865,7 +1091,7 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "overcurrent");
       prot_clear();
       prot_wait_state(StateRun, 100, "overcurrent clear");
-      prot_expect_restart(40000, "overcurrent");
+      prot_expect_pulses(4, 2000, "overcurrent");
       ticks(40 * 64);
 
       // stage pin low so that the fault lands the given ticks into a subcycle
@@ -877,7 +1103,7 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "stage pin");
       prot_clear();
       prot_wait_state(StateRun, 100, "stage pin clear");
-      prot_expect_restart(40000, "stage pin");
+      prot_expect_pulses(4, 2000, "stage pin");
     end
     prot_read_log();
   end
@@ -1052,6 +1278,7 @@ task automatic prot_test_ovp_priority();
   power.wvp_set_load(4.0);
   stage_fault_n[0] = 1;
   ticks(20);
+  prot_wait_rail_settled(100000, "OVP held low after the load");
 
   // clearing the latch leaves UVLO alone, so the outputs tri-state
   prot_clear();
@@ -1369,6 +1596,30 @@ initial begin
   wait (started);
   if (test_name == "top_prot_warning") begin
     prot_test_warning();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_residue") begin
+    prot_test_source(KindResidue);
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_cal") begin
+    prot_test_source(KindCal);
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_limit") begin
+    prot_test_source(KindLimit);
     finish_test();
   end
 end
