@@ -384,7 +384,9 @@ localparam logic [11:0] AddrProtHiccup = 12'h808;
 localparam logic [11:0] AddrProtClear = 12'h834;
 localparam logic [11:0] AddrProtStatus = 12'h840;
 localparam logic [11:0] AddrProtAlert = 12'h84c;
-localparam logic [11:0] AddrLogStatus = 12'h900;
+localparam logic [11:0] AddrProtWarning = 12'h848;
+localparam logic [11:0] AddrLogEntry = 12'h900;
+localparam logic [11:0] AddrLogStatus = 12'h980;
 
 task automatic stage_fault_pulse(input int phase, input int clocks);
   @(negedge clk);
@@ -1144,6 +1146,24 @@ task automatic fault_case(input bit hiccup);
   reg_write(AddrProtHiccup, 32'h0003_0010);  // 3 retries, 16 * 256 clocks
   ticks(20000);
   irq_clear(32'hffff_ffff);
+
+  // The OVP warning is on from reset at 240 mV, so an overshoot of the load
+  // step may have set the alert. What set it is shown, and software clears
+  // it before the fault.
+  begin
+    logic [31:0] warning;
+    logic [31:0] count;
+    logic [31:0] entry;
+    reg_read(AddrProtWarning, warning);
+    reg_read(AddrLogStatus, count);
+    reg_read(AddrLogEntry, entry);
+    $display("INFO %s: before the fault alert_n %b, PROT_WARNING 0x%02h, LOG_STATUS 0x%03h, first entry 0x%08h",
+             where, alert_n, warning, count, entry);
+    expect_true(count[4:0] == 0, $sformatf("%s: %0d fault events before the fault", where,
+                                           count[4:0]));
+  end
+  reg_write(AddrProtClear, 32'h6);
+  ticks(4);
   expect_true(power_good === 1'b1 && fault === 1'b0 && alert_n === 1'b1,
               {where, ": status pins before the fault"});
   pin_watch_clear();
