@@ -386,9 +386,10 @@ int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const 
       }
       break;
     default:
-      // decided on the reasons of the clock that ends here, before this
-      // edge's clear or new events
-      if (!reasons_before && !uvlo_level) state = WVM_PROT_RUN;
+      // decided on the reasons held at the start of the clock that ends
+      // here, and kept by a Latch or Shutdown event of that clock
+      if (!reasons_before && !uvlo_level && !(reasons & (REASON_LATCH | REASON_SHUTDOWN)))
+        state = WVM_PROT_RUN;
       break;
   }
   if (!reasons) ovp_low = 0;

@@ -37,16 +37,18 @@ void wvm_prot_config(int enable, int action, int hiccup_wait, int retry, int deg
 // currents, then the total current, the trimmed V sample, the temperature
 // code and the Vin code), whether any phase was
 // high, the TIMESTAMP of the clock, whether power good was high, and the
-// software requests that take effect on this edge. Returns the state in the
-// clock that the edge starts.
+// software requests that take effect on this edge (enable_low is
+// CTRL.ENABLE as the register held it in the clock that ends). Returns the
+// state in the clock that the edge starts.
 int wvm_prot_clock(int pins_low, int conditions, int phase_oc, int limit, const int *values,
                    int any_high, unsigned stamp, int good, int clear, int enable_low,
                    int log_clear);
 
-// Current-limit count of each phase. wvm_prot_limit_condition gives the
-// condition of the present clock (bit n for phase n); wvm_prot_limit_edge
-// then takes the limit events and the period start of that clock, whether
-// the regulator was switching, and PROT_OC_COUNT.
+// Current-limit count of each phase. wvm_prot_limit_edge takes the limit
+// events and the period start of one clock, whether the regulator was
+// switching, and PROT_OC_COUNT. wvm_prot_limit_condition then gives the
+// condition of that same clock (bit n for phase n), so the event that
+// completes the count is the clock in which the condition is present.
 int wvm_prot_limit_condition(void);
 void wvm_prot_limit_edge(int events, int period_start, int switching, int level);
 

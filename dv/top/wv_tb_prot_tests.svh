@@ -207,6 +207,8 @@ logic [NumPhases-1:0] prot_fresh;  // a sample taken since switching started cou
 int prot_fresh_wait[NumPhases];
 bit prot_total_fresh;
 int prot_total_wait;
+int prot_oc_run[NumPhases];  // samples in a row above the phase level before the latest
+bit prot_oc_judge[NumPhases];  // the latest sample is judged at the end of this clock
 bit prot_uvp_warn_held;
 int prot_stop_entries;
 int prot_run_returns;
@@ -263,6 +265,7 @@ always @(posedge clk) begin
   int warnings;
   bit all_fresh;
   bit switching;
+  bit enable_held;
   // rst_n overrides the low request at once, before the core reset follows
   if (dut.core_rst_n !== 1'b1 || rst_n !== 1'b1) begin
     wvm_prot_reset();
@@ -278,6 +281,8 @@ always @(posedge clk) begin
     prot_volt_last = 0;
     prot_state = StateRun;
     prot_state_last = StateRun;
+    prot_oc_run = '{default: 0};
+    prot_oc_judge = '{default: 0};
     prot_fault_mismatch = 0;
     prot_read_pending = 0;
     prot_low_gone = 1000;
@@ -292,6 +297,8 @@ always @(posedge clk) begin
     alert_clear = 0;
     warning_clear = 0;
     irq_clear = 0;
+    // CTRL.ENABLE acts as the register held it in the clock that ends here
+    enable_held = pr_ctrl_enable;
 
     // requests that take effect on this edge
     if (psel && penable && pwrite && pready === 1'b1 && pslverr !== 1'b1) begin
@@ -308,7 +315,7 @@ always @(posedge clk) begin
         AddrProtTemp: pr_temp = strobed(pr_temp, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtUvlo: pr_uvlo = strobed(pr_uvlo, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtStage: pr_stage = strobed(pr_stage, pwdata, pstrb) & 32'hff;
-        AddrProtOcCount: pr_oc_count = strobed(pr_oc_count, pwdata, pstrb) & 32'hf;
+        AddrProtOcCount: pr_oc_count = strobed(pr_oc_count, pwdata, pstrb) & 32'hff;
         AddrProtClear: begin
           clear = int'(pstrb[0] && pwdata[0]);
           alert_clear = int'(pstrb[0] && pwdata[1]);
@@ -383,6 +390,17 @@ always @(posedge clk) begin
       prot_total_wait--;
       if (prot_total_wait == 0) prot_total_fresh = 1;
     end
+    // The latest sample is judged in the clock after the next strobe of its
+    // phase, one clock before the next sample is written. A stale sample
+    // restarts the count.
+    for (int n = 0; n < NumPhases; n++) begin
+      if (prot_oc_judge[n]) begin
+        if (prot_fresh[n] && int'(dut.sense_phase_current[n]) > int'(pr_oc_phase[14:0]))
+          prot_oc_run[n] = prot_oc_run[n] < 15 ? prot_oc_run[n] + 1 : 15;
+        else prot_oc_run[n] = 0;
+      end
+      prot_oc_judge[n] = iadc_strobe === 1'b1 && iadc_valid === 1'b1 && int'(iadc_phase) == n;
+    end
     if (iadc_strobe === 1'b1 && iadc_valid === 1'b1 && !prot_fresh[iadc_phase] &&
         prot_fresh_wait[iadc_phase] == 0)
       prot_fresh_wait[iadc_phase] = 2;
@@ -401,7 +419,8 @@ always @(posedge clk) begin
     for (int n = 0; n < NumPhases; n++) begin
       values[n] = int'(dut.sense_phase_current[n]);
       if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
-          values[n] > int'(pr_oc_phase[14:0]))
+          values[n] > int'(pr_oc_phase[14:0]) &&
+          prot_oc_run[n] >= (pr_oc_count[7:4] == 0 ? 0 : int'(pr_oc_count[7:4]) - 1))
         phase_oc |= 1 << n;
       if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
           values[n] > int'(pr_oc_phase[30:16]))
@@ -466,8 +485,7 @@ always @(posedge clk) begin
                         int'(switching), int'(pr_oc_count[3:0]));
     prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc,
                                 wvm_prot_limit_condition(), values, any_high, prot_stamp,
-                                int'(power_good === 1'b1), clear, int'(!pr_ctrl_enable),
-                                log_clear);
+                                int'(power_good === 1'b1), clear, int'(!enable_held), log_clear);
     prot_stamp++;
     if (prot_state == StateStop && prot_state_last == StateRun) begin
       prot_stop_entries++;
@@ -742,7 +760,7 @@ task automatic prot_test_regs();
   entries.push_back('{AddrProtOcPhase, 32'h7fff_7fff, 32'h7fff_7fff, 0});
   entries.push_back('{AddrProtOcTotal, 32'h3ffff, 32'h3ffff, 0});
   entries.push_back('{AddrProtOcTotalWarn, 32'h3ffff, 32'h3ffff, 0});
-  entries.push_back('{AddrProtOcCount, 32'h4, 32'hf, 0});
+  entries.push_back('{AddrProtOcCount, 32'h4, 32'hff, 0});
   entries.push_back('{AddrProtTemp, 32'h0f00_0fff, 32'h0fff_0fff, 0});
   entries.push_back('{AddrProtTempWarn, 32'hfff, 32'hfff, 0});
   entries.push_back('{AddrProtUvlo, 32'h084d_08ca, 32'h0fff_0fff, 0});
@@ -1050,6 +1068,32 @@ task automatic prot_source_case(input int kind, input int action);
   end
 endtask
 
+// Phase overcurrent with PROT_OC_COUNT.SAMPLES of 3: two samples in a row
+// above the level are no fault, three are.
+task automatic prot_oc_samples_case();
+  prot_start(2, 64);
+  power.wvp_set_load(4.0);
+  prot_levels();
+  reg_write(AddrProtOcCount, 32'h34);
+  prot_setup(32'h041, action_word(KindPhaseOc, ActLatchCode), 8, 3);
+  ticks(2000);
+  prot_raise(KindPhaseOc, 1);
+  ticks(64 + 40);
+  prot_raise(KindPhaseOc, 0);
+  ticks(10 * 64);
+  expect_true(wvm_prot_events() == 0 && fault === 1'b0,
+              "two samples above the phase level with SAMPLES 3 raised a fault");
+  prot_raise(KindPhaseOc, 1);
+  prot_wait_fault(6 * 64, "three samples above the phase level with SAMPLES 3");
+  prot_raise(KindPhaseOc, 0);
+  prot_wait_state(StateHold, 2000, "phase overcurrent with SAMPLES 3");
+  prot_compare_status("phase overcurrent with SAMPLES 3");
+  prot_clear();
+  prot_wait_state(StateRun, 200, "phase overcurrent with SAMPLES 3");
+  prot_expect_restart(40000, "phase overcurrent with SAMPLES 3");
+  prot_read_log();
+endtask
+
 task automatic prot_test_source(input int kind);
   int action;
   if ($value$plusargs("prot_action=%d", action)) begin
@@ -1057,6 +1101,7 @@ task automatic prot_test_source(input int kind);
   end else begin
     for (int a = 0; a <= ActLatchCode; a++) prot_source_case(kind, a);
   end
+  if (kind == KindLimit) prot_oc_samples_case();
   prot_summary();
 endtask
 
