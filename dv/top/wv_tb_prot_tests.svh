@@ -102,6 +102,7 @@ localparam logic [11:0] AddrTimestamp = 12'h988;
 localparam logic [11:0] AddrBalanceCtrl = 12'h700;
 localparam logic [11:0] AddrBalanceLimit = 12'h70c;
 localparam logic [11:0] AddrCalStatus = 12'h414;
+localparam logic [11:0] AddrCalWindow = 12'h408;
 
 localparam int KindPhaseOc = 0;
 localparam int KindTotalOc = 1;
@@ -963,9 +964,12 @@ task automatic prot_source_case(input int kind, input int action);
   where = $sformatf("kind %0d action %0d", kind, action);
   count = kind == KindResidue ? 8 : 2;
   // The hiccup wait outlasts the clean calibration block that clears the fault.
-  wait_units = kind == KindCal ? 400 : 8;
+  wait_units = kind == KindCal ? 160 : 8;
   prot_start(count, 64);
   power.wvp_set_load(4.0);
+  // A block of one cycle of the shortest windows, about 9,000 clocks, so the
+  // fault clears soon after the ring runs again (16 cycles at reset).
+  if (kind == KindCal) reg_write(AddrCalWindow, 32'h008);
   reg_write(AddrIrqStatus, 32'hffff_ffff);
   prot_setup(32'h040 | (1 << kind), action_word(kind, action), wait_units, 3);
   ticks(2000);
@@ -1026,7 +1030,7 @@ task automatic prot_source_case(input int kind, input int action);
     prot_raise(kind, 0);
     if (kind == KindCal) begin
       waited = 0;
-      while (dut.cal_prot_fault === 1'b1 && waited < 200000) begin
+      while (dut.cal_prot_fault === 1'b1 && waited < 60000) begin
         ticks(64);
         waited += 64;
       end
