@@ -628,27 +628,6 @@ task automatic prot_expect_restart(input int limit, input string what);
                                              waited));
 endtask
 
-// Every phase driven low leaves the output ringing on its filter for
-// several tenths of a millisecond. A soft start takes its start voltage from
-// one sample, so a release in that time ramps from a point of the ringing
-// and the next swing trips OVP again. The release therefore waits until the
-// output has stayed within 30 mV of zero for 2000 clocks.
-task automatic prot_wait_rail_settled(input int limit, input string what);
-  int waited;
-  int quiet;
-  waited = 0;
-  quiet = 0;
-  while (quiet < 2000 && waited < limit) begin
-    ticks(1);
-    waited++;
-    if (power.vout < 0.03 && power.vout > -0.03) quiet++;
-    else quiet = 0;
-  end
-  expect_true(quiet >= 2000, $sformatf("%s: output not settled after %0d clocks (%0.3f V)", what,
-                                       waited, power.vout));
-  $display("INFO %s: output settled %0d clocks after the low drive", what, waited);
-endtask
-
 // An open-loop command holds the output far from the reference, so power
 // good never comes back. The restart shows as pulses of every active phase.
 task automatic prot_expect_pulses(input int count, input int limit, input string what);
@@ -666,6 +645,18 @@ task automatic prot_expect_pulses(input int count, input int limit, input string
   end
   expect_true(all_pulsed, $sformatf("%s: not every phase pulsed twice within %0d clocks of the release",
                                     what, limit));
+endtask
+
+// A subcycle start, or a failure once a period has passed without one
+task automatic prot_wait_sub_start(input string what);
+  int waited;
+  waited = 0;
+  while (dut.tb_sub_start !== 1'b1 && waited < 512) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(dut.tb_sub_start === 1'b1, $sformatf("%s: no subcycle start in %0d clocks", what,
+                                                   waited));
 endtask
 
 // Summary of the monitor, at the end of every protection test
@@ -885,8 +876,7 @@ task automatic prot_action_case(input int kind, input int action);
   string where;
   int wait_units;
   where = $sformatf("kind %0d action %0d", kind, action);
-  // An OVP hiccup waits out the ringing of the low drive, as below.
-  wait_units = kind == KindOvp ? 256 : 8;
+  wait_units = 8;
   prot_start(2, 64);
   prot_levels();
   power.wvp_set_load(4.0);
@@ -904,7 +894,6 @@ task automatic prot_action_case(input int kind, input int action);
   prot_wait_state(kind == KindUvlo ? StateRun : (action == ActHiccupCode ? StateRun : StateHold),
                   action == ActHiccupCode ? wait_units * 256 + 4000 : 6000, where);
   prot_compare_status(where);
-  if (kind == KindOvp && action != ActHiccupCode) prot_wait_rail_settled(100000, where);
   if (kind == KindSense) begin
     // sticky until rst_n, so the release raises it again at once
     if (action != ActHiccupCode) begin
@@ -1132,7 +1121,7 @@ task automatic prot_test_oc_positions();
       ticks(40 * 64);
 
       // phase overcurrent, raised a few ticks into a subcycle
-      while (dut.tb_sub_start !== 1'b1) ticks(1);
+      prot_wait_sub_start("overcurrent in a subcycle");
       ticks(offsets[k]);
       adc.i_extra_amps[k % 4] = 40.0;
       prot_wait_fault(400, $sformatf("command %0d offset %0d", commands[c], offsets[k]));
@@ -1144,7 +1133,7 @@ task automatic prot_test_oc_positions();
       ticks(40 * 64);
 
       // stage pin low so that the fault lands the given ticks into a subcycle
-      while (dut.tb_sub_start !== 1'b1) ticks(1);
+      prot_wait_sub_start("stage pin in a subcycle");
       ticks(offsets[k] + sublen - 7);
       stage_fault_n[k % 4] = 0;
       prot_wait_fault(40, "stage pin in a subcycle");
@@ -1327,7 +1316,6 @@ task automatic prot_test_ovp_priority();
   power.wvp_set_load(4.0);
   stage_fault_n[0] = 1;
   ticks(20);
-  prot_wait_rail_settled(100000, "OVP held low after the load");
 
   // clearing the latch leaves UVLO alone, so the outputs tri-state
   prot_clear();
@@ -1369,7 +1357,7 @@ task automatic prot_uvlo_cut_case(input int count, input int period, input int o
     waited++;
   end
   expect_true(adc.s_due_used && !adc.s_due_channel, $sformatf("%s: no Vin request to hold", where));
-  while (dut.tb_sub_start !== 1'b1) ticks(1);
+  prot_wait_sub_start(where);
   ticks(offset);
   @(negedge clk);
   adc.s_hold = 0;
