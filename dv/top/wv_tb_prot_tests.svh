@@ -948,13 +948,17 @@ task automatic prot_source_case(input int kind, input int action);
   string where;
   int wait_units;
   int count;
+  int period;
   int waited;
   logic [31:0] value;
   where = $sformatf("kind %0d action %0d", kind, action);
   count = kind == KindResidue ? 8 : 2;
+  // Pulses of 17 ticks at P = 256 always hold the current sample's blanking
+  // windows, so the limit sees a sample in every period.
+  period = kind == KindLimit ? 256 : 64;
   // The hiccup wait outlasts the clean calibration block that clears the fault.
   wait_units = kind == KindCal ? 160 : 8;
-  prot_start(count, 64);
+  prot_start(count, period);
   power.wvp_set_load(4.0);
   // A block of one cycle of the shortest windows, about 9,000 clocks, so the
   // fault clears soon after the ring runs again (16 cycles at reset).
@@ -967,9 +971,9 @@ task automatic prot_source_case(input int kind, input int action);
   if (kind == KindLimit) begin
     // limit events in fewer periods in a row than PROT_OC_COUNT
     prot_raise(kind, 1);
-    ticks(2 * 64 + 20);
+    ticks(2 * period + 20);
     prot_raise(kind, 0);
-    ticks(20 * 64);
+    ticks(20 * period);
     expect_true(wvm_prot_events() == 0 && fault === 1'b0,
                 {where, ": limit events in three periods raised a fault"});
   end
@@ -1041,7 +1045,10 @@ task automatic prot_source_case(input int kind, input int action);
       end
       prot_wait_state(StateRun, 200, where);
     end
-    prot_expect_restart(40000, where);
+    // After a long wait the output has drained to 0 V, and the soft start
+    // then waits out its rest check and ramps the whole way (about 45,000
+    // clocks at the slowest slew).
+    prot_expect_restart(80000, where);
   end
   prot_compare_status(where);
   reg_read(AddrIrqStatus, value);
@@ -1064,20 +1071,20 @@ endtask
 // Phase overcurrent with PROT_OC_COUNT.SAMPLES of 3: two samples in a row
 // above the level are no fault, three are.
 task automatic prot_oc_samples_case();
-  prot_start(2, 64);
+  prot_start(2, 256);
   power.wvp_set_load(4.0);
   prot_levels();
   reg_write(AddrProtOcCount, 32'h34);
   prot_setup(32'h041, action_word(KindPhaseOc, ActLatchCode), 8, 3);
   ticks(2000);
   prot_raise(KindPhaseOc, 1);
-  ticks(64 + 40);
+  ticks(256 + 40);
   prot_raise(KindPhaseOc, 0);
-  ticks(10 * 64);
+  ticks(10 * 256);
   expect_true(wvm_prot_events() == 0 && fault === 1'b0,
               "two samples above the phase level with SAMPLES 3 raised a fault");
   prot_raise(KindPhaseOc, 1);
-  prot_wait_fault(6 * 64, "three samples above the phase level with SAMPLES 3");
+  prot_wait_fault(6 * 256, "three samples above the phase level with SAMPLES 3");
   prot_raise(KindPhaseOc, 0);
   prot_wait_state(StateHold, 2000, "phase overcurrent with SAMPLES 3");
   prot_compare_status("phase overcurrent with SAMPLES 3");
@@ -1497,6 +1504,9 @@ task automatic prot_test_warning();
   logic [31:0] value;
   int pulses_before;
   prot_start(2, 64);
+  // The soft start waits for the output to rest, so the loop is still
+  // settling at power good, and the voltage warnings below are 30 mV.
+  ticks(20000);
   reg_write(AddrIrqStatus, 32'hffff_ffff);
   prot_setup(32'h05f, 32'h0, 8, 3);  // phase and total OC, OVP, UVP, OTP with None
   reg_write(AddrProtOcPhase, {1'b0, 15'(int'(20.0 * ProtCodesPerAmp)), 1'b0, 15'h7fff});
