@@ -1122,7 +1122,11 @@ task automatic prot_test_oc_positions();
     prot_levels();
     force_command(commands[c]);
     write_banks_and_apply();
-    // The command is open loop and far above the rail's, so OVP stays off.
+    // The step to the open-loop output rings on the output filter with
+    // phase currents well above the 30 A level, so protection is enabled
+    // once the ringing has died down. The command is far above the rail's,
+    // so OVP stays off.
+    ticks(40000);
     prot_setup(32'h041, action_word(KindPhaseOc, ActLatchCode), 8, 3);
     foreach (offsets[k]) begin
       ticks(40 * 64);
@@ -1136,7 +1140,9 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "overcurrent");
       prot_clear();
       prot_wait_state(StateRun, 100, "overcurrent clear");
-      prot_expect_pulses(4, 2000, "overcurrent");
+      // The ADC clips the open-loop output, so the soft start's rest check
+      // gives up only after its 15 new bases, about 4,100 clocks.
+      prot_expect_pulses(4, 8000, "overcurrent");
       ticks(40 * 64);
 
       // stage pin low so that the fault lands the given ticks into a subcycle
@@ -1148,7 +1154,7 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "stage pin");
       prot_clear();
       prot_wait_state(StateRun, 100, "stage pin clear");
-      prot_expect_pulses(4, 2000, "stage pin");
+      prot_expect_pulses(4, 8000, "stage pin");
     end
     prot_read_log();
   end
