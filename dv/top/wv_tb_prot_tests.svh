@@ -48,6 +48,13 @@ import "DPI-C" function void wvm_prot_side(
   input int warning_clear,
   input int irq_clear
 );
+import "DPI-C" function int wvm_prot_limit_condition();
+import "DPI-C" function void wvm_prot_limit_edge(
+  input int events,
+  input int period_start,
+  input int switching,
+  input int level
+);
 import "DPI-C" function int wvm_prot_alert();
 import "DPI-C" function int wvm_prot_warning_bits();
 import "DPI-C" function int wvm_prot_irq();
@@ -92,6 +99,10 @@ localparam logic [11:0] AddrLogEntry = 12'h900;
 localparam logic [11:0] AddrLogStatus = 12'h980;
 localparam logic [11:0] AddrLogClear = 12'h984;
 localparam logic [11:0] AddrTimestamp = 12'h988;
+localparam logic [11:0] AddrBalanceCtrl = 12'h700;
+localparam logic [11:0] AddrBalanceLimit = 12'h70c;
+localparam logic [11:0] AddrCalStatus = 12'h414;
+localparam logic [11:0] AddrCalWindow = 12'h408;
 
 localparam int KindPhaseOc = 0;
 localparam int KindTotalOc = 1;
@@ -101,6 +112,9 @@ localparam int KindOtp = 4;
 localparam int KindUvlo = 5;
 localparam int KindStage = 6;
 localparam int KindSense = 7;
+localparam int KindResidue = 8;
+localparam int KindCal = 9;
+localparam int KindLimit = 10;
 localparam int ActShutdownCode = 1;
 localparam int ActHiccupCode = 2;
 localparam int ActLatchCode = 3;
@@ -111,7 +125,7 @@ localparam int StateHold = 3;
 localparam real ProtCodesPerAmp = 128.0;  // trimmed current, 1/16 I-ADC LSB per ampere
 
 function automatic bit prot_is_test(input string name);
-  string names[10];
+  string names[13];
   names = '{
       "top_prot_regs",
       "top_prot_actions",
@@ -122,7 +136,10 @@ function automatic bit prot_is_test(input string name);
       "top_prot_uvlo_cut",
       "top_prot_reset",
       "top_prot_log",
-      "top_prot_warning"
+      "top_prot_warning",
+      "top_prot_residue",
+      "top_prot_cal",
+      "top_prot_limit"
   };
   foreach (names[k]) if (names[k] == name) return 1;
   return 0;
@@ -143,6 +160,7 @@ logic [31:0] pr_oc_total;
 logic [31:0] pr_temp;
 logic [31:0] pr_uvlo;
 logic [31:0] pr_stage;
+logic [31:0] pr_oc_count;
 bit pr_ctrl_enable;
 
 function automatic void prot_shadow_reset();
@@ -158,6 +176,7 @@ function automatic void prot_shadow_reset();
   pr_temp = 32'h0f00_0fff;
   pr_uvlo = 32'h084d_08ca;
   pr_stage = 32'h4;
+  pr_oc_count = 32'h4;
   pr_ctrl_enable = 0;
 endfunction
 
@@ -189,6 +208,8 @@ logic [NumPhases-1:0] prot_fresh;  // a sample taken since switching started cou
 int prot_fresh_wait[NumPhases];
 bit prot_total_fresh;
 int prot_total_wait;
+int prot_oc_run[NumPhases];  // samples in a row above the phase level before the latest
+bit prot_oc_judge[NumPhases];  // the latest sample is judged at the end of this clock
 bit prot_uvp_warn_held;
 int prot_stop_entries;
 int prot_run_returns;
@@ -245,6 +266,7 @@ always @(posedge clk) begin
   int warnings;
   bit all_fresh;
   bit switching;
+  bit enable_held;
   // rst_n overrides the low request at once, before the core reset follows
   if (dut.core_rst_n !== 1'b1 || rst_n !== 1'b1) begin
     wvm_prot_reset();
@@ -260,6 +282,8 @@ always @(posedge clk) begin
     prot_volt_last = 0;
     prot_state = StateRun;
     prot_state_last = StateRun;
+    prot_oc_run = '{default: 0};
+    prot_oc_judge = '{default: 0};
     prot_fault_mismatch = 0;
     prot_read_pending = 0;
     prot_low_gone = 1000;
@@ -274,6 +298,8 @@ always @(posedge clk) begin
     alert_clear = 0;
     warning_clear = 0;
     irq_clear = 0;
+    // CTRL.ENABLE acts as the register held it in the clock that ends here
+    enable_held = pr_ctrl_enable;
 
     // requests that take effect on this edge
     if (psel && penable && pwrite && pready === 1'b1 && pslverr !== 1'b1) begin
@@ -290,6 +316,7 @@ always @(posedge clk) begin
         AddrProtTemp: pr_temp = strobed(pr_temp, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtUvlo: pr_uvlo = strobed(pr_uvlo, pwdata, pstrb) & 32'h0fff_0fff;
         AddrProtStage: pr_stage = strobed(pr_stage, pwdata, pstrb) & 32'hff;
+        AddrProtOcCount: pr_oc_count = strobed(pr_oc_count, pwdata, pstrb) & 32'hff;
         AddrProtClear: begin
           clear = int'(pstrb[0] && pwdata[0]);
           alert_clear = int'(pstrb[0] && pwdata[1]);
@@ -365,6 +392,17 @@ always @(posedge clk) begin
       prot_total_wait--;
       if (prot_total_wait == 0) prot_total_fresh = 1;
     end
+    // The latest sample is judged in the clock after the next strobe of its
+    // phase, one clock before the next sample is written. A stale sample
+    // restarts the count.
+    for (int n = 0; n < NumPhases; n++) begin
+      if (prot_oc_judge[n]) begin
+        if (prot_fresh[n] && int'(dut.sense_phase_current[n]) > int'(pr_oc_phase[14:0]))
+          prot_oc_run[n] = prot_oc_run[n] < 15 ? prot_oc_run[n] + 1 : 15;
+        else prot_oc_run[n] = 0;
+      end
+      prot_oc_judge[n] = iadc_strobe === 1'b1 && iadc_valid === 1'b1 && int'(iadc_phase) == n;
+    end
     if (iadc_strobe === 1'b1 && iadc_valid === 1'b1 && !prot_fresh[iadc_phase] &&
         prot_fresh_wait[iadc_phase] == 0)
       prot_fresh_wait[iadc_phase] = 2;
@@ -383,7 +421,8 @@ always @(posedge clk) begin
     for (int n = 0; n < NumPhases; n++) begin
       values[n] = int'(dut.sense_phase_current[n]);
       if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
-          values[n] > int'(pr_oc_phase[14:0]))
+          values[n] > int'(pr_oc_phase[14:0]) &&
+          prot_oc_run[n] >= (pr_oc_count[7:4] == 0 ? 0 : int'(pr_oc_count[7:4]) - 1))
         phase_oc |= 1 << n;
       if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
           values[n] > int'(pr_oc_phase[30:16]))
@@ -407,7 +446,8 @@ always @(posedge clk) begin
     if (prot_otp_level) conditions |= 1 << KindOtp;
     if (prot_uvlo_level) conditions |= 1 << KindUvlo;
     if (dut.status.sense_fault === 1'b1) conditions |= 1 << KindSense;
-    if (dut.status.residue_error === 1'b1) conditions |= 1 << 8;
+    if (dut.status.residue_error === 1'b1) conditions |= 1 << KindResidue;
+    if (dut.cal_prot_fault === 1'b1) conditions |= 1 << KindCal;
     any_high = 0;
     for (int n = 0; n < NumPhases; n++) if (pwm[n] === 1'b1 && pwm_oe[n] === 1'b1) any_high = 1;
 
@@ -442,9 +482,12 @@ always @(posedge clk) begin
     prot_fault_seen = fault;
     prot_state_last = prot_state;
     wvm_prot_side(warnings, alert_clear, warning_clear, irq_clear);
-    prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc, 0, values, any_high,
-                                prot_stamp, int'(power_good === 1'b1), clear,
-                                int'(!pr_ctrl_enable), log_clear);
+    // The limit event that completes the count is the clock of the condition.
+    wvm_prot_limit_edge(int'(dut.bal_prot_limit), int'(dut.tb_period_start === 1'b1),
+                        int'(switching), int'(pr_oc_count[3:0]));
+    prot_state = wvm_prot_clock(int'(~stage_fault_n), conditions, phase_oc,
+                                wvm_prot_limit_condition(), values, any_high, prot_stamp,
+                                int'(power_good === 1'b1), clear, int'(!enable_held), log_clear);
     prot_stamp++;
     if (prot_state == StateStop && prot_state_last == StateRun) begin
       prot_stop_entries++;
@@ -469,6 +512,16 @@ always @(posedge clk) begin
         prot_low_gone > 4;
   end
 end
+
+// BALANCE LIMIT
+// The scoreboard plans with the balance trims and the integrator hold of
+// limit events, and a cut pulse is exempt from the conservation check.
+always_comb begin
+  for (int n = 0; n < NumPhases; n++) sb.trim_now[n] = int'(dut.bal_dist_trim[n]);
+  sb.hold_now = dut.bal_comp_hold;
+end
+
+always @(posedge clk) inv.cut_seen = |dut.bal_prot_limit;
 
 // STIMULUS
 task automatic prot_set_vin(input real volts);
@@ -576,6 +629,37 @@ task automatic prot_expect_restart(input int limit, input string what);
                                              waited));
 endtask
 
+// An open-loop command holds the output far from the reference, so power
+// good never comes back. The restart shows as pulses of every active phase.
+task automatic prot_expect_pulses(input int count, input int limit, input string what);
+  int rises[NumPhases];
+  int waited;
+  bit all_pulsed;
+  foreach (rises[n]) rises[n] = power.pulse_rises[n];
+  waited = 0;
+  all_pulsed = 0;
+  while (!all_pulsed && waited < limit) begin
+    ticks(16);
+    waited += 16;
+    all_pulsed = 1;
+    for (int n = 0; n < count; n++) if (power.pulse_rises[n] < rises[n] + 2) all_pulsed = 0;
+  end
+  expect_true(all_pulsed, $sformatf("%s: not every phase pulsed twice within %0d clocks of the release",
+                                    what, limit));
+endtask
+
+// A subcycle start, or a failure once a period has passed without one
+task automatic prot_wait_sub_start(input string what);
+  int waited;
+  waited = 0;
+  while (dut.tb_sub_start !== 1'b1 && waited < 512) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(dut.tb_sub_start === 1'b1, $sformatf("%s: no subcycle start in %0d clocks", what,
+                                                   waited));
+endtask
+
 // Summary of the monitor, at the end of every protection test
 task automatic prot_summary();
   $display("INFO protection: %0d stops, %0d returns to Run, %0d model events, %0d register reads, %0d pin cuts, %0d pin checks",
@@ -608,6 +692,30 @@ task automatic prot_raise(input int kind, input bit on);
           ticks(2);
         end
       end
+    end
+    // A full open-loop command keeps the residue that the chain built when
+    // it formed, because the chain then delivers exactly the command. Each
+    // overshoot event forces every phase off, and the chain that forms again
+    // after it adds as much once more, past the bound of four periods.
+    KindResidue: begin
+      if (on) begin
+        force_command(40000);
+        write_banks_and_apply();
+        nlt_setup(1);
+      end
+    end
+    // The replica ring stops toggling, and a clean block clears the fault
+    // once it runs again.
+    KindCal: power.ring_stuck = on;
+    // Every current sample of phase 1 lies above the balance limit, so each
+    // period has a limit event of that phase.
+    KindLimit: begin
+      if (on) begin
+        reg_write(AddrBalanceLimit, 32'(int'(30.0 * ProtCodesPerAmp)));
+        reg_write(AddrBalanceCtrl, 32'h2);
+        apply_and_wait();
+      end
+      adc.i_extra_amps[1] = on ? 40.0 : 0.0;
     end
     default: fail($sformatf("no stimulus for kind %0d", kind));
   endcase
@@ -645,7 +753,7 @@ task automatic prot_test_regs();
   entries.push_back('{AddrProtOcPhase, 32'h7fff_7fff, 32'h7fff_7fff, 0});
   entries.push_back('{AddrProtOcTotal, 32'h3ffff, 32'h3ffff, 0});
   entries.push_back('{AddrProtOcTotalWarn, 32'h3ffff, 32'h3ffff, 0});
-  entries.push_back('{AddrProtOcCount, 32'h4, 32'hf, 0});
+  entries.push_back('{AddrProtOcCount, 32'h4, 32'hff, 0});
   entries.push_back('{AddrProtTemp, 32'h0f00_0fff, 32'h0fff_0fff, 0});
   entries.push_back('{AddrProtTempWarn, 32'hfff, 32'hfff, 0});
   entries.push_back('{AddrProtUvlo, 32'h084d_08ca, 32'h0fff_0fff, 0});
@@ -835,6 +943,169 @@ task automatic prot_test_actions();
   prot_summary();
 endtask
 
+// Residue error, calibration fault and current limit with each action. The
+// residue error is sticky until rst_n, so every release raises it again.
+task automatic prot_source_case(input int kind, input int action);
+  string where;
+  int wait_units;
+  int count;
+  int period;
+  int waited;
+  logic [31:0] value;
+  where = $sformatf("kind %0d action %0d", kind, action);
+  count = kind == KindResidue ? 8 : 2;
+  // Pulses of 17 ticks at P = 256 always hold the current sample's blanking
+  // windows, so the limit sees a sample in every period.
+  period = kind == KindLimit ? 256 : 64;
+  // The hiccup wait outlasts the clean calibration block that clears the fault.
+  wait_units = kind == KindCal ? 160 : 8;
+  prot_start(count, period);
+  power.wvp_set_load(4.0);
+  // A block of one cycle of the shortest windows, about 9,000 clocks, so the
+  // fault clears soon after the ring runs again (16 cycles at reset).
+  if (kind == KindCal) reg_write(AddrCalWindow, 32'h008);
+  reg_write(AddrIrqStatus, 32'hffff_ffff);
+  prot_setup(32'h040 | (1 << kind), action_word(kind, action), wait_units, 3);
+  ticks(2000);
+  expect_true(fault === 1'b0 && alert_n === 1'b1, {where, ": fault or alert before the source"});
+
+  if (kind == KindLimit) begin
+    // limit events in fewer periods in a row than PROT_OC_COUNT
+    prot_raise(kind, 1);
+    ticks(2 * period + 20);
+    prot_raise(kind, 0);
+    ticks(20 * period);
+    expect_true(wvm_prot_events() == 0 && fault === 1'b0,
+                {where, ": limit events in three periods raised a fault"});
+  end
+
+  prot_raise(kind, 1);
+  waited = 0;
+  while (wvm_prot_events() == 0 && waited < 60000) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(wvm_prot_events() > 0, $sformatf("%s: no event in %0d clocks", where, waited));
+  if (kind == KindResidue) begin
+    reg_read(AddrStatus, value);
+    expect_true(value[5] && sb.residue_errors > 0, $sformatf(
+                "%s: STATUS 0x%08h, %0d plans of the model at the bound", where, value,
+                sb.residue_errors));
+  end
+  if (kind == KindCal) begin
+    reg_read(AddrCalStatus, value);
+    expect_true(value[1] && value[2], $sformatf("%s: CAL_STATUS 0x%08h", where, value));
+  end
+  ticks(20);
+  if (action == 0) begin
+    ticks(4000);
+    expect_true(fault === 1'b0 && alert_n === 1'b0 && wvm_prot_events() == 1,
+                $sformatf("%s: fault %b alert_n %b after a report-only source, %0d events", where,
+                          fault, alert_n, wvm_prot_events()));
+    if (kind != KindResidue) prot_raise(kind, 0);
+  end else if (kind == KindResidue) begin
+    if (action == ActHiccupCode) begin
+      // every restart meets the error again until the retry limit latches
+      prot_wait_state(StateHold, 4 * (wait_units * 256 + 2000), where);
+      expect_true(wvm_prot_limit_hits() == 1, {where, ": no retry limit"});
+    end else begin
+      prot_wait_state(StateHold, 2000, where);
+      if (action == ActShutdownCode) begin
+        write_ctrl(1'b0, 1'b0);
+        ticks(10);
+        write_ctrl(1'b1, 1'b0);
+      end else begin
+        prot_clear();
+      end
+      ticks(20);
+      expect_true(fault === 1'b1, {where, ": released with the residue error set"});
+    end
+  end else begin
+    prot_raise(kind, 0);
+    if (kind == KindCal) begin
+      waited = 0;
+      while (dut.cal_prot_fault === 1'b1 && waited < 60000) begin
+        ticks(64);
+        waited += 64;
+      end
+      expect_true(dut.cal_prot_fault === 1'b0, {where, ": no clean block after the ring restarted"});
+      $display("INFO %s: calibration fault clear %0d clocks after the ring restarted", where, waited);
+    end
+    if (action == ActHiccupCode) begin
+      prot_wait_state(StateRun, 2 * wait_units * 256 + 4000, where);
+    end else begin
+      prot_wait_state(StateHold, 2000, where);
+      ticks(1000);
+      expect_true(fault === 1'b1, {where, ": released on its own"});
+      if (action == ActShutdownCode) begin
+        write_ctrl(1'b0, 1'b0);
+        ticks(10);
+        write_ctrl(1'b1, 1'b0);
+      end else begin
+        prot_clear();
+      end
+      prot_wait_state(StateRun, 200, where);
+    end
+    // After a long wait the output has drained to 0 V, and the soft start
+    // then waits out its rest check and ramps the whole way (about 45,000
+    // clocks at the slowest slew).
+    prot_expect_restart(80000, where);
+  end
+  prot_compare_status(where);
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[16], $sformatf("%s: IRQ_STATUS 0x%08h without PROT_FAULT", where, value));
+  if (kind == KindLimit)
+    expect_true(value[14], $sformatf("%s: IRQ_STATUS 0x%08h without BAL_LIMIT", where, value));
+  if (kind == KindCal)
+    expect_true(value[9], $sformatf("%s: IRQ_STATUS 0x%08h without CAL_RING_STOP", where, value));
+  prot_read_log();
+
+  // rst_n clears the sticky residue error
+  if (kind == KindResidue) begin
+    reset_block();
+    reg_read(AddrStatus, value);
+    expect_true(!value[5] && fault === 1'b0, $sformatf("%s: STATUS 0x%08h, fault %b after rst_n",
+                                                       where, value, fault));
+  end
+endtask
+
+// Phase overcurrent with PROT_OC_COUNT.SAMPLES of 3: two samples in a row
+// above the level are no fault, three are.
+task automatic prot_oc_samples_case();
+  prot_start(2, 256);
+  power.wvp_set_load(4.0);
+  prot_levels();
+  reg_write(AddrProtOcCount, 32'h34);
+  prot_setup(32'h041, action_word(KindPhaseOc, ActLatchCode), 8, 3);
+  ticks(2000);
+  prot_raise(KindPhaseOc, 1);
+  ticks(256 + 40);
+  prot_raise(KindPhaseOc, 0);
+  ticks(10 * 256);
+  expect_true(wvm_prot_events() == 0 && fault === 1'b0,
+              "two samples above the phase level with SAMPLES 3 raised a fault");
+  prot_raise(KindPhaseOc, 1);
+  prot_wait_fault(6 * 256, "three samples above the phase level with SAMPLES 3");
+  prot_raise(KindPhaseOc, 0);
+  prot_wait_state(StateHold, 2000, "phase overcurrent with SAMPLES 3");
+  prot_compare_status("phase overcurrent with SAMPLES 3");
+  prot_clear();
+  prot_wait_state(StateRun, 200, "phase overcurrent with SAMPLES 3");
+  prot_expect_restart(40000, "phase overcurrent with SAMPLES 3");
+  prot_read_log();
+endtask
+
+task automatic prot_test_source(input int kind);
+  int action;
+  if ($value$plusargs("prot_action=%d", action)) begin
+    prot_source_case(kind, action);
+  end else begin
+    for (int a = 0; a <= ActLatchCode; a++) prot_source_case(kind, a);
+  end
+  if (kind == KindLimit) prot_oc_samples_case();
+  prot_summary();
+endtask
+
 // Overcurrent and a stage pin inside a subcycle, with the phases at each
 // chain position: the newest Mod pulse, a chained pulse, and a phase on for
 // the full subcycle. The pin monitors check every pulse's minimum on time
@@ -852,13 +1123,17 @@ task automatic prot_test_oc_positions();
     prot_levels();
     force_command(commands[c]);
     write_banks_and_apply();
-    // The command is open loop and far above the rail's, so OVP stays off.
+    // The step to the open-loop output rings on the output filter with
+    // phase currents well above the 30 A level, so protection is enabled
+    // once the ringing has died down. The command is far above the rail's,
+    // so OVP stays off.
+    ticks(40000);
     prot_setup(32'h041, action_word(KindPhaseOc, ActLatchCode), 8, 3);
     foreach (offsets[k]) begin
       ticks(40 * 64);
 
       // phase overcurrent, raised a few ticks into a subcycle
-      while (dut.tb_sub_start !== 1'b1) ticks(1);
+      prot_wait_sub_start("overcurrent in a subcycle");
       ticks(offsets[k]);
       adc.i_extra_amps[k % 4] = 40.0;
       prot_wait_fault(400, $sformatf("command %0d offset %0d", commands[c], offsets[k]));
@@ -866,11 +1141,13 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "overcurrent");
       prot_clear();
       prot_wait_state(StateRun, 100, "overcurrent clear");
-      prot_expect_restart(40000, "overcurrent");
+      // The ADC clips the open-loop output, so the soft start's rest check
+      // gives up only after its 15 new bases, about 4,100 clocks.
+      prot_expect_pulses(4, 8000, "overcurrent");
       ticks(40 * 64);
 
       // stage pin low so that the fault lands the given ticks into a subcycle
-      while (dut.tb_sub_start !== 1'b1) ticks(1);
+      prot_wait_sub_start("stage pin in a subcycle");
       ticks(offsets[k] + sublen - 7);
       stage_fault_n[k % 4] = 0;
       prot_wait_fault(40, "stage pin in a subcycle");
@@ -878,7 +1155,7 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "stage pin");
       prot_clear();
       prot_wait_state(StateRun, 100, "stage pin clear");
-      prot_expect_restart(40000, "stage pin");
+      prot_expect_pulses(4, 8000, "stage pin");
     end
     prot_read_log();
   end
@@ -1094,7 +1371,7 @@ task automatic prot_uvlo_cut_case(input int count, input int period, input int o
     waited++;
   end
   expect_true(adc.s_due_used && !adc.s_due_channel, $sformatf("%s: no Vin request to hold", where));
-  while (dut.tb_sub_start !== 1'b1) ticks(1);
+  prot_wait_sub_start(where);
   ticks(offset);
   @(negedge clk);
   adc.s_hold = 0;
@@ -1234,6 +1511,9 @@ task automatic prot_test_warning();
   logic [31:0] value;
   int pulses_before;
   prot_start(2, 64);
+  // The soft start waits for the output to rest, so the loop is still
+  // settling at power good, and the voltage warnings below are 30 mV.
+  ticks(20000);
   reg_write(AddrIrqStatus, 32'hffff_ffff);
   prot_setup(32'h05f, 32'h0, 8, 3);  // phase and total OC, OVP, UVP, OTP with None
   reg_write(AddrProtOcPhase, {1'b0, 15'(int'(20.0 * ProtCodesPerAmp)), 1'b0, 15'h7fff});
@@ -1370,6 +1650,30 @@ initial begin
   wait (started);
   if (test_name == "top_prot_warning") begin
     prot_test_warning();
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_residue") begin
+    prot_test_source(KindResidue);
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_cal") begin
+    prot_test_source(KindCal);
+    finish_test();
+  end
+end
+
+initial begin
+  wait (started);
+  if (test_name == "top_prot_limit") begin
+    prot_test_source(KindLimit);
     finish_test();
   end
 end
