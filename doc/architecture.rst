@@ -230,8 +230,11 @@ it::
    avg       = (h[0] + ... + h[M-1]) >>> ripple_steps
    ripple[o] = sat12(ripple[o] + ((d0 - avg - ripple[o]) >>> ripple_shift))
 
-``h`` and the table restart at zero when N changes. With M = 1 the table
-stays zero.
+The last line applies only once every h[0] to h[M-1] has been written since
+the table last restarted, so the average never includes an offset that has
+not been sampled. Before that the table stays zero. ``h``, its written marks
+and the table restart at zero when N changes and at the other events listed
+in the sense notes (V trim). With M = 1 the table stays zero.
 
 I trim
 ~~~~~~

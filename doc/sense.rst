@@ -329,21 +329,51 @@ forms ``d0 = (adc << 4) - v_offset`` and ``d = d0 - ripple[o]`` from the
 strobe data, clock 1 the product, rounding and saturation. The ripple table
 update runs in the three clocks after clock 0 and finishes before the next
 token can read the table. A token learns when ``sample_ok`` is 1,
-``ripple_enable`` is set and ``learn_freeze`` is low in its clock 0. The
-table and the raw history restart at zero at the first token whose
-``tag.count`` differs from the previous token's, and at the first token
-trimmed with a changed ``ripple_steps``. That token is trimmed with the
-restarted (zero) table. The restart is as if ``wvm_vtrim_restart`` were
-called before the token's step.
+``ripple_enable`` is set and ``learn_freeze`` is low in its clock 0.
 
-With ``ripple_steps`` at 0 every sample is taken at the same instant and the
-table stays at zero, so the loop regulates the output at that instant and not
-its mean. At N = 1 and P = 256 the instant lies near the valley of a ripple of
-about 7 mV, and the mean settles about 3 mV above the reference (top_reset
-restarts there with ``ripple_steps`` at 0). Software must therefore set
-``ripple_steps`` and ``ripple_enable`` wherever the ripple exceeds about one
-ADC LSB. A reset clears the table with the rest of the unit, and learning
-starts again once the soft start after the restart has ended.
+The table, the raw history and its written marks restart at zero at the
+first token that meets any of these:
+
+* ``run`` was low in some clock since clock 0 of the previous token, or in
+  its own clock 0. Every start of switching (soft start after an enable or
+  after a protection stop) therefore begins with an empty table.
+* Its ``tag.count`` differs from the previous token's (a change of N).
+* Its ``tag.epoch`` differs from the previous token's (a grid restart after
+  an undershoot).
+* It is the first token trimmed with a changed ``ripple_steps``.
+
+That token is trimmed with the restarted (zero) table. The restart is as if
+``wvm_vtrim_restart`` were called before the token's step.
+
+Learning is frozen during soft start, so after a start the first learning
+tokens come once soft start has ended. Each writes its raw value, and the
+table stays at zero until every offset below M has one. Only then does a
+learning token move its entry, by a 2^-``ripple_shift`` share of its
+distance from the average. We do it this way because an average over
+offsets that still hold zero lies far below the output, and the first
+steps would push every entry to its saturation limit (about 64 mV), which
+the loop would then follow until the table settled. With the entries moving
+together from zero, their sum stays near zero, so the mean that the
+integrator regulates does not move while the table learns.
+
+The entries are not seeded from the first raw values. Those are taken while
+the loop still settles after soft start, and the drift of Vout across the M
+samples would enter the table as a ripple pattern at full size, which the
+loop then follows until the filter has worked it out again.
+
+Each entry is updated once in M samples, so the table settles with a time
+constant of about M * 2^``ripple_shift`` samples. At N = 1 and P = 256 with
+M = 8 and a shift of 2 that is 32 periods (8,192 clocks), and with a shift
+of 3 it is twice as long. Until the table has settled, the ripple it has not
+learned reaches P and D and spreads the command.
+
+DC accuracy (mean Vout within 0.5 mV of the reference minus the load line)
+needs learning on. The reset value of RIPPLE has it on, with M = 8 and a
+shift of 2. With ``ripple_steps`` at 0 every sample is taken at the same
+instant and the table stays at zero, so the loop regulates the output at
+that instant and not its mean. At N = 1 and P = 256 the instant lies near
+the valley of a ripple of about 7 mV, and the mean settles about 3 mV above
+the reference. A reset clears the table with the rest of the unit.
 
 Current sampling
 ----------------
@@ -498,7 +528,9 @@ note. Every test runs with random initial state and a cycle watchdog.
        no token may wait
    * - sense_ripple
      - a sawtooth ripple at N = 1, 2, 4, 8 with learning, which the learned
-       table must remove, and with learning frozen
+       table must remove, and with learning frozen. Every start begins with
+       an empty table, and no trimmed sample may leave the range of the
+       untrimmed ripple while the table learns.
    * - sense_current
      - midpoint requests for newest and chained pulses at every N and P, the
        3.7-tick pulse at P = 64, requests that collide, invalid results, and

@@ -80,16 +80,20 @@ module wv_sense_vtrim
   logic signed [SumW-1:0] raw_sum_q;
 
   // CLOCK 0: OFFSET AND RIPPLE SUBTRACT
+  // A stop clears have_last_q, so the first token after switching starts
+  // again (soft start, protection restart) finds the table restarted.
   logic have_last_q;
   count_t last_count_q;
   logic [RippleStepsW-1:0] last_steps_q;
+  logic last_epoch_q;
   logic restart;
   logic restart_pick;  // restart without launch, for the subtract
   raw_t d0;
   raw_t d;
 
-  assign restart_pick = have_last_q
-                      && ((launch_tag.count != last_count_q) || (steps_now != last_steps_q));
+  assign restart_pick = !run || !have_last_q
+                      || (launch_tag.count != last_count_q) || (steps_now != last_steps_q)
+                      || (launch_tag.epoch != last_epoch_q);
   assign restart = launch && restart_pick;
   assign d0 = raw_t'({2'b00, launch_data, 4'b0000}) - raw_t'(offset_now);
   assign d = d0 - (restart_pick ? raw_t'(0) : raw_t'(ripple_q[launch_tag.ripple_offset]));
@@ -105,6 +109,7 @@ module wv_sense_vtrim
       have_last_q  <= 1'b0;
       last_count_q <= '0;
       last_steps_q <= '0;
+      last_epoch_q <= 1'b0;
       s1_valid_q   <= 1'b0;
       s1_tag_q     <= '0;
       s1_d_q       <= '0;
@@ -112,10 +117,15 @@ module wv_sense_vtrim
       s1_learn_q   <= 1'b0;
     end else begin
       s1_valid_q <= launch;
+      if (!run) begin
+        have_last_q <= 1'b0;
+      end else if (launch) begin
+        have_last_q <= 1'b1;
+      end
       if (launch) begin
-        have_last_q  <= 1'b1;
         last_count_q <= launch_tag.count;
         last_steps_q <= steps_now;
+        last_epoch_q <= launch_tag.epoch;
         s1_tag_q     <= launch_tag;
         s1_d_q       <= d;
         s1_d0_q      <= d0;
@@ -149,10 +159,25 @@ module wv_sense_vtrim
 
   // LEARNING
   // Clock 1 writes the raw value and the running sum of the M entries,
-  // clock 2 forms the step and clock 3 writes the entry. Tokens are five
+  // clock 2 forms the step and clock 3 writes the entry. Tokens are four
   // clocks apart, so the table is settled before the next token reads it.
+  // No entry moves until every offset has a raw value, because an average
+  // over missing (zero) values would drive the first steps to saturation.
+  function automatic ripple_t saturate(input logic signed [DeltaW-1:0] value);
+    if (value > DeltaW'(2 ** (RippleW - 1) - 1)) begin
+      return ripple_t'(2 ** (RippleW - 1) - 1);
+    end else if (value < -DeltaW'(2 ** (RippleW - 1))) begin
+      return ripple_t'(-(2 ** (RippleW - 1)));
+    end
+    return ripple_t'(value);
+  endfunction
+
   logic [2:0] s1_index;
   logic s1_in_table;
+  logic [Entries-1:0] known_q;  // offsets with a raw value since the restart
+  logic [Entries-1:0] known_next;
+  logic [Entries-1:0] outside_table;
+  logic s1_full;
   logic s2_valid_q;
   logic [2:0] s2_index_q;
   raw_t s2_d0_q;
@@ -166,6 +191,15 @@ module wv_sense_vtrim
 
   assign s1_index = s1_tag_q.ripple_offset;
   assign s1_in_table = (4'(s1_index) >> steps_q) == 4'd0;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      outside_table[e] = (4'(e) >> steps_q) != 4'd0;
+    end
+  end
+
+  assign known_next = known_q | (Entries'(s1_in_table) << s1_index);
+  assign s1_full = &(known_next | outside_table);
   assign average = raw_t'(raw_sum_q >>> steps_q);
   assign delta = DeltaW'(s2_d0_q) - DeltaW'(average) - DeltaW'(ripple_q[s2_index_q]);
   assign step = s3_delta_q >>> shift_q;
@@ -176,6 +210,7 @@ module wv_sense_vtrim
       ripple_q   <= '0;
       raw_q      <= '0;
       raw_sum_q  <= '0;
+      known_q    <= '0;
       s2_valid_q <= 1'b0;
       s2_index_q <= '0;
       s2_d0_q    <= '0;
@@ -183,27 +218,23 @@ module wv_sense_vtrim
       s3_index_q <= '0;
       s3_delta_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid_q && s1_learn_q;
+      s2_valid_q <= s1_valid_q && s1_learn_q && s1_full;
       s3_valid_q <= s2_valid_q;
       if (restart) begin
         ripple_q  <= '0;
         raw_q     <= '0;
         raw_sum_q <= '0;
+        known_q   <= '0;
       end else begin
         if (s1_valid_q && s1_learn_q) begin
           raw_q[s1_index] <= s1_d0_q;
+          known_q         <= known_next;
           if (s1_in_table) begin
             raw_sum_q <= raw_sum_q + SumW'(s1_d0_q) - SumW'(raw_q[s1_index]);
           end
         end
         if (s3_valid_q) begin
-          if (entry_next > DeltaW'(2 ** (RippleW - 1) - 1)) begin
-            ripple_q[s3_index_q] <= ripple_t'(2 ** (RippleW - 1) - 1);
-          end else if (entry_next < -DeltaW'(2 ** (RippleW - 1))) begin
-            ripple_q[s3_index_q] <= ripple_t'(-(2 ** (RippleW - 1)));
-          end else begin
-            ripple_q[s3_index_q] <= ripple_t'(entry_next);
-          end
+          ripple_q[s3_index_q] <= saturate(entry_next);
         end
       end
       if (s1_valid_q && s1_learn_q) begin

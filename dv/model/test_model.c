@@ -37,14 +37,15 @@ static void test_vtrim(void) {
   wvm_vtrim_config(32767, 65535, 0, 0, 0);
   check("vtrim large negative", wvm_vtrim_step(0, 0, 0), -131066);
 
-  // two-entry table converging on the mean of 100 and 90
+  // two-entry table converging on the mean of 100 and 90, idle until both
+  // offsets have a raw value
   wvm_vtrim_reset();
   wvm_vtrim_config(0, 16384, 1, 0, 1);
   check("ripple s1", wvm_vtrim_step(100, 0, 1), 1600);
-  check("ripple t0 s1", wvm_vtrim_ripple(0), 800);
+  check("ripple t0 s1", wvm_vtrim_ripple(0), 0);
   check("ripple s2", wvm_vtrim_step(90, 1, 1), 1440);
   check("ripple t1 s2", wvm_vtrim_ripple(1), -80);
-  check("ripple s3", wvm_vtrim_step(100, 0, 1), 800);
+  check("ripple s3", wvm_vtrim_step(100, 0, 1), 1600);
   check("ripple t0 s3", wvm_vtrim_ripple(0), 80);
   check("ripple s4", wvm_vtrim_step(90, 1, 1), 1520);
   check("ripple t1 s4", wvm_vtrim_ripple(1), -80);
@@ -61,15 +62,16 @@ static void test_vtrim(void) {
   check("restart t1", wvm_vtrim_ripple(1), 0);
   check("restart sample", wvm_vtrim_step(100, 0, 0), 1600);
 
-  // learning filter with shift 2, odd average floors
+  // learning filter with shift 2, idle until both offsets have a raw value,
+  // odd average floors
   wvm_vtrim_reset();
   wvm_vtrim_config(0, 16384, 1, 2, 1);
   check("shift2 s1", wvm_vtrim_step(100, 0, 1), 1600);
-  check("shift2 t0", wvm_vtrim_ripple(0), 200);
+  check("shift2 t0", wvm_vtrim_ripple(0), 0);
   wvm_vtrim_step(90, 1, 1);
   check("shift2 t1", wvm_vtrim_ripple(1), -20);
-  check("shift2 s3", wvm_vtrim_step(99, 0, 1), 1384);
-  check("shift2 t0 again", wvm_vtrim_ripple(0), 168);
+  check("shift2 s3", wvm_vtrim_step(99, 0, 1), 1584);
+  check("shift2 t0 again", wvm_vtrim_ripple(0), 18);  // avg 1512, 72 >>> 2
   wvm_vtrim_step(91, 1, 1);  // avg (1584 + 1456) / 2 = 1520, (-44) >>> 2
   check("shift2 t1 again", wvm_vtrim_ripple(1), -31);
   wvm_vtrim_step(90, 1, 1);  // avg floor(3024 / 2) = 1512, (-72 + 31) >>> 2 = -11
@@ -78,12 +80,34 @@ static void test_vtrim(void) {
   // table entry saturates at 12 bits
   wvm_vtrim_reset();
   wvm_vtrim_config(0, 16384, 1, 0, 1);
-  wvm_vtrim_step(4095, 0, 1);
+  wvm_vtrim_step(0, 1, 1);
+  wvm_vtrim_step(4095, 0, 1);  // avg 32760
   check("ripple sat high", wvm_vtrim_ripple(0), 2047);
   wvm_vtrim_reset();
   wvm_vtrim_config(32767, 16384, 1, 0, 1);
-  wvm_vtrim_step(0, 0, 1);  // avg floor(-32767 / 2) = -16384
+  wvm_vtrim_step(4095, 1, 1);  // raw 32753
+  wvm_vtrim_step(0, 0, 1);     // avg floor(-14 / 2) = -7
   check("ripple sat low", wvm_vtrim_ripple(0), -2048);
+
+  // four-entry table idle until the last offset arrives, also after a restart
+  wvm_vtrim_reset();
+  wvm_vtrim_config(0, 16384, 2, 0, 1);
+  wvm_vtrim_step(100, 0, 1);
+  wvm_vtrim_step(104, 1, 1);
+  wvm_vtrim_step(108, 2, 1);
+  check("seed t0", wvm_vtrim_ripple(0), 0);
+  check("seed t1", wvm_vtrim_ripple(1), 0);
+  check("seed t2", wvm_vtrim_ripple(2), 0);
+  check("seed last sample", wvm_vtrim_step(112, 3, 1), 1792);
+  check("seed t3", wvm_vtrim_ripple(3), 96);  // avg (1600 + 1664 + 1728 + 1792) / 4 = 1696
+  wvm_vtrim_step(100, 0, 1);
+  check("seed t0 next", wvm_vtrim_ripple(0), -96);
+  wvm_vtrim_restart();
+  wvm_vtrim_step(100, 0, 1);
+  wvm_vtrim_step(104, 1, 1);
+  wvm_vtrim_step(108, 2, 1);
+  check("seed after restart", wvm_vtrim_step(100, 0, 1), 1600);
+  check("seed t0 after restart", wvm_vtrim_ripple(0), 0);
 
   // one-entry table stays zero
   wvm_vtrim_reset();

@@ -31,11 +31,13 @@ static int ripple_shift;
 static int ripple_enable;
 static int64_t ripple[8];
 static int64_t raw[8];  // last raw value per offset
+static int known[8];     // raw value written since the restart
 
 void wvm_vtrim_restart(void) {
   for (int o = 0; o < 8; o++) {
     ripple[o] = 0;
     raw[o] = 0;
+    known[o] = 0;
   }
 }
 
@@ -71,12 +73,18 @@ int wvm_vtrim_step(int adc, int offset_index, int learn) {
 
   // Open point: whether avg sees this sample's own h[o]. We take the listed
   // order (write first), which also keeps a one-entry table at zero.
+  // The table moves only once every offset below M has its raw value.
   if (ripple_enable && learn) {
     int64_t sum = 0;
+    int full = 1;
     raw[o] = d0;
-    for (int n = 0; n < (1 << ripple_steps); n++) sum += raw[n];
+    if (o < (1 << ripple_steps)) known[o] = 1;
+    for (int n = 0; n < (1 << ripple_steps); n++) {
+      sum += raw[n];
+      full = full && known[n];
+    }
     int64_t avg = asr(sum, ripple_steps);
-    ripple[o] = sat(ripple[o] + asr(d0 - avg - ripple[o], ripple_shift), 12);
+    if (full) ripple[o] = sat(ripple[o] + asr(d0 - avg - ripple[o], ripple_shift), 12);
   }
   return (int)v;
 }

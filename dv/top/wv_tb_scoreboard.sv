@@ -236,8 +236,11 @@ module wv_tb_scoreboard
   saturation_t saturation_history[$];
   bit low_since_arrival;
   bit run_low_seen;
+  bit [2:0] run_low_log;  // run low on the last three edges, newest in bit 0
+  bit table_restart_due;  // run low since the launch of the last V token
   int previous_count;
   int previous_steps;
+  int previous_epoch;
   int ripple_steps_active;
   int expected_offset;
   bit pending_check;
@@ -302,8 +305,11 @@ module wv_tb_scoreboard
     saturation_history.delete();
     low_since_arrival = 1;
     run_low_seen = 1;
+    run_low_log = '1;
+    table_restart_due = 1;
     previous_count = -1;
     previous_steps = 0;
+    previous_epoch = -1;
     ripple_steps_active = 0;
     expected_offset = 0;
     pending_check = 0;
@@ -387,6 +393,11 @@ module wv_tb_scoreboard
         plan_queue.delete();
       end
       if (!run) run_low_seen = 1;
+
+      // A V token is seen two edges after its launch clock, and the table
+      // restarts when run was low in any clock since the previous launch.
+      run_low_log = {run_low_log[1:0], !run};
+      if (run_low_log[2]) table_restart_due = 1;
 
       // A grid restart drops the pending plans and every plan requested
       // before it, and the first token of the new epoch restarts the
@@ -581,11 +592,15 @@ module wv_tb_scoreboard
     end else begin
       steps = previous_steps;
     end
-    if ((previous_count >= 0 && count != previous_count) || steps != previous_steps) begin
+    if (table_restart_due || (previous_count >= 0 && count != previous_count) ||
+        steps != previous_steps ||
+        (previous_epoch >= 0 && int'(sense_comp_vtok.tag.epoch) != previous_epoch)) begin
       wvm_vtrim_restart();
     end
+    table_restart_due = run_low_log[2];
     previous_count = count;
     previous_steps = steps;
+    previous_epoch = int'(sense_comp_vtok.tag.epoch);
 
     if (outcome.ok) begin
       expected_volt = wvm_vtrim_step(outcome.data, int'(sense_comp_vtok.tag.ripple_offset),

@@ -567,6 +567,7 @@ module tb_sense;
   int trim_shift;
   int trim_enable;
   bit trim_have_last;
+  bit trim_stopped;  // run low since the last launch, which restarts the table
   int trim_last_count;
   int trim_last_steps;
 
@@ -896,6 +897,7 @@ module tb_sense;
     arm_pending = 1'b0;
     apply_taken = 1'b0;
     trim_have_last = 1'b0;
+    trim_stopped = 1'b1;
     trim_offset = 0;
     trim_gain = 0;
     trim_steps = 0;
@@ -1009,6 +1011,7 @@ module tb_sense;
       trim_steps = int'(cfg.ripple_steps);
       trim_shift = int'(cfg.ripple_shift);
       trim_enable = int'(cfg.ripple_enable);
+      trim_stopped = 1'b1;
     end else if (!sched_locked && tb_period_start) begin
       sched_locked = 1'b1;
       lock_cycle   = cyc;
@@ -1137,9 +1140,11 @@ module tb_sense;
     end
     steps_now = trim_steps;
     wvm_vtrim_config(trim_offset, trim_gain, trim_steps, trim_shift, trim_enable);
-    if (trim_have_last && (int'(tag.count) != trim_last_count || steps_now != trim_last_steps)) begin
+    if (trim_stopped ||
+        (trim_have_last && (int'(tag.count) != trim_last_count || steps_now != trim_last_steps))) begin
       wvm_vtrim_restart();
     end
+    trim_stopped = !run;
     trim_have_last = 1'b1;
     trim_last_count = int'(tag.count);
     trim_last_steps = steps_now;
@@ -1532,8 +1537,28 @@ module tb_sense;
     latency_check = 1'b0;
   endtask
 
+  // Trimmed samples seen while learning, to show that learning starts
+  // without a disturbance: the table may only move a sample toward the
+  // mean, never outside the range of the untrimmed ripple.
+  bit ripple_watch = 1'b0;
+  int ripple_watch_low;
+  int ripple_watch_high;
+
+  always @(negedge clk) begin
+    if (ripple_watch && vtok.valid && vtok.tag.sample_ok) begin
+      if (int'(vtok.volt) < ripple_watch_low) ripple_watch_low = int'(vtok.volt);
+      if (int'(vtok.volt) > ripple_watch_high) ripple_watch_high = int'(vtok.volt);
+    end
+  end
+
+  function automatic int trimmed_code(input int adc, input int offset, input int gain);
+    return ((adc * 16 - offset) * gain + 8192) >>> 14;
+  endfunction
+
   task automatic test_ripple();
     int spread_raw;
+    int raw_low;
+    int raw_high;
     fault_percent = 0;
     ripple_amplitude = 60;
     v_base = 1600;
@@ -1557,7 +1582,20 @@ module tb_sense;
       wait_ready();
       @(posedge clk);
       run <= 1'b1;
+      ripple_watch_low = 1 << 20;
+      ripple_watch_high = -(1 << 20);
+      ripple_watch = 1'b1;
       wait_clocks(200 * period / count + 4 * period);
+      ripple_watch = 1'b0;
+      raw_low = trimmed_code(v_base, 40, 17000);
+      raw_high = trimmed_code(v_base + ripple_amplitude, 40, 17000);
+      check(ripple_watch_low >= raw_low - 1 && ripple_watch_high <= raw_high + 1, $sformatf(
+            "trimmed samples %0d..%0d while learning, outside the raw ripple %0d..%0d",
+            ripple_watch_low,
+            ripple_watch_high,
+            raw_low,
+            raw_high
+            ));
       // after learning, the trimmed samples no longer follow the ripple
       low  = 1 << 20;
       high = -(1 << 20);
