@@ -688,23 +688,23 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - RIPPLE
      - RIPPLE_STEPS [1:0]
      - RW
-     - 0
+     - 3
      - staging
      - log2 of the number of sampling offsets M.
    * - 
      - 
      - RIPPLE_SHIFT [7:4]
      - RW
-     - 4
+     - 2
      - staging
      - Learning filter, 2^-shift per sample.
    * - 
      - 
      - RIPPLE_ENABLE [8]
      - RW
-     - 0
+     - 1
      - staging
-     - Ripple learning on.
+     - Ripple learning on. DC accuracy needs it (sense notes, V trim).
    * - 0x0C0
      - I_BLANK
      - [2:0]

@@ -109,7 +109,9 @@ module wv_regs
     cfg.v_miss_limit    = 8'd8;
     cfg.v_latency       = 3'd6;
     cfg.v_gain          = GainW'(16384);
-    cfg.ripple_shift    = 4'd4;
+    cfg.ripple_steps    = RippleStepsW'(3);
+    cfg.ripple_shift    = 4'd2;
+    cfg.ripple_enable   = 1'b1;
     cfg.i_blank         = 3'd1;
     cfg.slow_avg_log2   = AvgLog2W'(4);
     cfg.target          = RefW'(25600);  // 0.8 V

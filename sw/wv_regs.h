@@ -115,7 +115,7 @@
 #define WV_V_GAIN_VALUE_MASK           0xFFFFu
 
 #define WV_RIPPLE                      0x08Cu
-#define WV_RIPPLE_RESET                0x00000040u
+#define WV_RIPPLE_RESET                0x00000123u
 #define WV_RIPPLE_STEPS_SHIFT          0u
 #define WV_RIPPLE_STEPS_MASK           0x3u
 #define WV_RIPPLE_SHIFT_SHIFT          4u

@@ -339,7 +339,9 @@ module tb_top;
     cfg.v_miss_limit = 8'd8;
     cfg.v_latency = 3'd6;
     cfg.v_gain = 16'd16384;
-    cfg.ripple_shift = 4'd4;
+    cfg.ripple_steps = 2'd3;
+    cfg.ripple_shift = 4'd2;
+    cfg.ripple_enable = 1'b1;
     cfg.i_blank = 3'd1;
     cfg.slow_avg_log2 = 4'd4;
     for (int n = 0; n < NumPhases; n++) cfg.i_gain[n] = 16'd16384;
@@ -625,7 +627,10 @@ module tb_top;
     end
   end
 
-  // One configuration with the defaults of these tests
+  // One configuration with the defaults of these tests. A steps value of
+  // RippleAtReset keeps RIPPLE at its reset value.
+  localparam int RippleAtReset = -1;
+
   task automatic stage_case(input int count, input int period, input int target, input int steps);
     staged = reset_config();
     staged.populated = 4'd8;
@@ -633,9 +638,11 @@ module tb_top;
     staged.period = 9'(period);
     staged.target = 16'(target);
     staged.v_lead = 7'(v_lead_ticks);
-    staged.ripple_steps = 2'(steps);
-    staged.ripple_enable = steps > 0;
-    staged.ripple_shift = 4'd3;
+    if (steps != RippleAtReset) begin
+      staged.ripple_steps = 2'(steps);
+      staged.ripple_enable = steps > 0;
+      staged.ripple_shift = 4'd3;
+    end
     staged.min_on = 5'(min_on_ticks);
     staged.soft_start_slew = 3'd0;
     for (int n = 0; n < 8; n++) staged.slew_rate[n] = 16'(160 * (n + 1));
@@ -730,8 +737,8 @@ module tb_top;
         regulation_case(8, 256, 12.0, 25600, 16.0, 2);
       end
       "vin": begin
-        regulation_case(2, 64, 10.8, 25600, 4.0, 0);
-        regulation_case(2, 64, 13.2, 25600, 4.0, 0);
+        regulation_case(2, 64, 10.8, 25600, 4.0, RippleAtReset);
+        regulation_case(2, 64, 13.2, 25600, 4.0, RippleAtReset);
         regulation_case(6, 256, 10.8, 32000, 12.0, 2);
         regulation_case(6, 256, 13.2, 32000, 12.0, 2);
       end
@@ -1195,7 +1202,7 @@ module tb_top;
   task automatic reset_in_switching(input int count, input int period, input int after_on_edge);
     int phase;
     int waited;
-    start_case(count, period, 12.0, 25600, 0);
+    start_case(count, period, 12.0, 25600, RippleAtReset);
     ticks(2000 + ($urandom % 500));
     if (after_on_edge >= 0) begin
       phase  = $urandom % count;
@@ -1222,7 +1229,7 @@ module tb_top;
     ctrl_enable = 0;
 
     // clean restart from the output as it is now
-    stage_case(count, period, 25600, 0);
+    stage_case(count, period, 25600, RippleAtReset);
     bring_up(80000);
     measure_regulation($sformatf("restart n=%0d", count), 30000, 32, 0.0);
   endtask
@@ -1376,7 +1383,7 @@ module tb_top;
     table_entries.push_back('{AddrVTiming, 32'h0608_6114, 32'h07ff_777f, 0});
     table_entries.push_back('{AddrVOffset, 32'h0, 32'hffff, 0});
     table_entries.push_back('{AddrVGain, 32'd16384, 32'hffff, 0});
-    table_entries.push_back('{AddrRipple, 32'h40, 32'h1f3, 0});
+    table_entries.push_back('{AddrRipple, 32'h123, 32'h1f3, 0});
     table_entries.push_back('{AddrIBlank, 32'h1, 32'h7, 0});
     table_entries.push_back('{AddrSlowAvg, 32'h4, 32'hf, 0});
     for (int n = 0; n < 8; n++)
@@ -2026,7 +2033,7 @@ module tb_top;
     logic [31:0] under_settled;
     logic [31:0] over_settled;
     for (int on = 0; on < 2; on++) begin
-      start_case(count, 64, 12.0, 25600, 0);
+      start_case(count, 64, 12.0, 25600, RippleAtReset);
       nlt_setup(on == 1);
       power.wvp_set_load(low_amps);
       ticks(30000);

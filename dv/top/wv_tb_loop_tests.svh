@@ -72,7 +72,7 @@
     setup_plant(12.0, 0.8);
     spread_current_channel();
     reset_block();
-    stage_case(count, period, 25600, 0);
+    stage_case(count, period, 25600, RippleAtReset);
     calibrate_current_trims();
     set_load_line(ohms);
     bring_up(20000);
