@@ -1036,7 +1036,9 @@ always @(posedge clk) begin
       if (error > pg_window_volts + 2.0e-3 || error < -pg_window_volts - 2.0e-3)
         pg_leave_cycle = cycles;
     end
-    if (soft_start_end_cycle > 0 && pg_rise_cycle < 0) begin
+    // The rise can be stamped on this same edge by the pin monitor, which at
+    // PG_DELAY 0 follows the soft-start end by one clock.
+    if (soft_start_end_cycle > 0 && (pg_rise_cycle < 0 || cycles - pg_rise_cycle <= 1)) begin
       reference = real'(dut.ref_comp_reference) / 16.0 * VoltsPerLsb;
       error = power.vout - reference;
       if (error > 40.0e-3 || error < -40.0e-3) pg_enter_cycle = -1;
