@@ -235,9 +235,9 @@ that pulls the output past it by the next V sample:
      - what it checks
    * - top_phase_restart
      - restarts at N = 2, P = 64 about 7 ticks after an on edge, at N = 1,
-       P = 256 after the pulse, and at N = 4, P = 100: N = POPULATED after
-       the restart, every phase fires, no residue error, ``PH_RESTARTS``,
-       and the pin monitors
+       P = 256 after the pulse, and at N = 4, P = 100: N as programmed
+       before the load step, N = POPULATED after the restart, every phase
+       fires, no residue error, ``PH_RESTARTS``, and the pin monitors
    * - top_phase_restart_sweep
      - restarts at N = 2, P = 64 with V leads of 20 to 30 ticks, landing 7 to
        17 ticks after phase 0's on edge, with the pin monitors

@@ -1113,10 +1113,15 @@ module tb_top;
     logic [31:0] value;
     v_lead_ticks = lead;
     start_case(count, period, 12.0, 25600, 0);
-    nlt_config(40, 0, 10, 16, 64);
-    reg_write(12'h600, 32'h2);
+    // The light load goes on before the path, because the step from no load
+    // alone can dip past the threshold and restart the grid at N = 8 early.
     power.wvp_set_load(2.0 * count);
     ticks(50 * period);
+    nlt_config(40, 0, 10, 16, 64);
+    reg_write(12'h600, 32'h2);
+    ticks(10 * period);
+    expect_true(int'(dut.tb_count) == count, $sformatf(
+                "n=%0d p=%0d N in force %0d before the load step", count, period, dut.tb_count));
     invariants_on();
     power.monitor_period = 0;
     nlt_clear();
