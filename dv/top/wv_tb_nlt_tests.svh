@@ -143,7 +143,8 @@ task automatic nlt_config(input int under_threshold, input int over_threshold,
                           input int release_level, input int max_ticks, input int lockout);
   reg_write(AddrNltUnder, {6'h0, 10'(release_level), 6'h0, 10'(under_threshold)});
   reg_write(AddrNltOver, {6'h0, 10'(release_level), 6'h0, 10'(over_threshold)});
-  reg_write(AddrNltTime, {4'h0, 12'(lockout), 4'h0, 12'(max_ticks)});
+  reg_write(AddrNltTime, {4'h0, 12'(max_ticks), 4'h0, 12'(max_ticks)});
+  reg_write(AddrNltLockout, {20'h0, 12'(lockout)});
   reg_write(AddrNltCtrl, {30'h0, over_threshold > 0, under_threshold > 0});
   apply_and_wait();
 endtask
