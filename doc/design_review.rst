@@ -36,7 +36,10 @@ First review
      - high
      - The sampling instant steps through M offsets and a learned
        per-offset table is subtracted in the trim stage.
-     - top_review_3, top_regulation_p64, top_regulation_p256, sense_ripple
+     - top_review_3, top_regulation_p64, top_regulation_p256,
+       top_regulation_vin, top_reset, top_review_8, top_loadline (each
+       with ripple learning at its reset value), sense_ripple (start-up
+       and restart of learning)
    * - DPWM linearity budget. Truncating to 1/16 tap costs 0.95 LSB and a
        1% clock duty error costs 5 LSB.
      - medium
