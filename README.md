@@ -30,8 +30,11 @@ line.
   phase count, bank, length and apply mark from the strobe to the edge
   register, 11 clocks in all.
 - V sensing with blanking around every switching edge, offset and gain trim
-  and a learned ripple table that lets the loop regulate the ripple mean. A
-  programmed ADC latency sets the strobe time-out. Per-phase current
+  and a learned ripple table that lets the loop regulate the ripple mean
+  (on at reset, and learned again after every start of switching, change of
+  N and grid restart). A programmed ADC latency sets the strobe time-out,
+  and a missed conversion is closed early enough for its plan to be in place
+  when its subcycle starts. Per-phase current
   sampling at every on-time midpoint, slow-channel averages of Vin and
   temperature, and the diode-emulation average current at light load, with
   the power stage's freewheel drop taken into account.
@@ -71,16 +74,17 @@ line.
   thresholds per N, a dwell and limits, carried to the loop in the token's
   tag. An undershoot restarts the grid with every populated phase. Diode
   emulation at one phase and light load.
-- APB4 register file with staging copies applied at a period boundary by the
-  loop token, a 64-word window for each unit, and a clock-aligned core reset
+- APB4 register file with one wait state per transfer, staging copies
+  applied at a period boundary by the loop token, a 64-word window for each unit, and a clock-aligned core reset
   that first lets every pulse finish its minimum on time.
 - Protection: phase and total overcurrent, the balance unit's limit events
   over consecutive periods, OVP and UVP against the reference, OTP and input
   UVLO with hysteresis, the eight stage-fault pins (synchronized and
   deglitched), sense, residue and calibration faults, with warning levels.
-  Each source is reported only or acts by shutdown, hiccup with a retry
-  limit, or latch. Pulses end at their minimum on time, OVP holds every
-  phase low until it is released, and a 16-entry fault log keeps kind,
+  Phase overcurrent counts samples in a row. Each source is reported only or
+  acts by shutdown, hiccup with a retry limit, or latch. Pulses end at their
+  minimum on time, OVP holds every phase low until it is released, a soft
+  start after that low drive waits until the output is at rest, and a 16-entry fault log keeps kind,
   phase, value and timestamp. The stage-fault pins latch at reset, and OVP
   is reported only until software gives it an action.
 - Telemetry: block averages of Vout, Iout and Pout over a programmed power
@@ -107,7 +111,8 @@ line.
 | `make elab` | Yosys elaboration: no latch, initial value, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests, then a summary line |
 | `make mutants` | the planted-fault table against its tests |
-| `make ci` | all four, the command CI runs through `.ci/run` |
+| `make formal` | SymbiYosys proofs of the distributor and the timebase (doc/formal.rst) |
+| `make ci` | all five, the command CI runs through `.ci/run` |
 | `make synth`, `make pnr` | OpenROAD flow on IHP SG13G2, outside CI (needs FLOW_HOME) |
 | `make sta` | setup timing of the synthesized netlist at the slow corner, before placement |
 
@@ -117,8 +122,8 @@ PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
 whole design, or one unit with the same `PNR_TOP`.
 
-Verilator 5.052, slang, Yosys with read_slang, gcc and Python with SciPy are
-needed. `.ci/run` installs the packages it can and fails if a tool is
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, gcc and
+Python with SciPy are needed. `.ci/run` installs the packages it can and fails if a tool is
 missing.
 
 ## Measured results
@@ -131,12 +136,12 @@ customer's.
 | quantity | target | measured | make target |
 |---|---|---|---|
 | strobe to edge register latency, N = 1 to 8, P = 64, 100, 256 | 12 clocks or less | 11 clocks | `test-top_latency` |
-| latency of the token after a missed, late or invalid strobe, from its wait in the sense unit, ADC latency 1 to 6 with `V_LATENCY` equal to it and `V_TIMEOUT` at its bound, N = 8, P = 64 and random N and P | 12 clocks or less | no wait, so 11 clocks (731 tokens after a miss, 335 of them at latency 1 and 2) | `test-sense_latency` |
-| latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1, default V_TIMING | 12 clocks or less | 12 clocks | `test-top_strobe_timeout` |
+| latency of the token after a missed, late or invalid strobe, from its wait in the sense unit, ADC latency 1 to 6 with `V_LATENCY` equal to it and `V_TIMEOUT` at its bound, N = 8, P = 64 and random N and P | 12 clocks or less | no wait, so 11 clocks (734 tokens after a miss, 338 of them at latency 1 and 2) | `test-sense_latency` |
+| latency of the tokens after a missed, late and invalid strobe, N = 8, 3, 1, default V_TIMING, and the plan of a missed token in place at its subcycle start | 12 clocks or less | 11 clocks, every subcycle planned in time | `test-top_strobe_timeout` |
 | latency of every token with late, missing, doubled and invalid strobes, N = 8, P = 64, ADC latency 3, `V_LATENCY` at its reset value 6 | 12 clocks or less | 12 clocks or less (the scoreboard fails any token above 12) | `test-top_review_5` |
 | token after a missed, late or invalid strobe, ADC latency 1, 2, 3 and 6 with `V_LATENCY` equal, `V_TIMEOUT` within its bound, N = 8 at P = 64 (M = 1, 4, 8) and N = 4 at P = 100 | 12 clocks or less | 11 clocks, no token waits | `test-top_strobe_latency` |
-| the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 15 - L clocks after a miss at ADC latency L below 4, 14 at most (interface notes) | 12, 12, 12 and 11 clocks after a miss at ADC latency 1, 2, 3 and 6, 14 after a late strobe | `test-top_strobe_latency` |
-| token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 13 and 14 clocks (unmet at 3 and 6) | `test-top_strobe_stale` |
+| the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 12 clocks or less, 14 at most outside the bounds (interface notes) | 11 clocks after a miss at every latency, 12, 12, 11 and 11 after a late strobe | `test-top_strobe_latency` |
+| token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 12 and 12 clocks | `test-top_strobe_stale` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.67 mV and 0.54 mV at N = 2, P = 64, Vin 10.8 and 13.2 V, without the ripple table (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
