@@ -17,13 +17,19 @@ module wv_prot_chk
 
   // POWER-UP
   // State is random until the first reset, so nothing is checked before it.
+  // The first clock out of reset is skipped as well, because $past there
+  // reads the random state sampled on the edge that applied the reset.
   logic reset_seen = 1'b0;
+  logic rst_n_q = 1'b0;
 
-  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+    rst_n_q <= rst_n;
+  end
 
   logic live;
 
-  assign live = rst_n && reset_seen;
+  assign live = rst_n && rst_n_q && reset_seen;
 
   // SEQUENCE
   prot_state_e state;
