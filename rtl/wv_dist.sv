@@ -435,9 +435,6 @@ module wv_dist
   assign residue = reached_high ? residue_t'(bound) : reached_low ? residue_t'(-bound)
                  : residue_t'(difference);
 
-  // A stop or a restart clears the residue before the first token of the
-  // new grid. A forced token holds it, so a forced first token must not
-  // inherit the residue from before.
   residue_t residue_q;
   logic     saturated_q;
 
@@ -448,9 +445,6 @@ module wv_dist
     end else if (valid_s10 && !(running_s10 && forced_s10)) begin
       residue_q   <= running_s10 ? residue : '0;
       saturated_q <= running_s10 && difference > diff_t'(sublen_s10);
-    end else if (restart_now) begin
-      residue_q   <= '0;
-      saturated_q <= 1'b0;
     end
   end
 
