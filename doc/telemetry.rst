@@ -340,7 +340,7 @@ Verification
 The unit test (``make test-telem_random test-telem_random_b``, two seeds)
 runs ``wv_telem`` with its register window against a cycle model written
 from this note. Every clock it compares the pin, the interrupt pulses and
-one register of the window read through the setup-phase path. The model
+one register of the window read through the wait-state decode. The model
 sums the samples in 64-bit integers, so the averages are checked against a
 plain reference.
 

@@ -77,7 +77,7 @@ module wv_regs_bal
 
   assign bal_cfg = force_q;
 
-  // SETUP-PHASE DECODE AND READ
+  // WAIT-STATE DECODE AND READ
   logic  hit;
   word_t word;
 

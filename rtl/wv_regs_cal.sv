@@ -41,7 +41,7 @@ module wv_regs_cal
 
   cal_cfg_t        cfg_q;
 
-  // SETUP-PHASE DECODE AND READ
+  // WAIT-STATE DECODE AND READ
   logic            setup_hit;
   word_t           setup_word;
   logic     [31:0] setup_rdata;

@@ -38,7 +38,7 @@ module wv_regs_faultlog
       regs_ext_bus.addr, SlotFaultLog
   ) && (regs_ext_bus.addr[ExtWordW-1:0] == WordClear) && regs_ext_bus.wdata[0];
 
-  // SETUP-PHASE READ
+  // WAIT-STATE READ
   logic                     setup_hit;
   word_t                    setup_word;
   logic      [ProtLogW-1:0] index;

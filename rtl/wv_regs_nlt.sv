@@ -91,7 +91,7 @@ module wv_regs_nlt
 
   assign regs_nlt_cfg = active_q;
 
-  // SETUP-PHASE READ
+  // WAIT-STATE READ
   logic  setup_hit;
   word_t setup_word;
 

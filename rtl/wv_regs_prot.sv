@@ -153,7 +153,7 @@ module wv_regs_prot
 
   assign alert_n = !alert_q;
 
-  // SETUP-PHASE READ
+  // WAIT-STATE READ
   logic setup_hit;
   word_t setup_word;
   logic [31:0] status_word;

@@ -96,7 +96,7 @@ module wv_regs_telem
   assign regs_telem_cmd.clear_energy = cmd_hit && wdata[1];
   assign regs_telem_cmd.snapshot = cmd_hit && wdata[2];
 
-  // SETUP-PHASE READ
+  // WAIT-STATE READ
   logic  setup_hit;
   word_t setup_word;
   logic  mapped;

@@ -143,11 +143,12 @@ customer's.
 | the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 12 clocks or less, 14 at most outside the bounds (interface notes) | 11 clocks after a miss at every latency, 12, 12, 11 and 11 after a late strobe | `test-top_strobe_latency` |
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 12 and 12 clocks | `test-top_strobe_stale` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
-| mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.67 mV and 0.54 mV at N = 2, P = 64, Vin 10.8 and 13.2 V, without the ripple table (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
+| mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 16 regulation points, N = 1 to 8; 0.42 mV and 0.54 mV low at N = 2, P = 64, Vin 10.8 and 13.2 V (unmet at 13.2 V) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
-| mean Vout after a restart at N = 1, P = 256, without the ripple table | within 0.5 mV | 3.4 mV (unmet) | `test-top_reset`, `test-top_review_8` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.15 to 0.40 mV at five points, 0.71 and 0.67 mV at N = 4, 8 A and N = 8, 16 A (unmet) | `test-top_loadline` |
-| light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst at 1 A; 1.82 A low at 4.5 A, where diode emulation was left (unmet) | `test-top_phase_light_current` |
+| mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | -0.13 mV and +0.20 mV | `test-top_reset` |
+| mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.10 mV and +0.28 mV | `test-top_review_8` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step | within 0.5 mV | 0.12 to 0.45 mV at all six points | `test-top_loadline` |
+| light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.012 A worst at 1 A; at 4.5 A diode emulation was left and the midpoint reading is 0.49 A high (unmet) | `test-top_phase_light_current` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
@@ -163,9 +164,9 @@ customer's.
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.5 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
-| deepest dip after a load step, path off and on (50 mV thresholds), N = 2, 4, 8 at P = 64 | (none stated) | 57.8 to 60.6, 85.4 to 74.7, 149.9 to 149.7 mV | `test-top_transient` |
-| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 57.3 to 53.8, 87.2 to 61.9, 155.9 to 112.7 mV | `test-top_transient` |
-| step of u at event release against the largest step inside events | no step | 355 against 431 fine LSB | `test-top_transient` |
+| deepest dip after a load step, path off and on (50 mV thresholds), N = 2, 4, 8 at P = 64 | (none stated) | 60.1 to 56.2, 90.4 to 92.7, 165.9 to 155.9 mV | `test-top_transient` |
+| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 60.0 to 52.6, 90.7 to 66.5, 172.9 to 123.8 mV | `test-top_transient` |
+| step of u at event release against the largest step inside events | no step | 1412 against 2011 fine LSB | `test-top_transient` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
@@ -173,7 +174,7 @@ customer's.
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.30 fine LSB worst | `test-cal_random` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.65 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
-| deepest deviation after a 2 A to 22 A step at N = 1, P = 64, path off and on (20 mV threshold, 8-tick events) | (none stated) | 37.2 and 33.0 mV | `test-top_nlt_steps` |
+| deepest deviation after a 2 A to 22 A step at N = 1, P = 64, path off and on (20 mV threshold, 8-tick events) | (none stated) | 37.2 and 36.6 mV | `test-top_nlt_steps` |
 | grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | 7 to 17 ticks, none | `test-top_phase_restart_sweep` |
 | telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
 | VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
@@ -182,14 +183,13 @@ customer's.
 | energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | -1.07 and +6.0 mJ against 3.5 and 10.0 mJ | `test-top_telem_energy` |
 | VOUT_PEAK and VOUT_MIN through a 10 to 60 A step against the plant's highest and lowest Vout | at most 1 mV outside | 2.0 mV and 2.2 mV inside | `test-top_telem_extremes` |
 | interrupt sets that land on the edge of a W1C clear, four sources | none lost | none lost (24 clamps, 16 transient events, 1300 publications) | `test-top_telem_irq_clear` |
-| power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 5 | one period plus 64 * PG_DELAY + 12 clocks | 215 clocks | `test-top_telem_power_good` |
-| the same with PG_DELAY 0 at N = 4, P = 64 and N = 2, P = 100 | at least one clock and within the bound | 1 clock, which the test fails, cause not found | `test-top_telem_power_good` |
+| power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 5 | one period plus 64 * PG_DELAY + 12 clocks | 320 clocks (bound 396) | `test-top_telem_power_good` |
 | power_good after a stage-fault hiccup and a latch, fall and rise after the restart | at once, within 716 clocks | 0 and 641 clocks | `test-top_telem_fault` |
-| the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1782 and 7898 clocks (unmet) | `test-top_telem_power_good` |
+| the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1280 and 6400 clocks | `test-top_telem_power_good` |
 | power_good fall after Vout leaves a 5 mV window by 2 mV, five cases | one period plus 12 clocks | 5 to 242 clocks, each within its bound | `test-top_telem_power_good` |
 | undershoot at N = 1, P = 256 just after the pulse, transient path alone | (none stated) | event 224 ticks after the step, at the next sample, first on edge 16 ticks after the event | `test-top_nlt_undershoot_n1` |
-| overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 114 and 254 mV, within 2 mV again after 4277 ticks at N = 4 and not within the 19200-tick record at N = 8 | `test-top_nlt_overshoot` |
-| u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 4684 fine LSB, all from P and D | `test-top_nlt_overshoot` |
+| overshoot with force-off, 22 A to 2 A per phase at N = 4 and 8, P = 64 | no on edge under force-off, minimum on time held | none, 3 ticks; peak 111 and 196 mV, within 2 mV again after 4323 and 4402 ticks | `test-top_nlt_overshoot` |
+| u at every release of a transient event | the model's value | bit-exact at every release; the largest change across one is 8155 fine LSB, all from P and D | `test-top_nlt_overshoot` |
 | current balance, per-phase mean against the phase average, plus and minus 10% L and DCR, N = 2 to 8, worst of 3 plants | within 2% | 0.18% at P = 64, 0.40% at P = 100, 0.72% at P = 256 | `test-top_bal_share_p64`, `_p100`, `_p256` |
 | current balance before and after N = 4 to 6 and 6 to 3 with load steps, P = 64 and 256 | within 2% | 0.84% worst | `test-top_bal_change` |
 | current balance with the chain bias of unequal subcycles, N = 5 and 7, Vin 5.5 V | within 2% | 1.23% and 1.27% | `test-top_bal_chain_bias` |
@@ -198,7 +198,9 @@ customer's.
 | hiccup wait with `WAIT` of 2 (512 clocks in the protection note) | (none stated) | 512 clocks, every source | `test-prot_directed` |
 | fault time of each hiccup with a stage-fault pin held low, WAIT of 1024 clocks, RETRY 3 | WAIT plus the stop, at most 40 clocks over | 1026 clocks at each of 3 restarts, then Hold at the fourth fault | `test-top_prot_hiccup` |
 | shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 6 pulses cut | `test-top_prot_uvlo_cut` |
-| planted faults caught, the whole table of 44 rows over 15 units | every row | 44 of 44 | `make mutants` |
+| timebase subcycle starts at floor(j*P/N) and an exact start table, N = 1 to 8, P = 19, 25, 64 and 256 | proved | proved, k-induction depth 4 | `make formal` |
+| distributor two-edge rule, minimum on and off times and residue conservation across N changes, N = 2 and 3, P = 19 and 64 (on edges P apart at P = 19) | proved | proved, k-induction depth 12 | `make formal` |
+| planted faults caught, the whole table of 44 rows over 15 units | every row | 43 of 44, one survivor waived with its reason | `make mutants` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
@@ -206,9 +208,11 @@ timed, because the reset trees are unbuffered until placement.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 284,207 | `make synth` |
-| cell area | (none stated) | 3.074 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner | 0 ns or more | -6.55 ns, total -276 ns (unmet) | `make sta` |
+| cells | (none stated) | 288,450 | `make synth` |
+| cell area | (none stated) | 3.115 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner | 0 ns or more | -1.47 ns, total -49.4 ns (unmet) | `make sta` |
+| worst setup slack from an input port | 0 ns or more | +2.29 ns | `make sta` |
+| worst setup slack to an output port | 0 ns or more | +2.21 ns | `make sta` |
 | distributor alone, worst setup slack at 64 MHz, slow corner | 0 ns or more | +2.00 ns, 37,048 cells | `make sta PNR_TOP=wv_dist` |
 
 Synthesis leaves high-fanout nets unbuffered, so before placement a net
@@ -218,94 +222,91 @@ an enable, its residue mask is registered, the compensator, the V trim and
 the distributor pick their token-time settings without the token's valid,
 and the timebase gives the V scheduler, the sense edge map, the current
 sampler, the light-load select, the phase manager and the DPWM their own
-kept copies of N. This took the worst register-to-register slack from
--24.5 ns to -3.9 ns. The worst paths now start at the APB address port,
-which feeds the setup-phase decode of every register window (7.5 ns on
-the unbuffered input net and 4.8 ns on its first gate). Among the
-register-to-register paths the DPWM's guard-correction counter (-3.9 ns)
-and the top bits of the phase manager's current filter (-1.1 ns) fail.
-Before protection and telemetry were added, the same flow gave 214,531
-cells and -2.88 ns.
+kept copies of N. Every APB transfer takes one wait state, with the address
+registered in the setup phase and a registered select and word address for
+each register window, which took the APB read path from -6.55 ns to a
+positive slack. The DPWM guard corrections are added one clock after they
+are formed, and the phase manager's current filter and the sense edge map
+each use one carry-save row and one add. The remaining failing paths end
+in the sense edge map (-1.47 ns, from the timebase's count copy for the
+sense unit, whose unbuffered fanout costs 4.4 ns clock to output and
+5.7 ns on its first gate) and in the DPWM stage registers. The same flow
+on a branch with only the timing changes gave -0.33 ns on the fault-log
+read, so results before placement move by about 1 ns from run to run with
+unrelated edits.
 
 ## Known issues
 
 Failing tests stay in the suite and are listed, with their reasons, in
 `dv/known_issues.txt`. `make test` reports them and does not fail on them.
 
-- Without the ripple table (`ripple_steps` at 0) the loop regulates the
-  output at its single sampling instant. At N = 1, P = 256 the mean is then
-  3.4 mV high after a restart (`test-top_reset`, `test-top_review_8`), and at
-  N = 2, P = 64 the settled loop can hold the sample anywhere in the
-  zero-error bin, which leaves the mean up to 0.67 mV low
-  (`test-top_regulation_vin`) and 0.93 mV low after transient events
-  (`test-top_transient`).
-- The current ADC samples on a whole tick, so a phase current is read up to
-  half a tick from the midpoint of its pulse at the pin, which at P = 64 is
-  up to 0.58 A per phase in continuous conduction. In the load-line case the
-  total reads 0.47 A low at N = 4 and 1.1 A low at N = 8, and the case runs
-  without the ripple table, so Vout sits 0.71 and 0.67 mV above the
-  reference minus the load line there (`test-top_loadline`).
-- `test-top_phase_restart` now takes its restarts from real undershoot
-  events of a load step. At N = 2, P = 64 and N = 1, P = 256 they pass every
-  check, but at N = 4, P = 100 (V lead 20, 8 A to 160 A) Vout falls to
-  676 mV and no undershoot event starts within three samples, which is not
-  yet explained.
+- DC accuracy needs ripple learning, which is on at reset (`RIPPLE` 0x123,
+  eight offsets). With it on, N = 2 at P = 64 is the weak point: the
+  ripple there is about 1.1 mV, so the zero-error bin and the ADC
+  quantization of a two-LSB ripple leave the mean 0.42 and 0.54 mV low at
+  Vin 10.8 and 13.2 V (`test-top_regulation_vin`). The tests of the
+  restart, the load line and the transient mean ran with learning off
+  before it was on at reset; they now run at the reset value and pass.
+- The current ADC samples on a whole tick, so a phase current is read up
+  to half a tick from the midpoint of its pulse at the pin: 0.21, 0.57 and
+  1.25 A low in the load-line cases at N = 1, 4 and 8. The load line stays
+  within 0.5 mV (0.45 mV worst). Sub-tick interpolation needs the off-edge
+  fraction at the sense unit, which it does not have yet.
 - The transient path holds the comb and the integrator for every token of
-  an event, and a forced On entry now ends where the loop's plan of that
-  held token would have, which comes from the comb's value before the
-  event. At N = 2, 5, 6 and 8 (P = 64, 20 mV threshold, 8-tick events) the
-  deepest deviation after a load step is then 0.4 to 13.7 mV worse with the
-  path on than off, because the held tokens lose the proportional and
-  derivative response that the path-off loop gives them
-  (`test-top_nlt_steps`). Planning a held token from the compensator's
-  present output needs a change in the comb. After a load release at
-  N = 5 to 8 the overshoot events recur after every lockout until the end
-  of the 300-period record (`test-top_nlt_steps`, and 254 mV at N = 8 in
-  `test-top_nlt_overshoot`, which has no bound on it).
-- With the reset V_TIMING a token closed by its time-out has its plan
-  written after its own subcycle has started at N = 3, P = 100 and N = 1,
-  P = 256, so that subcycle gets no pulse (`test-top_strobe_timeout`). A
-  strobe that comes just after the next request takes 13 and 14 clocks at
-  ADC latencies 3 and 6 (`test-top_strobe_stale`), and past the
-  `V_TIMEOUT` bound of the interface notes the token after a miss can take
-  15 - L clocks at an ADC latency L below 4.
+  an event, and a forced On entry ends where the loop's plan of that held
+  token would have, which comes from the comb's value before the event. At
+  N = 2, 5 and 6 (P = 64, 20 mV threshold, 8-tick events) the deepest
+  deviation after a load step is then worse with the path on than off
+  (`test-top_nlt_steps`), and at N = 4 in `test-top_transient` (92.7
+  against 90.4 mV). Planning held tokens from their own u fixed N = 5, 6
+  and 8 but not N = 2, and is not in.
+- Past the `V_TIMEOUT` bound of the interface notes, or with `V_LEAD` above
+  the shortest subcycle plus 12 ticks, a late strobe taken by the next
+  request can still wait up to 3 clocks (14 clocks in all). The top-level
+  scoreboard models a miss with the staged `V_LEAD`, not the lead its
+  request was placed with.
 - The DPWM pending queue tells a late plan apart only by its subcycle index.
   At N of 3 or more a late plan is dropped and the on-time plan behind it is
   taken, but at N = 1 and 2 a late plan is used one subcycle or one period
-  late. Only a token held behind a strobe time-out can be late. A restart
-  or an N change never makes one.
+  late. Within the interface notes' bounds no plan is late.
 - A calibration block that spans a step of the macro delay keeps the
   previous high time, but `test-top_cal_drift` ends before a whole block has
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
-- Setup timing fails 64 MHz at the slow corner before placement by
-  6.55 ns (`make sta`) on the APB read decode from `paddr`, and by 3.9 ns
-  from register to register (DPWM guard-correction counter, phase-manager
-  current filter). No RTL change has been tried on the APB path yet. `make
-  pnr` was not run on this version, so routed timing at the slow and fast
-  corners, hold slack and the gate-level test are not measured.
-- Formal proofs and the coverage target are not set up yet. They join CI
-  once every unit runs at the top level.
-- A stop of switching during an automatic phase-count change, by a fault
-  or by clearing `CTRL.ENABLE`, leaves the loop's next plans different from
-  the reference model (`test-top_prot_change`).
-- After OVP has acted, each soft start that follows its release raises a
-  new OVP event, so OVP with Shutdown, Hiccup or Latch does not return to
-  power good (`test-top_prot_actions`, `test-top_prot_ovp_priority`). OTP
-  with Shutdown raises its event again at each return to Run while the
-  temperature stays above `RELEASE`, one clock earlier than the model.
-  `test-top_prot_oc_positions` runs into the cycle watchdog before its last
-  case, because each of its restarts waits for power good.
-- `power_good` rises 1782 and 7898 clocks after soft start at N = 2,
-  P = 100 and N = 1, P = 256, above the bounds of the telemetry notes, and
-  with `PG_DELAY` of 0 it falls again while the plant's Vout stays inside
-  the window (`test-top_telem_power_good`). In `test-top_telem_fault` the
-  fault and alert pins are not in the state the test expects around a
-  stage fault, although power-good falls and rises as specified.
-- The light-load average takes the stage's freewheel drop from
-  `PH_DIODE_DROP`, and the phase tests run the plant's 0.7 V body diode
-  with that drop programmed. The 1 A cases read within 0.013 A, but in
-  `test-top_phase_light_current` diode emulation is left during the ramp to
-  4.5 A at P = 256 and not entered again, so the average there is 1.82 A
-  low. With a 0 V freewheel drop in the plant the case passed. The cause of
-  the exit is not found.
+- Setup timing fails 64 MHz at the slow corner before placement by 1.47 ns
+  (`make sta`), see above. `make pnr` was not run on this version, so
+  routed timing at the slow and fast corners, hold slack and the gate-level
+  test are not measured.
+- The coverage target is not set up yet. `make formal` proves the
+  distributor and the timebase separately, without the DPWM, transient
+  events, restarts or stops (doc/formal.rst). The residue bound is shown
+  only in the closed loop (`test-top_review_6`), because the distributor
+  alone does not keep it.
+- Mutant m52 (the light-load divider's finish) survives every passing test
+  and is waived in `dv/mutants/waivers.tsv`: the sense unit testbench does
+  not read the light-load average, and the top-level test that compares it
+  with the plant fails for the reason below.
+- At light load the loop in diode emulation rings for several hundred us
+  after entry, because diode emulation starts from the continuous-conduction
+  on-time. During the ramp from 1 A to 4.5 A at P = 256 the current then
+  passes `DIODE_EXIT` and diode emulation is left as specified
+  (`test-top_phase_light_current`).
+- After OVP has held every phase low, a soft start waits until the output is
+  at rest, because the current still circulating in the inductors would
+  otherwise lift the output past the OVP level. Applied to every soft start
+  the same check made a 46 mV overshoot at bring-up appear that is not
+  explained, so it is limited to restarts after OVP. After OVP held the
+  phases low under a 300 A load, the plant's phase 0 reaches about 1860 A
+  and no power good follows (`test-top_prot_ovp_priority`).
+- After every protection restart the first command carries the residue
+  bound from before the stop, where the notes give zero
+  (`test-top_prot_residue`); the path it takes is not found.
+- `test-top_prot_oc_positions`: after some releases of the forced open-loop
+  command no subcycle start comes within 512 clocks; not explained.
+  `test-top_prot_limit` fails on the bench's own count of phase
+  overcurrent samples. In `test-top_telem_fault` the clearing writes of the
+  PROT_FAULT interrupt case no longer meet an event edge with the APB wait
+  state.
+- If switching stops while an automatic phase-count change is armed in the
+  timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
+  while stopped). No check sees it.
