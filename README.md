@@ -143,7 +143,7 @@ customer's.
 | the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 12 clocks or less, 14 at most outside the bounds (interface notes) | 11 clocks after a miss at every latency, 12, 12, 11 and 11 after a late strobe | `test-top_strobe_latency` |
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 12 and 12 clocks | `test-top_strobe_stale` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
-| mean Vout against reference, steady state | within 0.5 mV | 0.49 mV worst of 15 regulation points, N = 1 to 8; 0.75 mV low at N = 2, P = 64, and 0.42 mV and 0.54 mV low there at Vin 10.8 and 13.2 V (unmet at two points) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
+| mean Vout against reference, steady state | within 0.5 mV | 0.36 mV worst of the other 13 regulation points, N = 1 to 8; 0.75 mV low at N = 2, P = 64, and 0.42 mV and 0.54 mV low there at Vin 10.8 and 13.2 V (unmet at two points) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
 | mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | -0.13 mV and +0.20 mV | `test-top_reset` |
 | mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.10 mV and +0.28 mV | `test-top_review_8` |
