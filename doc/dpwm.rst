@@ -87,15 +87,18 @@ taken until the next plan arrives.
 The queue holds two plans, so the plan for k must be written no earlier than
 the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the
 edge at which ``tb_tick`` enters the start of k. The loop pipeline meets the
-late bound with two ticks to spare. The token after a miss at an ADC latency
-of 1 can take 14 clocks (see the sense notes), and with ``v_lead`` at its
-minimum its plan is then one clock late. A write into a full queue replaces its second entry, and the checker
-flags it.
+late bound with two ticks to spare. A miss is closed at least 13 ticks
+before its subcycle, and within the bounds of the interface notes every
+token takes 12 clocks or less, so no plan is late there. Past those bounds
+a late strobe taken by the next request can take 14 clocks (see the sense
+notes), and with ``v_lead`` at its minimum its plan is then one clock late.
+A write into a full queue replaces its second entry, and the checker flags
+it.
 
 A late plan is told apart only by its subcycle index. At N of 3 or more it is
 dropped as above. At N of 1 and 2 the index of a late plan equals that of the
 present or next subcycle, so it is taken one subcycle or one period late as
-if it were on time. Only a token held behind a strobe time-out can be late.
+if it were on time. Only a token held behind a late strobe can be late.
 Neither a restart nor an N change makes one: a restart empties the queue and
 drops every plan of the old epoch, and the first token of a new grid or a
 new N is requested one lead ahead of its subcycle like any other.
