@@ -23,6 +23,10 @@ for t in "$@"; do
     echo "FAILED $t: $status"
   fi
 done
+echo "slowest tests, wall seconds:"
+for t in "$@"; do
+  [ -f "$dir/$t.seconds" ] && echo "$(cat "$dir/$t.seconds") $t"
+done | sort -rn | head -n 10 | sed 's/^/    /'
 echo "known issues failing: $known_failed"
 echo "$passed passed, $((failed + known_failed)) failed"
 [ "$failed" -eq 0 ]
