@@ -9,22 +9,34 @@ VFLAGS    := --binary --timing --assert -j $(VJOBS) -O2 -Wno-fatal \
              --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
 JOBS      ?= $(shell nproc)
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
 .PHONY: all ci lint lint-verilator lint-slang test elab formal mutants synth sta pnr clean
 all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run. The
-# proofs run on one core beside the others, and their output follows them.
+# tests, whose top-level build is the longest path, start at once. Beside
+# them the proofs take one core, lint and elab one more, and the mutants
+# CI_MUTANT_JOBS, and their output follows the tests'.
+CI_MUTANT_JOBS ?= 2
+CI_TEST_JOBS   ?= $(shell expr $$(nproc) - 1 - $(CI_MUTANT_JOBS) \| 1)
+
 ci:
-	@mkdir -p $(BUILD); rc=0; \
-	$(MAKE) --no-print-directory formal >$(BUILD)/formal.out 2>&1 & formal_pid=$$!; \
-	for t in lint elab mutants test; do \
-	  echo "=== make $$t"; $(MAKE) --no-print-directory $$t || rc=1; done; \
-	wait $$formal_pid || rc=1; echo "=== make formal"; cat $(BUILD)/formal.out; exit $$rc
+	@mkdir -p $(BUILD)/ci; rc=0; \
+	$(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
+	( $(MAKE) --no-print-directory lint && $(MAKE) --no-print-directory elab ) \
+	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) \
+	  >$(BUILD)/ci/mutants.out 2>&1 & mutants_pid=$$!; \
+	echo "=== make test"; $(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) || rc=1; \
+	wait $$lint_pid || rc=1; echo "=== make lint elab"; cat $(BUILD)/ci/lint_elab.out; \
+	wait $$mutants_pid || rc=1; echo "=== make mutants"; cat $(BUILD)/ci/mutants.out; \
+	wait $$formal_pid || rc=1; echo "=== make formal"; cat $(BUILD)/ci/formal.out; exit $$rc
 
 # Each unit and the top level add their tests here
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
+TESTS := $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
 lint: lint-verilator lint-slang
 
@@ -85,7 +97,8 @@ pnr:
 	$(ORFS)
 
 mutants:
-	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --scratch $(BUILD)/mutants
+	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --scratch $(BUILD)/mutants \
+	  --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD)

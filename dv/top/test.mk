@@ -248,3 +248,13 @@ TOP_PROT_TESTS := $(foreach t,$(TOP_PROT_SEEDS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(addprefix test-,$(TOP_PROT_TESTS))
 $(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(BUILD)/top_prot/tb
 	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))),prot)
+
+# START ORDER
+# The longest tests start first, so that none of them is left to run alone at
+# the end. The protection actions test is the longest, then come the tests
+# with a 1800 s time-out. The wall time of every test is in its result line.
+TESTS_FIRST := test-top_prot_actions \
+               $(addprefix test-,$(filter-out top_prot_actions,$(TOP_PROT_TESTS))) \
+               $(addprefix test-,$(TOP_NLT_TESTS) $(TOP_PHASE_TESTS) $(TOP_BAL_TESTS)) \
+               $(foreach t,$(TOP_TELEM_SEEDS) $(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))) \
+               test-top_loadline test-top_phase
