@@ -17,17 +17,19 @@ all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run. The
 # tests, whose top-level build is the longest path, start at once. Beside
-# them the proofs take one core, lint and elab one more, and the mutants
-# CI_MUTANT_JOBS, and their output follows the tests'.
-CI_MUTANT_JOBS ?= 2
-CI_TEST_JOBS   ?= $(shell expr $$(nproc) - 1 - $(CI_MUTANT_JOBS) \| 1)
+# them run the proofs on one core, lint and elab, and the mutants on
+# CI_MUTANT_JOBS, and their output follows the tests'. The cores are slightly
+# oversubscribed, because the builds have long single-threaded stretches.
+CI_MUTANT_JOBS ?= 3
+CI_TEST_JOBS   ?= $(shell expr $$(nproc) - $(CI_MUTANT_JOBS) \| 1)
 
 ci:
 	@mkdir -p $(BUILD)/ci; rc=0; \
 	$(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
-	( $(MAKE) --no-print-directory lint && $(MAKE) --no-print-directory elab ) \
+	( step_rc=0; $(MAKE) --no-print-directory lint || step_rc=1; \
+	  $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
 	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) VJOBS=2 \
 	  >$(BUILD)/ci/mutants.out 2>&1 & mutants_pid=$$!; \
 	echo "=== make test"; $(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) || rc=1; \
 	wait $$lint_pid || rc=1; echo "=== make lint elab"; cat $(BUILD)/ci/lint_elab.out; \
