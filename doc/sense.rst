@@ -515,8 +515,9 @@ Tests
 -----
 
 The unit testbench (``dv/unit/sense``) drives the front end with its own
-timebase and DPWM stand-ins and ADC models. Trimmed values are checked
-against the C reference model (``wvm_vtrim_*`` and ``wvm_itrim``). Request
+timebase and DPWM stand-ins and ADC models. Trimmed values and the
+light-load average are checked against the C reference model
+(``wvm_vtrim_*``, ``wvm_itrim`` and ``wvm_light_average``). Request
 timing, tags, pairing, blanking, current requests and slow averages are
 checked against an independent reference in the testbench written from this
 note. Every test runs with random initial state and a cycle watchdog.
@@ -552,6 +553,14 @@ note. Every test runs with random initial state and a cycle watchdog.
        3.7-tick pulse at P = 64, requests that collide, invalid results, and
        every request that did not wait sampled within half a tick of the
        on-time midpoint at the pin
+   * - sense_light
+     - light-load averages of phase 0 at N = 1: fixed pulses at P = 256 with
+       and without the diode drop, with a fall bit and a tap code, in
+       continuous conduction, and after gaps of 15 and 18 periods (the second
+       past 4095 ticks), then random Off, On and Mod plans, trims, Vin, V and
+       drops at random P. Each update must come 19 clocks after its on edge,
+       or within 20 clocks for a continuous or On pulse, and in diode
+       emulation the total current must follow the average.
    * - sense_slow
      - slow-channel averages over 1 to 8 samples with missing, invalid and
        wrong-channel strobes

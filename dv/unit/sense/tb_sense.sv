@@ -20,10 +20,23 @@ module tb_sense;
     int i_offset,
     int i_gain
   );
+  import "DPI-C" function int wvm_light_average(
+    int i_sample,
+    int off_tick,
+    int falling,
+    int code,
+    int plan_on,
+    int between,
+    int vin,
+    int drop,
+    int volt
+  );
 
   localparam int Ring = 8192;  // history depth in clocks
   localparam int LatencyMax = 6;  // v_latency of 0 and 7 acts as this
   localparam int MaxPeriods = 4096;
+  localparam int LightDelay = 19;  // on edge to sense_light_update
+  localparam int LightTimeout = 4095;  // ticks without an on edge that zero the average
 
   // CLOCK, RESET AND DUT
   logic clk;
@@ -71,6 +84,11 @@ module tb_sense;
   logic [15:0] v_missed;
   logic [15:0] i_unblanked;
   logic sense_fault;
+  logic light_on_edge;
+  logic light_diode;
+  logic [DiodeDropW-1:0] light_drop;
+  cur_t light_current;
+  logic light_update;
 
   initial begin
     clk = 1'b0;
@@ -87,11 +105,11 @@ module tb_sense;
       .sense_tb_apply_count  (sense_tb_apply_count),
       .sense_tb_apply_full   (sense_tb_apply_full),
       .phase_sense_follow    (1'b0),
-      .phase_sense_diode     (1'b0),
-      .regs_sense_diode_drop ('0),
+      .phase_sense_diode     (light_diode),
+      .regs_sense_diode_drop (light_drop),
       .phase_sense_restart   (1'b0),
       .sense_epoch           (),
-      .dpwm_sense_on_edge    (1'b0),
+      .dpwm_sense_on_edge    (light_on_edge),
       .tb_tick               (tb_tick),
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
@@ -126,8 +144,8 @@ module tb_sense;
       .sense_phase_current   (phase_current),
       .sense_total_current   (total_current),
       .sense_current_update  (current_update),
-      .sense_light_current   (),
-      .sense_light_update    (),
+      .sense_light_current   (light_current),
+      .sense_light_update    (light_update),
       .sense_vin             (vin),
       .sense_temp            (temp),
       .sense_v_unblanked     (v_unblanked),
@@ -150,13 +168,14 @@ module tb_sense;
   bit debug;
   int errors;
   int watchdog_limit;
+  int error_prints = 20;
   string test_name;
 
   function automatic void check(input bit ok, input string what);
     checks++;
     if (!ok) begin
       errors++;
-      if (errors <= 20) $display("ERROR cycle %0d: %s", cyc, what);
+      if (errors <= error_prints) $display("ERROR cycle %0d: %s", cyc, what);
     end
   endfunction
 
@@ -338,6 +357,17 @@ module tb_sense;
   bit chain_mode;
   bit collide_mode;
 
+  // Light-load plans of phase 0: a fixed plan, or a draw of Off, On and Mod
+  // with a random off edge, fall bit and tap code
+  bit light_mode;
+  bit light_fixed;
+  edge_t light_fixed_plan;
+  int light_off_percent;
+  int light_on_percent;
+  int light_off_max;  // longest drawn off tick
+  int light_diode_percent;
+  int light_skip;  // Off plans still to come before the draws go on
+
   function automatic edge_t make_edge(input phase_state_e state, input int off_tick,
                                       input bit falling);
     edge_t value;
@@ -348,6 +378,22 @@ module tb_sense;
     return value;
   endfunction
 
+  function automatic edge_t light_plan();
+    edge_t plan;
+    int draw;
+    if (light_skip > 0) begin
+      light_skip--;
+      return make_edge(PhOff, 0, 1'b0);
+    end
+    if (light_fixed) return light_fixed_plan;
+    draw = int'($urandom_range(0, 99));
+    if (draw < light_off_percent) return make_edge(PhOff, 0, 1'b0);
+    if (draw < light_off_percent + light_on_percent) return make_edge(PhOn, 0, 1'b0);
+    plan = make_edge(PhMod, int'($urandom_range(1, light_off_max)), 1'($urandom_range(0, 1)));
+    plan.code = TapW'($urandom_range(0, 31));
+    return plan;
+  endfunction
+
   function automatic edge_t [NumPhases-1:0] dynamic_plan(input int index, input int count);
     edge_t [NumPhases-1:0] plan;
     int k;
@@ -355,7 +401,9 @@ module tb_sense;
     for (int n = 0; n < NumPhases; n++) begin
       plan[n] = make_edge(n < count ? PhOff : PhTri, 0, 1'b0);
     end
-    if (chain_mode && count > 1) begin
+    if (light_mode) begin
+      plan[0] = light_plan();
+    end else if (chain_mode && count > 1) begin
       plan[k] = make_edge(PhOn, 0, 1'b0);
       plan[(k+count-1)%count] = make_edge(PhMod, newest_off, 1'b0);
     end else begin
@@ -379,6 +427,21 @@ module tb_sense;
       active <= pending;
       pending <= dynamic_plan(plan_index + 1, int'(tb_count));
       plan_index <= plan_index + 1;
+    end
+  end
+
+  // DPWM AND PHASE MANAGER STAND-INS
+  // Phase 0 turns on in the clock after the subcycle start where its plan
+  // goes high from low, as the pulse starts in monitor_i. The diode report
+  // changes only there, so it is steady from the clock after an on edge.
+  always @(posedge clk) begin
+    light_on_edge <= 1'b0;
+    if (!rst_n || !light_mode) begin
+      light_diode <= 1'b0;
+    end else if (run && tb_sub_start) begin
+      light_on_edge <= (pending[0].state == PhOn || pending[0].state == PhMod) &&
+          active[0].state != PhOn;
+      light_diode <= int'($urandom_range(0, 99)) < light_diode_percent;
     end
   end
 
@@ -464,6 +527,7 @@ module tb_sense;
 
   // I ADC MODEL
   int i_latency;
+  int i_fixed_data;  // data of every result, or random when negative
   int i_invalid_percent;
   bit i_due[Ring];
   int i_due_phase[Ring];
@@ -482,7 +546,7 @@ module tb_sense;
         i_due[at] = 1'b1;
         i_due_phase[at] = int'(iadc_req_phase);
         i_due_valid[at] = int'($urandom_range(0, 99)) >= i_invalid_percent;
-        i_due_data[at] = int'($urandom_range(0, 1023));
+        i_due_data[at] = i_fixed_data >= 0 ? i_fixed_data : int'($urandom_range(0, 1023));
       end
       iadc_strobe <= i_due[next%Ring];
       iadc_phase  <= phase_t'(i_due_phase[next%Ring]);
@@ -498,6 +562,7 @@ module tb_sense;
   bit s_due_valid;
   int s_due_data;
   int slow_fault_percent;
+  int slow_vin_data;  // data of every Vin result, or random when negative
 
   always @(posedge clk) begin
     int next;
@@ -512,7 +577,8 @@ module tb_sense;
         s_due_at = cyc + int'($urandom_range(1, 5));
         s_due_channel = sadc_req_channel;
         s_due_valid = 1'b1;
-        s_due_data = int'($urandom_range(0, 4095));
+        s_due_data = (!sadc_req_channel && slow_vin_data >= 0) ? slow_vin_data
+                                                               : int'($urandom_range(0, 4095));
         if (draw < slow_fault_percent / 3) s_due_at = -1;
         else if (draw < 2 * slow_fault_percent / 3) s_due_valid = 1'b0;
         else if (draw < slow_fault_percent) s_due_channel = !sadc_req_channel;
@@ -607,6 +673,31 @@ module tb_sense;
   int slow_last_request;
   int slow_averages;
   int slow_log2_last;
+
+  // LIGHT-LOAD REFERENCE
+  bit light_check;
+  int light_volt;  // latest trimmed V sample, or -1 when not known
+  bit light_have_pulse;  // an on edge of phase 0 since run rose
+  int light_edge_cyc;  // clock of that on edge
+  edge_t light_pulse_plan;  // active plan of phase 0 in the clock after it
+  bit light_pulse_diode;
+  bit light_wait;  // an update is expected from light_wait_from to light_wait_until
+  int light_wait_from;
+  int light_wait_until;
+  bit light_wait_optional;  // the window may also pass without an update
+  bit light_wait_known;  // and the update carries light_wait_value
+  int light_wait_value;
+  bit light_last_known;
+  int light_last;
+  int light_total_free;  // clocks left in which the midpoint total is not compared
+  int light_diode_since;  // first clock of the present diode report, or -1
+  int light_checked;
+  int light_unknown;
+  int light_full;  // continuous or On, so the sample itself
+  int light_diode_checked;
+  int light_long_gaps;  // averages over 4095 ticks or more
+  int light_zero_checks;
+  int light_total_checks;
 
   // SCHEDULER REFERENCE
   bit v_check;  // compare request timing and tags
@@ -879,6 +970,12 @@ module tb_sense;
   endtask
 
   task automatic reset_references();
+    light_volt = -1;
+    light_have_pulse = 1'b0;
+    light_last_known = 1'b0;
+    light_total_free = 0;
+    light_diode_since = -1;
+    light_wait = 1'b0;
     ref_out = 1'b0;
     ref_age = 0;
     ref_last_close = -100;
@@ -953,6 +1050,7 @@ module tb_sense;
       if (use_real_timebase) compare_timebase();
       log_edges();
       monitor_v();
+      monitor_light();
       monitor_i();
       monitor_slow();
     end
@@ -1119,6 +1217,7 @@ module tb_sense;
         check(int'(vtok.volt) == token_volt[cyc%Ring], $sformatf(
               "token volt %0d, expected %0d", int'(vtok.volt), token_volt[cyc%Ring]));
       end
+      if (token_due[cyc%Ring]) light_volt = token_tag[cyc%Ring].sample_ok ? token_volt[cyc%Ring] : -1;
       token_due[cyc%Ring] = 1'b0;
     end
 
@@ -1247,8 +1346,11 @@ module tb_sense;
         check(int'(phase_current[n]) == ref_current[n], $sformatf(
               "phase %0d current %0d, expected %0d", n, int'(phase_current[n]), ref_current[n]));
       end
-      check(int'(total_current) == ref_total_log[(cyc+2)%4], $sformatf(
-            "total current %0d, expected %0d", int'(total_current), ref_total_log[(cyc+2)%4]));
+      // The light-load average stands in for the total in diode emulation.
+      if (light_total_free == 0) begin
+        check(int'(total_current) == ref_total_log[(cyc+2)%4], $sformatf(
+              "total current %0d, expected %0d", int'(total_current), ref_total_log[(cyc+2)%4]));
+      end
       total = 0;
       for (int n = 0; n < count; n++) total += ref_current[n];
       ref_total_log[cyc%4] = total;
@@ -1261,6 +1363,130 @@ module tb_sense;
     last_iphase  = int'(iadc_phase);
     last_idata   = int'(iadc_data);
 
+  endtask
+
+
+  // Light-load average of phase 0, from the previous pulse at each on edge.
+  // A pulse in continuous conduction or with an On plan needs no division,
+  // so its update is expected anywhere within the 20 clocks of the phase
+  // manager notes, and every other one exactly 19 clocks after its on edge.
+  function automatic bit light_continuous(input edge_t plan, input int between, input int vin,
+                                          input int drop, input int volt);
+    longint ontime;
+    longint v;
+    if (plan.state == PhOn) return 1'b1;
+    ontime = (longint'(plan.off_tick) << 3) + (longint'(plan.falling) << 2)
+           + ((longint'(plan.code) * 3) >> 4);
+    v = volt < 16 ? 16 : volt > 65535 ? 65535 : volt;
+    return ontime * (vin + drop) * 16 >= (v + (longint'(drop) << 7)) * between;
+  endfunction
+
+  task automatic monitor_light();
+    int since_edge;
+    if (!light_check) return;
+    if (light_diode) begin
+      light_total_free = 8;
+      if (light_diode_since < 0) light_diode_since = cyc;
+    end else begin
+      if (light_total_free > 0) light_total_free--;
+      light_diode_since = -1;
+    end
+    if (!run) begin
+      light_have_pulse = 1'b0;
+      light_last_known = 1'b0;
+      light_wait = 1'b0;
+      return;
+    end
+    since_edge = light_have_pulse ? cyc - light_edge_cyc : 0;
+
+    // Updates against the window of the latest on edge
+    if (light_update) begin
+      if (light_wait && cyc >= light_wait_from && cyc <= light_wait_until) begin
+        if (light_wait_known) begin
+          check(int'(light_current) == light_wait_value, $sformatf(
+                "light-load average %0d, expected %0d", int'(light_current), light_wait_value));
+          light_checked++;
+        end
+        light_last_known = light_wait_known;
+        light_last = light_wait_value;
+        light_wait = 1'b0;
+      end else begin
+        check(since_edge >= LightTimeout, $sformatf(
+              "light-load update %0d clocks after the on edge of phase 0", since_edge));
+        light_last_known = 1'b0;
+      end
+    end else begin
+      if (light_wait && cyc >= light_wait_until) begin
+        check(light_wait_optional, $sformatf(
+              "no light-load update within %0d to %0d clocks of the on edge of phase 0",
+              light_wait_from - light_edge_cyc, light_wait_until - light_edge_cyc));
+        light_wait = 1'b0;
+      end
+      if (light_last_known && since_edge < LightTimeout) begin
+        check(int'(light_current) == light_last, $sformatf(
+              "light-load average %0d without an update, expected %0d", int'(light_current),
+              light_last));
+      end
+    end
+
+    // Zero once 4095 ticks pass without an on edge, allowing for the dividers
+    if (light_have_pulse && since_edge >= LightTimeout + LightDelay + 1) begin
+      check(light_current == '0, $sformatf(
+            "light-load average %0d after %0d ticks without an on edge", int'(light_current),
+            since_edge));
+      if (since_edge == LightTimeout + LightDelay + 1) light_zero_checks++;
+      light_last_known = 1'b1;
+      light_last = 0;
+    end
+
+    // In diode emulation at N = 1 the total is the average, once it has
+    // settled after its update
+    if (light_have_pulse && since_edge == 2 * LightDelay + 2 && light_last_known &&
+        light_diode_since >= 0 && light_diode_since <= light_edge_cyc + 1 && int'(tb_count) == 1)
+    begin
+      check(int'(total_current) == light_last, $sformatf(
+            "total current %0d in diode emulation, light-load average %0d", int'(total_current),
+            light_last));
+      light_total_checks++;
+    end
+
+    if (light_on_edge) begin
+      light_wait = 1'b1;
+      light_wait_from = cyc + 1;
+      light_wait_until = cyc + LightDelay + 1;
+      light_wait_optional = 1'b1;
+      light_wait_known = 1'b0;
+      light_wait_value = 0;
+      if (light_have_pulse) begin
+        int between;
+        int drop;
+        between = cyc - light_edge_cyc;
+        drop = light_pulse_diode ? int'(light_drop) : 0;
+        // The first on edge after the average went to zero may leave it there.
+        light_wait_optional = between >= LightTimeout;
+        if (between >= LightTimeout) light_long_gaps++;
+        if (between > LightTimeout) between = LightTimeout;
+        light_wait_known = light_volt >= 0 && slow_vin_data >= 0 && slow_vin == slow_vin_data;
+        light_wait_value = wvm_light_average(
+            ref_current[0], int'(light_pulse_plan.off_tick), int'(light_pulse_plan.falling),
+            int'(light_pulse_plan.code), int'(light_pulse_plan.state == PhOn), between, slow_vin,
+            drop, light_volt);
+        if (light_continuous(light_pulse_plan, between, slow_vin, drop, light_volt)) begin
+          if (light_wait_known) light_full++;
+        end else begin
+          light_wait_from = cyc + LightDelay;
+          light_wait_until = cyc + LightDelay;
+        end
+        if (!light_wait_known) light_unknown++;
+        if (light_wait_known && light_pulse_diode) light_diode_checked++;
+      end
+      light_have_pulse = 1'b1;
+      light_edge_cyc = cyc;
+    end
+    if (light_have_pulse && cyc == light_edge_cyc + 1) begin
+      light_pulse_plan  = active[0];
+      light_pulse_diode = light_diode;
+    end
   endtask
 
   int slow_last_strobe;
@@ -1659,6 +1885,85 @@ module tb_sense;
     check(i_requests > 200, $sformatf("only %0d current requests", i_requests));
   endtask
 
+  // One stretch at N = 1 with Vin, V and the diode drop held, after the slow
+  // average has settled on the Vin code. Pulses may be skipped for a while
+  // from period skip_at on.
+  task automatic light_segment(input int period, input int vin_code, input int v_code,
+                               input int drop, input int periods, input int skip_at,
+                               input int skips);
+    @(posedge clk);
+    cfg.count <= 4'd1;
+    cfg.period <= tick_t'(period);
+    light_drop <= DiodeDropW'(drop);
+    slow_vin_data = vin_code;
+    v_base = v_code;
+    wait_clocks(600);
+    @(posedge clk);
+    run <= 1'b1;
+    if (skips > 0) begin
+      wait_clocks(skip_at * period);
+      light_skip = skips;
+      wait_clocks((periods - skip_at) * period);
+    end else begin
+      wait_clocks(periods * period);
+    end
+    stop_and_drain();
+  endtask
+
+  task automatic test_light();
+    dynamic_plans = 1'b1;
+    light_mode = 1'b1;
+    light_check = 1'b1;
+    i_check = 1'b1;
+    for (int n = 0; n < NumPhases; n++) last_ontime[n] = tick_t'($urandom_range(3, 40));
+
+    // 10 ticks of 256 at Vin code 3000 and V code 1600, without and with a
+    // diode drop of 175, then with a fall bit and a tap code
+    i_fixed_data = 20;
+    light_fixed = 1'b1;
+    light_fixed_plan = make_edge(PhMod, 10, 1'b0);
+    light_segment(256, 3000, 1600, 175, 12, 0, 0);
+    light_diode_percent = 100;
+    light_segment(256, 3000, 1600, 175, 12, 0, 0);
+    light_fixed_plan = make_edge(PhMod, 10, 1'b1);
+    light_fixed_plan.code = TapW'(16);
+    light_segment(256, 3000, 1600, 175, 12, 0, 0);
+
+    // continuous conduction, then gaps of 15 and 18 periods, below and
+    // above the 4095-tick limit
+    light_diode_percent = 0;
+    light_fixed_plan = make_edge(PhMod, 200, 1'b0);
+    light_segment(256, 3000, 1600, 0, 8, 0, 0);
+    light_fixed_plan = make_edge(PhMod, 12, 1'b1);
+    light_segment(256, 3000, 1600, 0, 24, 4, 14);
+    light_diode_percent = 50;
+    light_segment(256, 2500, 1200, 200, 28, 4, 17);
+
+    // random plans, trims, levels and drops
+    light_fixed = 1'b0;
+    i_fixed_data = -1;
+    i_invalid_percent = 10;
+    light_off_percent = 20;
+    light_on_percent = 10;
+    for (int round = 0; round < 14; round++) begin
+      int period;
+      int vin_code;
+      int v_code;
+      int limit;
+      period = int'($urandom_range(64, 256));
+      vin_code = int'($urandom_range(1500, 4000));
+      v_code = int'($urandom_range(600, 2600));
+      // about half the drawn pulses end in discontinuous conduction
+      limit = 2 * period * v_code / (8 * vin_code);
+      light_off_max = limit < 2 ? 2 : limit > period - 4 ? period - 4 : limit;
+      light_diode_percent = int'($urandom_range(0, 100));
+      cfg.i_offset[0] <= ioffset_t'($urandom_range(0, 400)) - ioffset_t'(200);
+      cfg.i_gain[0] <= gain_t'($urandom_range(12000, 20000));
+      last_ontime[0] = tick_t'($urandom_range(3, period - 4));
+      light_segment(period, vin_code, v_code, int'($urandom_range(0, 255)), 40, 0, 0);
+    end
+  endtask
+
   task automatic test_slow();
     slow_fault_percent = 20;
     for (int round = 0; round < 6; round++) begin
@@ -1751,6 +2056,7 @@ module tb_sense;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sched";
     debug = $test$plusargs("debug");
+    void'($value$plusargs("error_prints=%d", error_prints));
     use_real_timebase = $test$plusargs("real_timebase");
     void'($urandom(seed));
     cyc = 0;
@@ -1782,7 +2088,26 @@ module tb_sense;
     v_latency = 5;
     i_latency = 3;
     i_invalid_percent = 0;
+    i_fixed_data = -1;
     slow_fault_percent = 0;
+    slow_vin_data = -1;
+    light_mode = 1'b0;
+    light_check = 1'b0;
+    light_fixed = 1'b0;
+    light_fixed_plan = '0;
+    light_off_percent = 0;
+    light_on_percent = 0;
+    light_off_max = 2;
+    light_diode_percent = 0;
+    light_skip = 0;
+    light_drop = '0;
+    light_checked = 0;
+    light_unknown = 0;
+    light_full = 0;
+    light_diode_checked = 0;
+    light_long_gaps = 0;
+    light_zero_checks = 0;
+    light_total_checks = 0;
     slow_averages = 0;
     i_requests = 0;
     i_short_pulses = 0;
@@ -1809,6 +2134,7 @@ module tb_sense;
       "latency": test_latency();
       "ripple": test_ripple();
       "current": test_current();
+      "light": test_light();
       "slow": test_slow();
       "apply": test_apply();
       "reset": test_reset();
@@ -1827,6 +2153,11 @@ module tb_sense;
         "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint), %0d slow averages",
         test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, i_midpoint_checks,
         slow_averages);
+    if (light_check)
+      $display(
+          "%s: %0d light-load averages compared (%0d continuous or On, %0d with the diode drop, %0d over 4095 ticks, %0d not known), %0d zero checks, %0d totals in diode emulation",
+          test_name, light_checked, light_full, light_diode_checked, light_long_gaps,
+          light_unknown, light_zero_checks, light_total_checks);
     case (test_name)
       "sched": check(stat_requests > 1500, "too few V requests");
       "blank": check(stat_early > 50 && ref_unblanked > 5, "blanking not exercised");
@@ -1839,6 +2170,10 @@ module tb_sense;
       "current":
       check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10
             && i_midpoint_checks > 400, "currents not exercised");
+      "light":
+      check(light_checked > 300 && light_full > 30 && light_checked - light_full > 150
+            && light_diode_checked > 50 && light_long_gaps > 0 && light_zero_checks > 0
+            && light_total_checks > 30, "light-load average not exercised");
       "slow": check(slow_averages > 20, "too few slow averages");
       "apply":
       check(stat_marks >= 12 && stat_deferred_arms >= 3 && stat_deferred_arms < stat_marks,

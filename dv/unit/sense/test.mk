@@ -2,7 +2,7 @@ SENSE_SOURCES := rtl/wv_pkg.sv rtl/wv_sense_edges.sv rtl/wv_sense_vsched.sv rtl/
                  rtl/wv_sense_vtrim.sv rtl/wv_sense_isample.sv rtl/wv_sense_light.sv rtl/wv_sense_slow.sv \
                  rtl/wv_sense.sv \
                  rtl/wv_timebase.sv dv/checkers/wv_sense_chk.sv dv/unit/sense/tb_sense.sv \
-                 dv/model/wv_model_trim.c
+                 dv/model/wv_model_trim.c dv/model/wv_model_phase.c
 
 $(BUILD)/sense/tb: $(SENSE_SOURCES)
 	@mkdir -p $(BUILD)/sense
@@ -12,7 +12,7 @@ SENSE_RUN = $(BUILD)/sense/tb +verilator+rand+reset+2
 
 TESTS += test-sense_sched test-sense_blank test-sense_faults test-sense_ripple \
          test-sense_current test-sense_slow test-sense_apply test-sense_reset \
-         test-sense_timebase test-sense_latency
+         test-sense_timebase test-sense_latency test-sense_light
 
 test-sense_sched: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_sched 60 $(SENSE_RUN) +verilator+seed+11 +seed=11 +test=sched
@@ -44,3 +44,6 @@ test-sense_timebase: $(BUILD)/sense/tb
 
 test-sense_latency: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_latency 60 $(SENSE_RUN) +verilator+seed+20 +seed=20 +test=latency
+
+test-sense_light: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_light 60 $(SENSE_RUN) +verilator+seed+21 +seed=21 +test=light
