@@ -6,14 +6,10 @@ module wv_dist_chk
     input logic                     rst_n,
     input ctok_t                    comb_dist_ctok,
     input plan_t                    dist_dpwm_plan,
-    input residue_t                 residue,         // stored residue, before the restart mask
-    input logic                     saturated,
-    input cmd_t                     command,         // stage 10, same clock as the plan
     input logic                     running,
     input logic                     forced,          // plan set by a transient event
     input logic                     restart_used,    // stage 9, one clock before the plan
     input fine_t                    sublen,
-    input tick_t                    period,
     input fine_t    [NumPhases-1:0] amount,
     input phase_t                   pointer_used,    // stage 9, one clock before the plan
     input phase_t                   pointer,
@@ -27,10 +23,6 @@ module wv_dist_chk
   logic reset_seen = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
-  localparam int unsigned DiffW = CmdW + 2;
-
-  typedef logic signed [DiffW-1:0] diff_t;
 
   logic                       plan_valid;
   count_t                     count;
@@ -180,43 +172,6 @@ module wv_dist_chk
       plan_valid && running && forced |-> plan.state != PhMod);
   end
 
-  // RESIDUE CONSERVATION
-  diff_t delivered;
-  diff_t difference;
-  diff_t bound;
-  diff_t expected;
-
-  always_comb begin
-    delivered = '0;
-    for (int n = 0; n < NumPhases; n++) begin
-      if (dist_dpwm_plan.phase[n].state == PhOn) delivered += diff_t'(sublen);
-      if (dist_dpwm_plan.phase[n].state == PhMod) delivered += diff_t'(amount[n]);
-    end
-    difference = diff_t'(command) - delivered;
-    bound = diff_t'(period) <<< (FineFracW + 2);
-    expected = difference > bound ? bound : difference < -bound ? -bound : difference;
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && !forced |=> diff_t'(residue) == $past(
-      expected
-  ));
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && forced |=> $stable(
-      residue
-  ) && $stable(
-      saturated
-  ));
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && !running |=> residue == '0 && !saturated);
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && !forced |=> saturated == (diff_t'(residue) > diff_t'($past(
-      sublen
-  ))));
-
   // ROTATION
   // A skipped newest phase keeps the pointer, any other plan advances it.
   logic newest_fired;
@@ -238,14 +193,10 @@ bind wv_dist wv_dist_chk u_dist_chk (
     .rst_n         (rst_n),
     .comb_dist_ctok(comb_dist_ctok),
     .dist_dpwm_plan(dist_dpwm_plan),
-    .residue       (residue_q),
-    .saturated     (saturated_q),
-    .command       (command_s10),
     .running       (running_s10),
     .forced        (forced_s10),
     .restart_used  (restart_s9),
     .sublen        (sublen_s10),
-    .period        (period_s10),
     .amount        (phase_amount_s10),
     .pointer_used  (pointer_s9),
     .pointer       (pointer_q),

@@ -11,6 +11,8 @@ module wv_dist_edge_chk
     input logic                     dist_dpwm_forced,
     input fine_t    [NumPhases-1:0] amount,              // on-time of the Mod phase
     input residue_t                 dist_comb_residue,
+    input residue_t                 residue,             // stored residue, before the restart mask
+    input logic                     saturated,
     input logic                     dist_residue_error,
     input logic     [ MinTimeW-1:0] min_on,              // values the token plans with
     input logic     [ MinTimeW-1:0] min_off,
@@ -345,12 +347,34 @@ module wv_dist_edge_chk
     assert property (@(posedge clk) disable iff (!checking) loop_plan |-> off_time_ok[n]);
   end
 
-  // Residue conservation: the next token reads c - delivered of this one
+  // Residue conservation: the stored residue is c - delivered of the plan,
+  // and the next token reads it
+  assert property (@(posedge clk) disable iff (!checking)
+    loop_plan |=> wide_t'(residue) == $past(
+      residue_expected
+  ));
+
   assert property (@(posedge clk) disable iff (!checking)
     comb_dist_ctok.valid && !token_restart && spacing_q >= 6'd5 |-> $past(
       dist_comb_residue
   ) == stored_q)
   else $error("residue read %0d, stored %0d", $past(dist_comb_residue), stored_q);
+
+  // Forced plans hold the residue, and stopped plans clear it
+  assert property (@(posedge clk) disable iff (!checking)
+    plan_valid && planned.running && dist_dpwm_forced |=> $stable(
+      residue
+  ) && $stable(
+      saturated
+  ));
+
+  assert property (@(posedge clk) disable iff (!checking)
+    plan_valid && !planned.running |=> residue == '0 && !saturated);
+
+  assert property (@(posedge clk) disable iff (!checking)
+    loop_plan |=> saturated == (wide_t'(residue) > wide_t'($past(
+      sublen
+  ))));
 
   // A clamped residue raises the error
   assert property (@(posedge clk) disable iff (!checking) loop_plan && clamped |=> dist_residue_error);
@@ -368,6 +392,8 @@ bind wv_dist wv_dist_edge_chk u_dist_edge_chk (
     .dist_dpwm_forced  (dist_dpwm_forced),
     .amount            (phase_amount_s10),
     .dist_comb_residue (dist_comb_residue),
+    .residue           (residue_q),
+    .saturated         (saturated_q),
     .dist_residue_error(dist_residue_error),
     .min_on            (min_on_now),
     .min_off           (min_off_now),

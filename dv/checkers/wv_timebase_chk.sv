@@ -67,29 +67,18 @@ module wv_timebase_chk
   // GRID
   // Subcycle j starts at floor(j*P/N) of the N in force, and the table
   // holds exactly those starts for every N once it is ready.
-  function automatic tick_t grid_start(input tick_t p, input int unsigned n, input int unsigned j);
-    return tick_t'((j * int'(p)) / n);
-  endfunction
+`include "wv_grid.svh"
 
-  logic   on_grid;
-  phase_t grid_index;
-  logic   table_exact;
+  int unsigned grid_at;
+  logic        on_grid;
+  phase_t      grid_index;
+  logic        table_exact;
 
   always_comb begin
-    on_grid = 1'b0;
-    grid_index = '0;
-    for (int unsigned j = 0; j < NumPhases; j++) begin
-      if (j < int'(tb_count) && tb_tick == grid_start(table_period, int'(tb_count), j)) begin
-        on_grid = 1'b1;
-        grid_index = phase_t'(j);
-      end
-    end
-    table_exact = 1'b1;
-    for (int unsigned n = 2; n <= NumPhases; n++) begin
-      for (int unsigned j = 1; j < n; j++) begin
-        if (tb_starts[n-1][j] != grid_start(table_period, n, j)) table_exact = 1'b0;
-      end
-    end
+    grid_at = subcycle_at(int'(table_period), int'(tb_count), tb_tick);
+    on_grid = grid_at < NumPhases;
+    grid_index = on_grid ? phase_t'(grid_at) : '0;
+    table_exact = start_table_exact(int'(table_period), tb_starts);
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running |-> tb_sub_start == on_grid);

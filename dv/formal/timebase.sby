@@ -21,4 +21,5 @@ prep -top wv_formal_timebase
 [files]
 ../../rtl/wv_pkg.sv
 ../../rtl/wv_timebase.sv
+../checkers/wv_grid.svh
 wv_formal_timebase.sv

@@ -63,33 +63,22 @@ module wv_formal_timebase
   );
 
   // EXPECTED GRID
+`include "wv_grid.svh"
+
   function automatic tick_t start_of(input int unsigned n, input int unsigned j);
-    return tick_t'((j * Period) / n);
+    return subcycle_start(Period, n, j);
   endfunction
 
-  logic   grid_start;
-  phase_t grid_index;
+  int unsigned grid_at;
+  logic        grid_start;
+  phase_t      grid_index;
+  logic        table_right;
 
   always_comb begin
-    grid_start = 1'b0;
-    grid_index = '0;
-    for (int unsigned j = 0; j < NumPhases; j++) begin
-      if (j < int'(tb_count) && tb_tick == start_of(int'(tb_count), j)) begin
-        grid_start = 1'b1;
-        grid_index = phase_t'(j);
-      end
-    end
-  end
-
-  logic table_right;
-
-  always_comb begin
-    table_right = 1'b1;
-    for (int unsigned n = 2; n <= NumPhases; n++) begin
-      for (int unsigned j = 1; j < n; j++) begin
-        if (tb_starts[n-1][j] != start_of(n, j)) table_right = 1'b0;
-      end
-    end
+    grid_at = subcycle_at(Period, int'(tb_count), tb_tick);
+    grid_start = grid_at < NumPhases;
+    grid_index = grid_start ? phase_t'(grid_at) : '0;
+    table_right = start_table_exact(Period, tb_starts);
   end
 
   // HISTORY

@@ -1,13 +1,14 @@
 TOP_SV      := dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv dv/top/wv_tb_apb.sv \
                dv/top/wv_tb_scoreboard.sv dv/top/wv_tb_invariants.sv dv/top/tb_top.sv
 TOP_C       := dv/plant/wv_plant.c $(MODEL_SOURCES)
-TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checkers/*.sv) $(shell cat $(RTL_F))
+TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checkers/*.sv) \
+               $(wildcard dv/checkers/*.svh) $(shell cat $(RTL_F))
 
 # The tests are split over several binaries so that each stays small enough
 # to compile in reasonable time.
 TOP_BUILD    = @mkdir -p $(BUILD)/top_$(1) && \
                $(VERILATOR) $(VFLAGS) --timescale 1ps/1ps --top-module tb_top \
-               -Mdir $(BUILD)/top_$(1) -o tb -CFLAGS -I$(CURDIR)/dv/plant +define+$(2) +incdir+dv/top \
+               -Mdir $(BUILD)/top_$(1) -o tb -CFLAGS -I$(CURDIR)/dv/plant +define+$(2) +incdir+dv/top +incdir+dv/checkers \
                -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
 TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(BUILD)/top_$(4)/tb +verilator+rand+reset+2 \
                +verilator+seed+$(3) +seed=$(3) +test=$(1)

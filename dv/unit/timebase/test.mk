@@ -1,9 +1,10 @@
 TIMEBASE_SOURCES := rtl/wv_pkg.sv rtl/wv_timebase.sv dv/checkers/wv_timebase_chk.sv \
                     dv/unit/timebase/tb_timebase.sv
 
-$(BUILD)/timebase/tb: $(TIMEBASE_SOURCES)
+$(BUILD)/timebase/tb: $(TIMEBASE_SOURCES) dv/checkers/wv_grid.svh
 	@mkdir -p $(BUILD)/timebase
-	$(VERILATOR) $(VFLAGS) --top-module tb_timebase -Mdir $(BUILD)/timebase -o tb $(TIMEBASE_SOURCES)
+	$(VERILATOR) $(VFLAGS) +incdir+dv/checkers --top-module tb_timebase -Mdir $(BUILD)/timebase -o tb \
+	  $(TIMEBASE_SOURCES)
 
 TESTS += test-timebase_random
 

@@ -1,0 +1,26 @@
+// SUBCYCLE GRID
+// Subcycle j of N starts at floor(j*P/N).
+function automatic tick_t subcycle_start(input int unsigned period, input int unsigned count,
+                                         input int unsigned index);
+  return tick_t'((index * period) / count);
+endfunction
+
+// Subcycle of N that starts at this tick, or NumPhases where none does
+function automatic int unsigned subcycle_at(input int unsigned period, input int unsigned count,
+                                            input tick_t tick);
+  subcycle_at = NumPhases;
+  for (int unsigned j = 0; j < NumPhases; j++) begin
+    if (j < count && tick == subcycle_start(period, count, j)) subcycle_at = j;
+  end
+endfunction
+
+// The start table holds the grid of every N from 2 up
+function automatic logic start_table_exact(
+    input int unsigned period, input tick_t [NumPhases-1:0][NumPhases-1:0] starts);
+  start_table_exact = 1'b1;
+  for (int unsigned n = 2; n <= NumPhases; n++) begin
+    for (int unsigned j = 1; j < n; j++) begin
+      if (starts[n-1][j] != subcycle_start(period, n, j)) start_table_exact = 1'b0;
+    end
+  end
+endfunction
