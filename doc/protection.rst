@@ -108,7 +108,9 @@ can land on it. Each phase therefore keeps a count of the samples in a row
 before its latest one that were above ``PROT_OC_PHASE.FAULT``. A sample is
 judged in the clock before the next sample of its phase is written (one
 clock after that sample's ``iadc_strobe``), so a level changed between
-samples counts from then on. A sample below the level, or one from before
+samples counts from then on. It is still the latest sample in that clock,
+so its result joins the count in the clock where the next sample is
+written. A sample below the level, or one from before
 switching started, sets the count to 0, and the count saturates at 15. The
 condition of a phase is present while its latest sample is above the level
 and the count is at least ``SAMPLES`` - 1 (``SAMPLES`` of 0 acts as 1, so at

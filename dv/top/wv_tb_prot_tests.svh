@@ -267,6 +267,7 @@ always @(posedge clk) begin
   bit all_fresh;
   bit switching;
   bit enable_held;
+  int oc_run_held[NumPhases];  // the counts in force in the clock that ends here
   // rst_n overrides the low request at once, before the core reset follows
   if (dut.core_rst_n !== 1'b1 || rst_n !== 1'b1) begin
     wvm_prot_reset();
@@ -394,7 +395,9 @@ always @(posedge clk) begin
     end
     // The latest sample is judged in the clock after the next strobe of its
     // phase, one clock before the next sample is written. A stale sample
-    // restarts the count.
+    // restarts the count. The judged sample is still the latest in that
+    // clock, so the new count acts from the clock of the next sample.
+    oc_run_held = prot_oc_run;
     for (int n = 0; n < NumPhases; n++) begin
       if (prot_oc_judge[n]) begin
         if (prot_fresh[n] && int'(dut.sense_phase_current[n]) > int'(pr_oc_phase[14:0]))
@@ -422,7 +425,7 @@ always @(posedge clk) begin
       values[n] = int'(dut.sense_phase_current[n]);
       if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
           values[n] > int'(pr_oc_phase[14:0]) &&
-          prot_oc_run[n] >= (pr_oc_count[7:4] == 0 ? 0 : int'(pr_oc_count[7:4]) - 1))
+          oc_run_held[n] >= (pr_oc_count[7:4] == 0 ? 0 : int'(pr_oc_count[7:4]) - 1))
         phase_oc |= 1 << n;
       if (switching && prot_fresh[n] && n < int'(dut.tb_count) &&
           values[n] > int'(pr_oc_phase[30:16]))

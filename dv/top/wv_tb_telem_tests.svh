@@ -388,6 +388,11 @@ localparam logic [11:0] AddrProtWarning = 12'h848;
 localparam logic [11:0] AddrLogEntry = 12'h900;
 localparam logic [11:0] AddrLogStatus = 12'h980;
 
+// From the first rising edge that samples a low stage-fault pin to the edge
+// that sets IRQ_STATUS.PROT_FAULT, with DEGLITCH at its reset value of 4
+localparam int StagePinToIrqClocks = 4 + 4;
+localparam int ApbTransferClocks = 3;  // setup, wait state and access
+
 task automatic stage_fault_pulse(input int phase, input int clocks);
   @(negedge clk);
   stage_fault_n[phase] = 1'b0;
@@ -616,13 +621,20 @@ task automatic irq_clear_race(input int source, input string name, input int eve
       expected = int'(events_after - events_before);
     end
     SourceProtFault: begin
-      // The pin is driven from the bench, so the pulses step through both
-      // parities of the stream by themselves.
+      // Each pulse is placed against the stream, with its set edge on a
+      // clearing edge and then one and two clocks after one in turn. The pin
+      // is lowered on the w-th falling edge after the access clock of a
+      // clearing write, so it is first sampled w edges after that write ends.
       reg_write(AddrProtAction, 32'h0000_0030);
       fork
         apb.write_stream(AddrIrqStatus, bit_mask, events * 60 + 20, stream_errors);
         for (int k = 0; k < events; k++) begin
-          ticks(30 + k % 3);
+          int w;
+          ticks(30);
+          @(negedge clk iff (psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 &&
+                             pready === 1'b1));
+          w = ApbTransferClocks - StagePinToIrqClocks % ApbTransferClocks + k % ApbTransferClocks;
+          repeat (w - 1) @(negedge clk);
           stage_fault_pulse(3, 8);
           ticks(50);
           expected++;
