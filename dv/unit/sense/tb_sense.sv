@@ -1217,7 +1217,8 @@ module tb_sense;
         check(int'(vtok.volt) == token_volt[cyc%Ring], $sformatf(
               "token volt %0d, expected %0d", int'(vtok.volt), token_volt[cyc%Ring]));
       end
-      if (token_due[cyc%Ring]) light_volt = token_tag[cyc%Ring].sample_ok ? token_volt[cyc%Ring] : -1;
+      if (token_due[cyc%Ring])
+        light_volt = token_tag[cyc%Ring].sample_ok ? token_volt[cyc%Ring] : -1;
       token_due[cyc%Ring] = 1'b0;
     end
 
@@ -1419,21 +1420,27 @@ module tb_sense;
       if (light_wait && cyc >= light_wait_until) begin
         check(light_wait_optional, $sformatf(
               "no light-load update within %0d to %0d clocks of the on edge of phase 0",
-              light_wait_from - light_edge_cyc, light_wait_until - light_edge_cyc));
+              light_wait_from - light_edge_cyc,
+              light_wait_until - light_edge_cyc
+              ));
         light_wait = 1'b0;
       end
       if (light_last_known && since_edge < LightTimeout) begin
         check(int'(light_current) == light_last, $sformatf(
-              "light-load average %0d without an update, expected %0d", int'(light_current),
-              light_last));
+              "light-load average %0d without an update, expected %0d",
+              int'(light_current),
+              light_last
+              ));
       end
     end
 
     // Zero once 4095 ticks pass without an on edge, allowing for the dividers
     if (light_have_pulse && since_edge >= LightTimeout + LightDelay + 1) begin
       check(light_current == '0, $sformatf(
-            "light-load average %0d after %0d ticks without an on edge", int'(light_current),
-            since_edge));
+            "light-load average %0d after %0d ticks without an on edge",
+            int'(light_current),
+            since_edge
+            ));
       if (since_edge == LightTimeout + LightDelay + 1) light_zero_checks++;
       light_last_known = 1'b1;
       light_last = 0;
@@ -1445,8 +1452,10 @@ module tb_sense;
         light_diode_since >= 0 && light_diode_since <= light_edge_cyc + 1 && int'(tb_count) == 1)
     begin
       check(int'(total_current) == light_last, $sformatf(
-            "total current %0d in diode emulation, light-load average %0d", int'(total_current),
-            light_last));
+            "total current %0d in diode emulation, light-load average %0d",
+            int'(total_current),
+            light_last
+            ));
       light_total_checks++;
     end
 
@@ -1468,20 +1477,27 @@ module tb_sense;
         if (between > LightTimeout) between = LightTimeout;
         light_wait_known = light_volt >= 0 && slow_vin_data >= 0 && slow_vin == slow_vin_data;
         light_wait_value = wvm_light_average(
-            ref_current[0], int'(light_pulse_plan.off_tick), int'(light_pulse_plan.falling),
-            int'(light_pulse_plan.code), int'(light_pulse_plan.state == PhOn), between, slow_vin,
-            drop, light_volt);
+            ref_current[0],
+            int'(light_pulse_plan.off_tick),
+            int'(light_pulse_plan.falling),
+            int'(light_pulse_plan.code),
+            int'(light_pulse_plan.state == PhOn),
+            between,
+            slow_vin,
+            drop,
+            light_volt
+        );
         if (light_continuous(light_pulse_plan, between, slow_vin, drop, light_volt)) begin
           if (light_wait_known) light_full++;
         end else begin
-          light_wait_from = cyc + LightDelay;
+          light_wait_from  = cyc + LightDelay;
           light_wait_until = cyc + LightDelay;
         end
         if (!light_wait_known) light_unknown++;
         if (light_wait_known && light_pulse_diode) light_diode_checked++;
       end
       light_have_pulse = 1'b1;
-      light_edge_cyc = cyc;
+      light_edge_cyc   = cyc;
     end
     if (light_have_pulse && cyc == light_edge_cyc + 1) begin
       light_pulse_plan  = active[0];
@@ -1892,7 +1908,7 @@ module tb_sense;
                                input int drop, input int periods, input int skip_at,
                                input int skips);
     @(posedge clk);
-    cfg.count <= 4'd1;
+    cfg.count  <= 4'd1;
     cfg.period <= tick_t'(period);
     light_drop <= DiodeDropW'(drop);
     slow_vin_data = vin_code;
@@ -1958,7 +1974,7 @@ module tb_sense;
       light_off_max = limit < 2 ? 2 : limit > period - 4 ? period - 4 : limit;
       light_diode_percent = int'($urandom_range(0, 100));
       cfg.i_offset[0] <= ioffset_t'($urandom_range(0, 400)) - ioffset_t'(200);
-      cfg.i_gain[0] <= gain_t'($urandom_range(12000, 20000));
+      cfg.i_gain[0]   <= gain_t'($urandom_range(12000, 20000));
       last_ontime[0] = tick_t'($urandom_range(3, period - 4));
       light_segment(period, vin_code, v_code, int'($urandom_range(0, 255)), 40, 0, 0);
     end
@@ -2156,8 +2172,15 @@ module tb_sense;
     if (light_check)
       $display(
           "%s: %0d light-load averages compared (%0d continuous or On, %0d with the diode drop, %0d over 4095 ticks, %0d not known), %0d zero checks, %0d totals in diode emulation",
-          test_name, light_checked, light_full, light_diode_checked, light_long_gaps,
-          light_unknown, light_zero_checks, light_total_checks);
+          test_name,
+          light_checked,
+          light_full,
+          light_diode_checked,
+          light_long_gaps,
+          light_unknown,
+          light_zero_checks,
+          light_total_checks
+      );
     case (test_name)
       "sched": check(stat_requests > 1500, "too few V requests");
       "blank": check(stat_early > 50 && ref_unblanked > 5, "blanking not exercised");
@@ -2171,9 +2194,11 @@ module tb_sense;
       check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10
             && i_midpoint_checks > 400, "currents not exercised");
       "light":
-      check(light_checked > 300 && light_full > 30 && light_checked - light_full > 150
+      check(
+          light_checked > 300 && light_full > 30 && light_checked - light_full > 150
             && light_diode_checked > 50 && light_long_gaps > 0 && light_zero_checks > 0
-            && light_total_checks > 30, "light-load average not exercised");
+            && light_total_checks > 30,
+          "light-load average not exercised");
       "slow": check(slow_averages > 20, "too few slow averages");
       "apply":
       check(stat_marks >= 12 && stat_deferred_arms >= 3 && stat_deferred_arms < stat_marks,
