@@ -2,20 +2,20 @@
 module wv_dist_chk
   import wv_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input ctok_t                    comb_dist_ctok,
-    input plan_t                    dist_dpwm_plan,
-    input logic                     running,
-    input logic                     forced,          // plan set by a transient event
-    input logic                     restart_used,    // stage 9, one clock before the plan
-    input fine_t                    sublen,
-    input fine_t    [NumPhases-1:0] amount,
-    input phase_t                   pointer_used,    // stage 9, one clock before the plan
-    input phase_t                   pointer,
-    input logic     [ MinTimeW-1:0] min_on,          // as the token found them
-    input logic     [ MinTimeW-1:0] min_off,
-    input logic     [HighTimeW-1:0] high_time        // cal_dist_high_time
+    input logic                   clk,
+    input logic                   rst_n,
+    input ctok_t                  comb_dist_ctok,
+    input plan_t                  dist_dpwm_plan,
+    input logic                   running,
+    input logic                   forced,          // plan set by a transient event
+    input logic                   restart_used,    // stage 9, one clock before the plan
+    input fine_t                  sublen,
+    input fine_t  [NumPhases-1:0] amount,
+    input phase_t                 pointer_used,    // stage 9, one clock before the plan
+    input phase_t                 pointer,
+    input logic   [ MinTimeW-1:0] min_on,          // as the token found them
+    input logic   [ MinTimeW-1:0] min_off,
+    input logic   [HighTimeW-1:0] high_time        // cal_dist_high_time
 );
 
   // POWER-UP

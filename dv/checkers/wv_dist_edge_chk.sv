@@ -349,8 +349,7 @@ module wv_dist_edge_chk
 
   // Residue conservation: the stored residue is c - delivered of the plan,
   // and the next token reads it
-  assert property (@(posedge clk) disable iff (!checking)
-    loop_plan |=> wide_t'(residue) == $past(
+  assert property (@(posedge clk) disable iff (!checking) loop_plan |=> wide_t'(residue) == $past(
       residue_expected
   ));
 

@@ -15,8 +15,8 @@ function automatic int unsigned subcycle_at(input int unsigned period, input int
 endfunction
 
 // The start table holds the grid of every N from 2 up
-function automatic logic start_table_exact(
-    input int unsigned period, input tick_t [NumPhases-1:0][NumPhases-1:0] starts);
+function automatic logic start_table_exact(input int unsigned period,
+                                           input tick_t [NumPhases-1:0][NumPhases-1:0] starts);
   start_table_exact = 1'b1;
   for (int unsigned n = 2; n <= NumPhases; n++) begin
     for (int unsigned j = 1; j < n; j++) begin

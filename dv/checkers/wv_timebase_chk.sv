@@ -67,7 +67,7 @@ module wv_timebase_chk
   // GRID
   // Subcycle j starts at floor(j*P/N) of the N in force, and the table
   // holds exactly those starts for every N once it is ready.
-`include "wv_grid.svh"
+  `include "wv_grid.svh"
 
   int unsigned grid_at;
   logic        on_grid;

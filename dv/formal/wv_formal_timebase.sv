@@ -63,7 +63,7 @@ module wv_formal_timebase
   );
 
   // EXPECTED GRID
-`include "wv_grid.svh"
+  `include "wv_grid.svh"
 
   function automatic tick_t start_of(input int unsigned n, input int unsigned j);
     return subcycle_start(Period, n, j);
