@@ -200,7 +200,8 @@ customer's.
 | shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 6 pulses cut | `test-top_prot_uvlo_cut` |
 | timebase subcycle starts at floor(j*P/N) and an exact start table, N = 1 to 8, P = 19, 25, 64 and 256 | proved | proved, k-induction depth 4 | `make formal` |
 | distributor two-edge rule, minimum on and off times and residue conservation across N changes, N = 2 and 3, P = 19 and 64 (on edges P apart at P = 19) | proved | proved, k-induction depth 12 | `make formal` |
-| planted faults caught, the whole table of 44 rows over 15 units | every row | 43 of 44, one survivor waived with its reason | `make mutants` |
+| planted faults caught, the whole table of 44 rows over 15 units | every row | 43 of 44 in the last run of the whole table, the survivor m52 since killed by `test-sense_light` (run alone with `--ids m52`) | `make mutants` |
+| light-load average against the C model, random and fixed pulses at N = 1 | equal | equal in 434 updates, zero after a gap past 4095 ticks | `test-sense_light` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
@@ -284,10 +285,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   events, restarts or stops (doc/formal.rst). The residue bound is shown
   only in the closed loop (`test-top_review_6`), because the distributor
   alone does not keep it.
-- Mutant m52 (the light-load divider's finish) survives every passing test
-  and is waived in `dv/mutants/waivers.tsv`: the sense unit testbench does
-  not read the light-load average, and the top-level test that compares it
-  with the plant fails for the reason below.
 - At light load the loop in diode emulation rings for several hundred us
   after entry, because diode emulation starts from the continuous-conduction
   on-time. During the ramp from 1 A to 4.5 A at P = 256 the current then
