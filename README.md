@@ -183,6 +183,7 @@ customer's.
 | energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | -1.07 and +6.0 mJ against 3.5 and 10.0 mJ | `test-top_telem_energy` |
 | VOUT_PEAK and VOUT_MIN through a 10 to 60 A step against the plant's highest and lowest Vout | at most 1 mV outside | 2.0 mV and 2.2 mV inside | `test-top_telem_extremes` |
 | interrupt sets that land on the edge of a W1C clear, four sources | none lost | none lost (24 clamps, 16 transient events, 1300 publications) | `test-top_telem_irq_clear` |
+| PROT_FAULT sets from stage-pin pulses aimed at the edges of W1C clears | none lost | none lost (12 events, 4 on a clearing edge) | `test-top_telem_fault` |
 | power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 5 | one period plus 64 * PG_DELAY + 12 clocks | 320 clocks (bound 396) | `test-top_telem_power_good` |
 | power_good after a stage-fault hiccup and a latch, fall and rise after the restart | at once, within 716 clocks | 0 and 641 clocks | `test-top_telem_fault` |
 | the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1280 and 6400 clocks | `test-top_telem_power_good` |
@@ -303,9 +304,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - `test-top_prot_oc_positions`: after some releases of the forced open-loop
   command no subcycle start comes within 512 clocks; not explained.
   `test-top_prot_limit` fails on the bench's own count of phase
-  overcurrent samples. In `test-top_telem_fault` the clearing writes of the
-  PROT_FAULT interrupt case no longer meet an event edge with the APB wait
-  state.
+  overcurrent samples.
 - If switching stops while an automatic phase-count change is armed in the
   timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
   while stopped). No check sees it.
