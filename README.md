@@ -303,8 +303,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   (`test-top_prot_residue`); the path it takes is not found.
 - `test-top_prot_oc_positions`: after some releases of the forced open-loop
   command no subcycle start comes within 512 clocks; not explained.
-  `test-top_prot_limit` fails on the bench's own count of phase
-  overcurrent samples.
 - If switching stops while an automatic phase-count change is armed in the
   timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
   while stopped). No check sees it.
