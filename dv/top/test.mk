@@ -1,14 +1,15 @@
 TOP_SV      := dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv dv/top/wv_tb_apb.sv \
                dv/top/wv_tb_scoreboard.sv dv/top/wv_tb_invariants.sv dv/top/tb_top.sv
 TOP_C       := dv/plant/wv_plant.c $(MODEL_SOURCES) dv/model/wv_model_prot.c
-TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checkers/*.sv) $(shell cat $(RTL_F))
+TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checkers/*.sv) \
+               $(wildcard dv/checkers/*.svh) $(shell cat $(RTL_F))
 TOP_TB      := $(BUILD)/top/tb
 
 # One binary holds every top-level test, and +test picks one at run time
 $(TOP_TB): $(TOP_DEPS)
 	@mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) --timescale 1ps/1ps --top-module tb_top \
-	  -Mdir $(BUILD)/top -o tb -CFLAGS -I$(CURDIR)/dv/plant +incdir+dv/top \
+	  -Mdir $(BUILD)/top -o tb -CFLAGS -I$(CURDIR)/dv/plant +incdir+dv/top +incdir+dv/checkers \
 	  -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
 
 # TOP_RUN name, time-out in seconds, seed, group. The tests of the groups in

@@ -192,6 +192,7 @@ customer's.
 | energy over 2 ms against the plant's, N = 4 and 8 | within the POUT_AVG bound times the interval | -1.07 and +6.0 mJ against 3.5 and 10.0 mJ | `test-top_telem_energy` |
 | VOUT_PEAK and VOUT_MIN through a 10 to 60 A step against the plant's highest and lowest Vout | at most 1 mV outside | 2.0 mV and 2.2 mV inside | `test-top_telem_extremes` |
 | interrupt sets that land on the edge of a W1C clear, four sources | none lost | none lost (24 clamps, 16 transient events, 1300 publications) | `test-top_telem_irq_clear` |
+| PROT_FAULT sets from stage-pin pulses aimed at the edges of W1C clears | none lost | none lost (12 events, 4 on a clearing edge) | `test-top_telem_fault` |
 | power_good after soft start, from Vout in the window, N = 4, P = 64, PG_DELAY 5 | one period plus 64 * PG_DELAY + 12 clocks | 320 clocks (bound 396) | `test-top_telem_power_good` |
 | power_good after a stage-fault hiccup and a latch, fall and rise after the restart | at once, within 716 clocks | 0 and 641 clocks | `test-top_telem_fault` |
 | the same at N = 2, P = 100, PG_DELAY 20 and N = 1, P = 256, PG_DELAY 100 | 1392 and 6668 clocks | 1280 and 6400 clocks | `test-top_telem_power_good` |
@@ -209,7 +210,8 @@ customer's.
 | shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 6 pulses cut | `test-top_prot_uvlo_cut` |
 | timebase subcycle starts at floor(j*P/N) and an exact start table, N = 1 to 8, P = 19, 25, 64 and 256 | proved | proved, k-induction depth 4 | `make formal` |
 | distributor two-edge rule, minimum on and off times and residue conservation across N changes, N = 2 and 3, P = 19 and 64 (on edges P apart at P = 19) | proved | proved, k-induction depth 12 | `make formal` |
-| planted faults caught, the whole table of 44 rows over 15 units | every row | 43 of 44, one survivor waived with its reason | `make mutants` |
+| planted faults caught, the whole table of 44 rows over 15 units | every row | 43 of 44 in the last run of the whole table, the survivor m52 since killed by `test-sense_light` (run alone with `--ids m52`) | `make mutants` |
+| light-load average against the C model, random and fixed pulses at N = 1 | equal | equal in 434 updates, zero after a gap past 4095 ticks | `test-sense_light` |
 
 Synthesis and timing of the whole design, IHP SG13G2, before placement. The
 slow corner is the platform's 1.08 V, 125 C library. Only data pins are
@@ -293,10 +295,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   events, restarts or stops (doc/formal.rst). The residue bound is shown
   only in the closed loop (`test-top_review_6`), because the distributor
   alone does not keep it.
-- Mutant m52 (the light-load divider's finish) survives every passing test
-  and is waived in `dv/mutants/waivers.tsv`: the sense unit testbench does
-  not read the light-load average, and the top-level test that compares it
-  with the plant fails for the reason below.
 - At light load the loop in diode emulation rings for several hundred us
   after entry, because diode emulation starts from the continuous-conduction
   on-time. During the ramp from 1 A to 4.5 A at P = 256 the current then
@@ -314,10 +312,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   (`test-top_prot_residue`); the path it takes is not found.
 - `test-top_prot_oc_positions`: after some releases of the forced open-loop
   command no subcycle start comes within 512 clocks; not explained.
-  `test-top_prot_limit` fails on the bench's own count of phase
-  overcurrent samples. In `test-top_telem_fault` the clearing writes of the
-  PROT_FAULT interrupt case no longer meet an event edge with the APB wait
-  state.
 - If switching stops while an automatic phase-count change is armed in the
   timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
   while stopped). No check sees it.
