@@ -13,6 +13,7 @@ module wv_sense_edges
     input phase_t tb_subcycle,
     input logic tb_sub_start,
     input count_t tb_count,
+    input count_t tb_count_next,
     input tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts,
     input edge_t [NumPhases-1:0] dpwm_sense_pending,
     input edge_t [NumPhases-1:0] dpwm_sense_active,
@@ -48,6 +49,31 @@ module wv_sense_edges
   assign row = phase_t'(tb_count - count_t'(1));
   assign present_start = tb_starts[row][tb_subcycle];
 
+  // COUNT COPIES
+  // Each upcoming start reads N and its table row from a copy of its own,
+  // registered from the timebase's next count, so every copy equals tb_count
+  // on every clock. A single copy drives a few hundred table selects, which
+  // costs about 10 ns before placement.
+  typedef struct packed {
+    count_t count;
+    phase_t row;
+  } count_copy_t;
+
+  count_copy_t [StartsAhead:1] count_copy_q;
+
+  for (genvar m = 1; m <= StartsAhead; m++) begin : g_count_copy
+    (* keep *)
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        count_copy_q[m].count <= count_t'(1);
+        count_copy_q[m].row   <= '0;
+      end else begin
+        count_copy_q[m].count <= tb_count_next;
+        count_copy_q[m].row   <= phase_t'(tb_count_next - count_t'(1));
+      end
+    end
+  end
+
   // UPCOMING SUBCYCLE STARTS
   logic [StartsAhead:1] start_seen;
   pos_t [StartsAhead:1] start_pos;
@@ -56,13 +82,15 @@ module wv_sense_edges
     for (int m = 1; m <= StartsAhead; m++) begin
       logic [CountW:0] index;
       logic [CountW:0] count_wide;
+      phase_t copy_row;
       index = (CountW + 1)'(tb_subcycle) + (CountW + 1)'(m);
-      count_wide = (CountW + 1)'(tb_count);
+      count_wide = (CountW + 1)'(count_copy_q[m].count);
+      copy_row = count_copy_q[m].row;
       start_seen[m] = 1'b1;
       if (index < count_wide) begin
-        start_pos[m] = distance(tb_starts[row][index[PhaseW-1:0]], '0, tb_tick);
+        start_pos[m] = distance(tb_starts[copy_row][index[PhaseW-1:0]], '0, tb_tick);
       end else if (index < (count_wide << 1)) begin
-        start_pos[m] = distance(period, tb_starts[row][PhaseW'(index-count_wide)], tb_tick);
+        start_pos[m] = distance(period, tb_starts[copy_row][PhaseW'(index-count_wide)], tb_tick);
       end else begin
         start_pos[m]  = '0;
         start_seen[m] = 1'b0;

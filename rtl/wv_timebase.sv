@@ -18,6 +18,7 @@ module wv_timebase
     output logic                                    tb_period_start,
     output count_t                                  tb_count,
     output count_t [CountCopies-1:0]                tb_count_copy,
+    output count_t                                  tb_count_next,
     output tick_t  [  NumPhases-1:0][NumPhases-1:0] tb_starts,
     output logic                                    tb_ready,
     output logic                                    tb_apply_done,
@@ -245,7 +246,10 @@ module wv_timebase
   // COUNT COPIES
   // The sense unit (two, one for its edge map), the phase manager and the
   // DPWM take their own copies of N, because each decodes it into hundreds
-  // of table and queue selects.
+  // of table and queue selects. The edge map registers further copies of its
+  // own from tb_count_next.
+  assign tb_count_next = count_next;
+
   // The copies are kept through synthesis, which would merge them back into
   // tb_count otherwise.
   for (genvar copy = 0; copy < CountCopies; copy++) begin : g_count_copy

@@ -181,6 +181,7 @@ module wv_top
   logic tb_period_start;
   count_t tb_count;
   count_t [CountCopies-1:0] tb_count_copy;
+  count_t tb_count_next;
   cur_total_t sense_total_current;
   cur_t sense_light_current;
   cfg_t phase_cfg;  // configuration with the manager's N
@@ -272,6 +273,7 @@ module wv_top
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
       .tb_count_copy       (tb_count_copy),
+      .tb_count_next       (tb_count_next),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
       .tb_apply_done       (tb_apply_done),
@@ -314,6 +316,7 @@ module wv_top
       .tb_period             (tb_period),
       .tb_count              (tb_count_copy[CopySense]),
       .tb_edges_count        (tb_count_copy[CopyEdges]),
+      .tb_edges_count_next   (tb_count_next),
       .tb_current_count      (tb_count_copy[CopyCurrent]),
       .tb_light_count        (tb_count_copy[CopyLight]),
       .tb_starts             (tb_starts),

@@ -99,6 +99,7 @@ module tb_sense;
       .tb_period             (cfg.period),
       .tb_count              (tb_count),
       .tb_edges_count        (tb_count),
+      .tb_edges_count_next   (tb_count_next),
       .tb_current_count      (tb_count),
       .tb_light_count        (tb_count),
       .tb_starts             (tb_starts),
@@ -205,6 +206,19 @@ module tb_sense;
     end
   end
 
+  // N of the next clock, which the edge map registers its own copies from
+  count_t tb_count_next;
+
+  always_comb begin
+    bit wrap;
+    bit apply_now;
+    wrap = tb_running && (int'(tb_tick) == int'(cfg.period) - 1);
+    apply_now = tb_armed && (!tb_running || wrap);
+    if (apply_now) tb_count_next = count_t'(tb_armed_count);
+    else if (!tb_running) tb_count_next = count_t'(legal(int'(cfg.count)));
+    else tb_count_next = tb_count;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tb_running <= 1'b0;
@@ -224,8 +238,7 @@ module tb_sense;
       tb_armed <= sense_tb_apply_arm || (tb_armed && !apply_now);
       if (sense_tb_apply_arm) tb_armed_count <= legal(int'(sense_tb_apply_count));
       tb_apply_done <= apply_now;
-      if (apply_now) tb_count <= count_t'(tb_armed_count);
-      else if (!tb_running) tb_count <= count_t'(legal(int'(cfg.count)));
+      tb_count <= tb_count_next;
       if (!run) begin
         tb_running <= 1'b0;
         tb_tick <= '0;
@@ -283,6 +296,7 @@ module tb_sense;
       .tb_period_start     (rt_period_start),
       .tb_count            (rt_count),
       .tb_count_copy       (),
+      .tb_count_next       (),
       .tb_starts           (rt_starts),
       .tb_ready            (rt_ready),
       .tb_apply_done       (rt_apply_done),
