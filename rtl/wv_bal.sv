@@ -28,8 +28,6 @@ module wv_bal
   localparam int unsigned PropProductW = BalErrW + BalPropW + 1;
   localparam int unsigned StepW = BalIntW + 3;  // both products, aligned
   localparam int unsigned NextW = BalIntW + 4;
-  localparam int unsigned EstimateW = BalLimitW;  // unsigned, saturated
-  localparam int unsigned HalfW = OnTimeW - FineFracW - 1;  // half on-time in ticks
   localparam int unsigned QuadW = CurW + 2;
   localparam int unsigned EventW = 16;
 
@@ -48,7 +46,7 @@ module wv_bal
   integ_t [NumPhases-1:0] integ_q;
   trim_t [NumPhases-1:0] trim_q;
   logic [NumPhases-1:0][CorrW-1:0] correction;
-  logic [NumPhases-1:0][EventW-1:0] events_q;
+  logic [NumPhases-1:0][EventW-1:0] limit_events;
 
   wv_regs_bal u_regs (
       .clk             (clk),
@@ -60,7 +58,7 @@ module wv_bal
       .bal_at_clip     (at_clip_q),
       .bal_trim        (trim_q),
       .bal_correction  (correction),
-      .bal_limit_events(events_q)
+      .bal_limit_events(limit_events)
   );
 
   assign running = switching && cfg.enable;
@@ -71,117 +69,32 @@ module wv_bal
     end
   end
 
-  // SAMPLE ARRIVALS
-  // The sense unit's trimmed current of a phase changes two clocks after the
-  // ADC strobe that carries it, so the strobe is delayed to match.
-  logic arrive_valid_q1;
-  logic arrive_valid_q2;
-  phase_t arrive_phase_q1;
-  phase_t arrive_phase_q2;
+  // CURRENT LIMIT
   logic [NumPhases-1:0] arrived;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_valid_q1 <= 1'b0;
-      arrive_valid_q2 <= 1'b0;
-    end else begin
-      arrive_valid_q1 <= iadc_strobe && iadc_valid;
-      arrive_valid_q2 <= arrive_valid_q1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arrive_phase_q1 <= '0;
-      arrive_phase_q2 <= '0;
-    end else begin
-      if (iadc_strobe && iadc_valid) begin
-        arrive_phase_q1 <= iadc_phase;
-      end
-      if (arrive_valid_q1) begin
-        arrive_phase_q2 <= arrive_phase_q1;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int n = 0; n < NumPhases; n++) begin
-      arrived[n] = arrive_valid_q2 && (arrive_phase_q2 == phase_t'(n));
-    end
-  end
-
-  // RIPPLE ESTIMATE
-  logic [BalSlopeW+HalfW-1:0] ripple_product;
-  logic [EstimateW-1:0] ripple_q;
-
-  assign ripple_product = cfg.slope * comp_bal_utok.ontime[OnTimeW-1:FineFracW+1];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ripple_q <= '0;
-    end else if (comp_bal_utok.valid) begin
-      ripple_q <= (ripple_product > (BalSlopeW + HalfW)'(2 ** EstimateW - 1)) ? '1
-                : EstimateW'(ripple_product);
-    end
-  end
-
-  // LIMIT DECISION
-  cur_t arrive_current;
-  logic signed [CurW:0] peak;
-  logic decide;
   logic [NumPhases-1:0] event_now;
 
-  assign arrive_current = sense_bal_current[arrive_phase_q2];
-  assign peak = (CurW + 1)'(arrive_current) + $signed({1'b0, ripple_q});
-  assign decide = arrive_valid_q2 && switching && cfg.limit_enable
-                  && (count_t'(arrive_phase_q2) < tb_count)
-                  && (peak > (CurW + 1)'($signed(
-      {1'b0, cfg.limit}
-  )));
+  wv_bal_limit #(
+      .EventW(EventW)
+  ) u_limit (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .switching        (switching),
+      .tb_period_start  (tb_period_start),
+      .tb_count         (tb_count),
+      .cfg              (cfg),
+      .comp_bal_utok    (comp_bal_utok),
+      .sense_bal_current(sense_bal_current),
+      .iadc_strobe      (iadc_strobe),
+      .iadc_valid       (iadc_valid),
+      .iadc_phase       (iadc_phase),
+      .limit_arrived    (arrived),
+      .limit_event      (event_now),
+      .limit_events     (limit_events),
+      .limit_cut        (bal_dpwm_cut),
+      .limit_hold       (bal_comp_hold)
+  );
 
-  always_comb begin
-    for (int n = 0; n < NumPhases; n++) begin
-      event_now[n] = decide && (arrive_phase_q2 == phase_t'(n));
-    end
-  end
-
-  logic [NumPhases-1:0] cut_q;
-  logic [1:0] hold_periods_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cut_q <= '0;
-    end else begin
-      cut_q <= event_now;
-    end
-  end
-
-  // Held to the second boundary, so a whole period without events passes
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_periods_q <= '0;
-    end else if (!switching) begin
-      hold_periods_q <= '0;
-    end else if (decide) begin
-      hold_periods_q <= 2'd2;
-    end else if (tb_period_start && hold_periods_q != '0) begin
-      hold_periods_q <= hold_periods_q - 2'd1;
-    end
-  end
-
-  for (genvar n = 0; n < NumPhases; n++) begin : g_events
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        events_q[n] <= '0;
-      end else if (cut_q[n] && events_q[n] != '1) begin
-        events_q[n] <= events_q[n] + EventW'(1);
-      end
-    end
-  end
-
-  assign bal_dpwm_cut   = cut_q;
-  assign bal_prot_limit = cut_q;
-  assign bal_comp_hold  = hold_periods_q != '0;
+  assign bal_prot_limit = bal_dpwm_cut;
 
   // PERIOD RECORD
   // What happened since the last boundary decides which phases may update.
@@ -705,13 +618,12 @@ module wv_bal
     end
   end
 
-  assign bal_regs_irq = {clip_irq_q, |cut_q};
+  assign bal_regs_irq = {clip_irq_q, |bal_dpwm_cut};
 
-  // The sequence reads the mean at a fixed clock and needs no strobe, and the
-  // ripple estimate uses only the whole half ticks of u.
+  // The sequence reads the mean at a fixed clock and needs no strobe
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
-  assign unused_signals = ^{mean_valid, comp_bal_utok.tag, comp_bal_utok.ontime[FineFracW:0]};
+  assign unused_signals = mean_valid;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -3,6 +3,7 @@ rtl/wv_cal.sv
 rtl/wv_cal_div.sv
 rtl/wv_bal.sv
 rtl/wv_bal_mean.sv
+rtl/wv_bal_limit.sv
 rtl/wv_phase_pkg.sv
 rtl/wv_comb.sv
 rtl/wv_comp.sv
