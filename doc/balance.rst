@@ -167,6 +167,9 @@ large part of a 2% budget.
 Cycle-by-cycle limit
 --------------------
 
+The limit sits in its own module, ``wv_bal_limit``, inside the balance unit.
+It hands the update sequence the arrivals and limit events of each clock.
+
 A limit event of phase n is decided in the clock in which a current sample of
 phase n arrives, while ``LIMIT_ENABLE`` is in force, the regulator is
 switching and n < N::
