@@ -11,7 +11,8 @@ TESTS     :=
 JOBS      ?= $(shell nproc)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
-.PHONY: all ci lint lint-verilator lint-slang test elab formal mutants synth sta pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal mutants synth sta pnr clean \
+        pnr-report gl gl-reset
 all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run. The
@@ -83,6 +84,28 @@ pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/pnr
 	$(ORFS)
+
+# Table of the make pnr runs under build/pnr. A missing report or an unparsed
+# line fails it.
+pnr-report:
+	python3 syn/pnr_report.py $(BUILD)/pnr
+
+# Gate-level check of the whole-design synthesis netlist, outside CI: reset
+# from X in Icarus with the IHP cell models (PDK_ROOT names the PDK).
+GL_NETLIST   = $(BUILD)/pnr/results/ihp-sg13g2/wehrlite_vr/base/1_2_yosys.v
+CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+
+gl: gl-reset
+
+gl-reset:
+	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
+	@test -f $(GL_NETLIST) || { echo "no netlist $(GL_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gl
+	iverilog -g2012 -gno-specify -s tb_gl_reset -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.sv \
+	  $(GL_NETLIST) $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
+	  >$(BUILD)/gl/reset_build.log 2>&1 || { grep -v 'sorry: ifnone' $(BUILD)/gl/reset_build.log; exit 1; }
+	vvp -n $(BUILD)/gl/reset | tee $(BUILD)/gl/reset.log
+	@grep -q '^PASS gl_reset' $(BUILD)/gl/reset.log
 
 mutants:
 	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --scratch $(BUILD)/mutants

@@ -24,3 +24,6 @@ export USE_FILL = 1
 # memories of up to 10,240 bits. They become logic, as no RAM macro is used,
 # so the limit on inferred memory is raised above them.
 export SYNTH_MEMORY_MAX_BITS = 16384
+
+# Slack of each corner, for make pnr-report
+export POST_FINAL_REPORT_TCL = $(WV_ROOT)/syn/corner_slack.tcl
