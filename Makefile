@@ -12,7 +12,7 @@ JOBS      ?= $(shell nproc)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
 .PHONY: all ci lint lint-verilator lint-slang test elab formal mutants synth sta pnr clean \
-        pnr-report gl gl-reset
+        pnr-report gl gl-reset gl-regulation
 all: lint test elab
 
 # What CI runs; every target runs, and the first failure fails the run. The
@@ -90,12 +90,16 @@ pnr:
 pnr-report:
 	python3 syn/pnr_report.py $(BUILD)/pnr
 
-# Gate-level check of the whole-design synthesis netlist, outside CI: reset
-# from X in Icarus with the IHP cell models (PDK_ROOT names the PDK).
+# Gate-level checks of the whole-design synthesis netlist, outside CI: reset
+# from X in Icarus with the IHP cell models (PDK_ROOT names the PDK), and one
+# regulation point in Verilator with the plant.
 GL_NETLIST   = $(BUILD)/pnr/results/ihp-sg13g2/wehrlite_vr/base/1_2_yosys.v
 CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GL_LIBERTY   = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
+GL_TB        = rtl/wv_pkg.sv dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv dv/top/wv_tb_apb.sv \
+               dv/gl/tb_gl_regulation.sv
 
-gl: gl-reset
+gl: gl-reset gl-regulation
 
 gl-reset:
 	@test -n "$(PDK_ROOT)" || { echo "PDK_ROOT is not set"; exit 1; }
@@ -106,6 +110,21 @@ gl-reset:
 	  >$(BUILD)/gl/reset_build.log 2>&1 || { grep -v 'sorry: ifnone' $(BUILD)/gl/reset_build.log; exit 1; }
 	vvp -n $(BUILD)/gl/reset | tee $(BUILD)/gl/reset.log
 	@grep -q '^PASS gl_reset' $(BUILD)/gl/reset.log
+
+# Verilator does not build the cell models, so the cells are read from
+# Liberty and flattened into the netlist.
+gl-regulation:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(GL_NETLIST) || { echo "no netlist $(GL_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(BUILD)/gl
+	yosys -q -l $(BUILD)/gl/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBERTY); \
+	  read_verilog $(GL_NETLIST); hierarchy -top wv_top; flatten; \
+	  write_verilog -noattr $(BUILD)/gl/wv_top_cells.v"
+	$(VERILATOR) $(VFLAGS) --timescale 1ps/1ps --top-module tb_gl_regulation -Mdir $(BUILD)/gl/regulation \
+	  -o tb -CFLAGS -I$(CURDIR)/dv/plant $(GL_TB) $(BUILD)/gl/wv_top_cells.v dv/plant/wv_plant.c
+	ulimit -s unlimited; $(BUILD)/gl/regulation/tb +verilator+rand+reset+2 +verilator+seed+5 \
+	  | tee $(BUILD)/gl/regulation.log
+	@grep -q '^RESULT PASS$$' $(BUILD)/gl/regulation.log
 
 mutants:
 	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --scratch $(BUILD)/mutants
