@@ -227,13 +227,34 @@ registered in the setup phase and a registered select and word address for
 each register window, which took the APB read path from -6.55 ns to a
 positive slack. The DPWM guard corrections are added one clock after they
 are formed, and the phase manager's current filter and the sense edge map
-each use one carry-save row and one add. The remaining failing paths end
-in the sense edge map (-1.47 ns, from the timebase's count copy for the
-sense unit, whose unbuffered fanout costs 4.4 ns clock to output and
-5.7 ns on its first gate) and in the DPWM stage registers. The same flow
-on a branch with only the timing changes gave -0.33 ns on the fault-log
-read, so results before placement move by about 1 ns from run to run with
-unrelated edits.
+each use one carry-save row and one add. The same flow on a branch with
+only the timing changes gave -0.33 ns on the fault-log read, so results
+before placement move by about 1 ns from run to run with unrelated edits.
+
+The whole-design figures above were measured before the sense edge map
+took copies of N of its own. Its worst path then started at the timebase's
+copy of N for the edge map (-1.47 ns), whose unbuffered fanout cost 4.4 ns
+clock to output and 5.7 ns on its first gate. The edge map now registers
+three more copies of N and of the start-table row from the timebase's next
+count (`tb_count_next`), one for each upcoming subcycle start, so each
+equals the timebase's copy on every clock, and the timebase's copy is left
+with the lookups of the present and next start. The whole design has not
+been synthesized again since, so the new slack is not measured. The other
+failing paths end in the DPWM stage registers. Taken alone, where N comes
+in through a buffered input port, the sense unit has a worst setup slack of
++3.75 ns before and +3.67 ns after (`make sta PNR_TOP=wv_sense`), in both
+cases from that port into the edge map.
+
+`make pnr-report` reads every `make pnr` run under build/pnr into one table
+of routing, router DRC violations, worst setup and hold slack at the slow
+and fast corners, cells and area. A missing report or an unparsed line
+fails it. The slack of each corner comes from syn/corner_slack.tcl, which
+the flow runs after its final report. `make gl` takes the whole-design
+synthesis netlist through a reset from X in Icarus with the IHP cell
+models, where every control output must be known for 512 clocks after
+reset, and through one regulation point in Verilator (N = 4, P = 64, 8 A,
+mean Vout within 0.5 mV), with the cells read from Liberty. Neither has
+been run on a netlist of this version.
 
 ## Known issues
 
