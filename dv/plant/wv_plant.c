@@ -5,6 +5,7 @@
 #define PHASES_MAX 8
 #define TICK 15.625e-9
 #define SUBSTEPS 4
+#define LOAD_KNEE 0.5  // volts, below it the load is a resistor
 
 // PLANT STATE
 static int phases = 1;
@@ -48,10 +49,21 @@ static double window_iout_max;
 
 enum { DRIVE_LOW, DRIVE_HIGH, DRIVE_TRI, DRIVE_DIODE_LOW, DRIVE_DIODE_HIGH, DRIVE_IDLE };
 
+// LOAD LAW
+// Vout and the load current are solved together, because the load current
+// depends on Vout through the ESR drop. Both branches meet at the knee, so
+// the branch follows from the constant-current solution alone.
 static double output_voltage(const double *i, double vc) {
   double sum = 0.0;
   for (int n = 0; n < phases; n++) sum += i[n];
-  return vc + esr * (sum - load);
+  double drive = vc + esr * sum;
+  double constant = drive - esr * load;
+  if (constant >= LOAD_KNEE) return constant;
+  return drive / (1.0 + esr * load / LOAD_KNEE);
+}
+
+static double load_current(double vout) {
+  return vout >= LOAD_KNEE ? load : load * vout / LOAD_KNEE;
 }
 
 // Switch-node voltage. A tri-stated phase conducts through the body diode
@@ -65,6 +77,7 @@ static double switch_voltage(int drive) {
 
 static void derivative(const int *drive, const double *i, double vc, double *di, double *dvc) {
   double vout = output_voltage(i, vc);
+  double drawn = load_current(vout);
   double sum = 0.0;
   for (int n = 0; n < phases; n++) {
     if (drive[n] == DRIVE_IDLE)
@@ -73,7 +86,7 @@ static void derivative(const int *drive, const double *i, double vc, double *di,
       di[n] = (switch_voltage(drive[n]) - dcr[n] * i[n] - vout) / inductance[n];
     sum += i[n];
   }
-  *dvc = (sum - load) / cap;
+  *dvc = (sum - drawn) / cap;
 }
 
 // Classical RK4 over one interval with fixed switch states. A tri-stated
@@ -123,7 +136,7 @@ static void advance(const int *mode, double dt) {
     if (drive[n] == DRIVE_HIGH) stats_high[n] += ticks;
     if (mode[n] == DRIVE_TRI) stats_tri[n] += ticks;
   }
-  stats_load_area += load * ticks;
+  stats_load_area += 0.5 * (load_current(vout_before) + load_current(vout_after)) * ticks;
 
   // Trapezoids of Vout, the inductor current sum and their product
   double iout_before = 0.0;
@@ -189,6 +202,8 @@ void wvp_ramp_load(double amps, double ticks) {
 }
 
 double wvp_load(void) { return load; }
+
+double wvp_load_current(void) { return load_current(wvp_vout()); }
 
 void wvp_set_diode(double volts) { diode = volts; }
 

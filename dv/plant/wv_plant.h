@@ -6,6 +6,9 @@ extern "C" {
 #endif
 
 // SETUP
+// The load draws its set current while Vout is at or above 0.5 V. Below
+// that it is the resistor that draws the set current at 0.5 V, so its
+// current is set * Vout / 0.5 V, zero at 0 V and reversed below it.
 void wvp_config(int phases, double cap, double esr, double vin, double vout);
 void wvp_phase(int phase, double inductance, double dcr);
 void wvp_set_vin(double vin);
@@ -24,7 +27,8 @@ void wvp_tick(const double *high_from, const double *high_to, const int *tri);
 double wvp_vout(void);
 double wvp_current(int phase);
 double wvp_time(void);
-double wvp_load(void);
+double wvp_load(void);  // set current
+double wvp_load_current(void);  // current drawn at the present Vout
 
 // STATISTICS since the last clear
 void wvp_stats_clear(void);
@@ -35,7 +39,7 @@ double wvp_stats_phase_mean(int phase);
 double wvp_stats_current_min(int phase);
 double wvp_stats_high_ticks(int phase);
 double wvp_stats_total_mean(void);
-double wvp_stats_load_mean(void);
+double wvp_stats_load_mean(void);  // drawn current
 double wvp_stats_tri_ticks(int phase);
 
 // OBSERVATION WINDOW since its own clear: means of Vout, the inductor

@@ -183,7 +183,8 @@ static void diode_case(void) {
 // DISCONTINUOUS CONDUCTION IN STEADY STATE
 // Fixed pulses at one phase with the stage tri-stated between them. Vout
 // settles where the charge balances, so the true average inductor current
-// must equal the load.
+// must equal the mean current the load draws. These pulses hold Vout below
+// the load's knee, so that is less than the set current.
 static void dcm_average_case(int period, double on_ticks, double amps) {
   wvp_config(1, 2e-3, 0.2e-3, 12.0, 0.8);
   wvp_phase(0, 150e-9, 0.5e-3);
@@ -194,8 +195,11 @@ static void dcm_average_case(int period, double on_ticks, double amps) {
   run_periods(1, period, on_ticks, 400, 1);
   char what[96];
   snprintf(what, sizeof what, "dcm_total_mean_A p=%d", period);
-  check(fabs(wvp_stats_total_mean() - amps) < 0.01 * amps, what, wvp_stats_total_mean(), amps,
-        0.01 * amps);
+  double drawn = wvp_stats_load_mean();
+  check(fabs(wvp_stats_total_mean() - drawn) < 0.01 * drawn, what, wvp_stats_total_mean(), drawn,
+        0.01 * drawn);
+  snprintf(what, sizeof what, "dcm_below_knee_V p=%d", period);
+  check(wvp_stats_mean() < 0.5 && drawn < amps, what, wvp_stats_mean(), 0.5, 0.0);
   snprintf(what, sizeof what, "dcm_tri_share p=%d", period);
   double share = wvp_stats_tri_ticks(0) / (400.0 * period);
   check(share > 1.0 - on_ticks / period - 1e-9 && share < 1.0, what, share,
@@ -273,6 +277,74 @@ static void window_case(int phases, int period, double vin, double on_ticks, dou
   check(ordered, what, wvp_window_vout_max() - wvp_window_vout_min(), 0.0, 0.0);
 }
 
+// LOAD LAW
+// With every phase tri-stated and no inductor current the capacitor feeds
+// the load alone. From 0.9 V at 100 A, Vout falls linearly to the 0.5 V knee
+// and then decays as the capacitor discharges into 5 mOhm plus the ESR.
+static void load_law_case(void) {
+  double c = 2e-3, esr = 0.2e-3, amps = 100.0, knee = 0.5;
+  double resistance = knee / amps;
+  double tau = (resistance + esr) * c / TICK;
+  double knee_ticks = c * (0.9 - knee - esr * amps) / amps / TICK;
+  double from[8] = {0}, to[8] = {0};
+  int tri[8] = {1, 1, 1, 1, 1, 1, 1, 1};
+  wvp_config(1, c, esr, 12.0, 0.9);
+  wvp_set_load(amps);
+  double seen_linear = 0.0;
+  for (int t = 1; t <= 2000; t++) {
+    wvp_tick(from, to, tri);
+    ticks_run++;
+    if (t == 320) seen_linear = wvp_vout();
+  }
+  double linear = 0.9 - esr * amps - amps * 320.0 * TICK / c;
+  check(fabs(seen_linear - linear) < 1e-6, "load_constant_mV", 1e3 * seen_linear, 1e3 * linear,
+        1e-3);
+  double decayed = knee * exp(-(2000.0 - knee_ticks) / tau);
+  check(fabs(wvp_vout() - decayed) < 1e-3 * decayed, "load_resistive_mV", 1e3 * wvp_vout(),
+        1e3 * decayed, 1e-3 * 1e3 * decayed);
+  double drawn = amps * wvp_vout() / knee;
+  check(fabs(wvp_load_current() - drawn) < 1e-9, "load_resistive_A", wvp_load_current(), drawn,
+        1e-9);
+  check(fabs(wvp_load() - amps) < 1e-12, "load_set_A", wvp_load(), amps, 1e-12);
+
+  wvp_config(1, c, esr, 12.0, 0.0);
+  wvp_set_load(300.0);
+  for (int t = 0; t < 100; t++) {
+    wvp_tick(from, to, tri);
+    ticks_run++;
+  }
+  check(wvp_vout() == 0.0 && wvp_load_current() == 0.0, "load_zero_volts_A", wvp_load_current(),
+        0.0, 0.0);
+}
+
+// COLLAPSE WITH EVERY PHASE LOW
+// Eight phases held low under 300 A from 0.8 V. The load takes energy out
+// at every voltage, so the inductors can hold no more than the capacitor's
+// initial energy: the current sum stays within sqrt(N * C / L) * 0.8 V, and
+// the capacitor within plus or minus 0.8 V, so Vout no lower than -0.8 V
+// less the ESR drop of that current.
+static void collapse_case(void) {
+  double c = 2e-3, l = 150e-9, v0 = 0.8;
+  double from[8] = {0}, to[8] = {0};
+  int tri[8] = {0};
+  wvp_config(8, c, 0.2e-3, 12.0, v0);
+  for (int n = 0; n < 8; n++) wvp_phase(n, l, 0.5e-3);
+  wvp_set_load(300.0);
+  double peak = 0.0;
+  wvp_stats_clear();
+  for (int t = 0; t < 8000; t++) {
+    wvp_tick(from, to, tri);
+    ticks_run++;
+    if (fabs(wvp_iout()) > peak) peak = fabs(wvp_iout());
+  }
+  double bound = sqrt(8.0 * c / l) * v0;
+  check(peak <= bound, "collapse_current_A", peak, bound, bound);
+  double floor = -v0 - 0.2e-3 * bound;
+  check(wvp_stats_min() >= floor && wvp_stats_max() <= v0, "collapse_vout_V", wvp_stats_min(),
+        floor, 0.0);
+  check(fabs(wvp_vout()) < 5e-3, "collapse_end_V", wvp_vout(), 0.0, 5e-3);
+}
+
 int main(void) {
   dc_case(1, 64, 12.0, 4.37, 20.0, 0);
   dc_case(1, 256, 10.8, 19.21, 15.0, 0);
@@ -287,6 +359,8 @@ int main(void) {
   load_ramp_case();
   window_case(1, 256, 12.0, 19.5, 15.0);
   window_case(4, 64, 12.0, 4.5, 80.0);
+  load_law_case();
+  collapse_case();
 
   if (ticks_run > TICK_LIMIT)
     printf("RESULT FAIL watchdog after %ld ticks\n", ticks_run);

@@ -37,6 +37,7 @@ module wv_tb_power
     input real ticks
   );
   import "DPI-C" function real wvp_load();
+  import "DPI-C" function real wvp_load_current();
   import "DPI-C" function void wvp_tick(
     input real high_from[8],
     input real high_to  [8],

@@ -130,8 +130,10 @@ missing.
 
 Figures come from the tests named beside them, run with `make test` on the
 plant model in dv/plant (150 nH and 0.5 mOhm per phase with up to 10%
-mismatch, 2 mF with 0.2 mOhm ESR, a 46.9% duty clock). Targets are the
-customer's.
+mismatch, 2 mF with 0.2 mOhm ESR, a 46.9% duty clock). Its load draws the
+set current while Vout is at or above 0.5 V and acts as a resistor below
+that knee (the set current times Vout / 0.5 V), so a collapsing rail draws
+less and nothing at 0 V. Targets are the customer's.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
