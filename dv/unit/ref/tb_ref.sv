@@ -11,6 +11,7 @@ module tb_ref;
   cfg_t cfg;
   logic apply;
   logic run;
+  logic rest;
   logic cmd_valid;
   logic cmd_ready;
   logic [TargetCodeW-1:0] cmd_target;
@@ -39,7 +40,7 @@ module tb_ref;
       .cfg                     (cfg),
       .tb_apply_done           (apply),
       .run                     (run),
-      .prot_ref_rest           (1'b1),
+      .prot_ref_rest           (rest),
       .rst_req                 (1'b0),
       .cmd_valid               (cmd_valid),
       .cmd_ready               (cmd_ready),
@@ -114,6 +115,8 @@ module tb_ref;
   int m_rest_clocks;
   int m_tries;
   longint m_preset_value;
+  int seen_rest_start;
+  int seen_first_start;
 
   function automatic longint preset_formula(input longint vstart, input longint period,
                                             input longint vin_code);
@@ -197,11 +200,13 @@ module tb_ref;
       case (m_state)
         MIdle:   next_state = MWait;
         MWait: begin
-          if (sample && m_base_valid && m_rest_clocks >= 255 &&
+          if (sample && (!rest || (m_base_valid && m_rest_clocks >= 255 &&
               ((longint'(vtok.volt) - m_base <= 512 && m_base - longint'(vtok.volt) <= 512 &&
-                longint'(vtok.volt) > 256 && longint'(vtok.volt) < 65024) || m_tries == 15)) begin
+                longint'(vtok.volt) > 256 && longint'(vtok.volt) < 65024) || m_tries == 15)))) begin
             next_state = MBusy;
             next_clock = 1;
+            if (rest) seen_rest_start++;
+            else seen_first_start++;
             m_vstart = vstart;
             m_vin = longint'(vin);
             m_ramp = vstart << 8;
@@ -417,7 +422,11 @@ module tb_ref;
   endtask
 
   // DIRECTED: SOFT START INTO A PRE-BIASED OUTPUT
-  task automatic test_soft_start(input int volt, input int vin_code, input int period);
+  // Without the rest request the first sample starts. With it the same
+  // voltage every 256 clocks starts at the second sample inside the range
+  // and at the seventeenth, after fifteen new bases, at either end.
+  task automatic test_soft_start(input int volt, input int vin_code, input int period,
+                                 input bit at_rest);
     int sample_clock;
     int preset_clock;
     int switch_clock;
@@ -433,11 +442,10 @@ module tb_ref;
     apply_now();
     idle(2);
     tick();
-    run = 1'b1;
+    rest = at_rest;
+    run  = 1'b1;
     idle(6);
-    // The same voltage every 256 clocks. Inside the range the second sample
-    // starts, at either end the seventeenth, after fifteen new bases.
-    for (int k = 0; k < (volt > 256 && volt < 65024 ? 2 : 17); k++) begin
+    for (int k = 0; k < (!at_rest ? 1 : volt > 256 && volt < 65024 ? 2 : 17); k++) begin
       if (k > 0) begin
         idle(255);
         check_int("no start before the rest check", int'(preset || switching), 0);
@@ -599,6 +607,7 @@ module tb_ref;
     for (int i = 0; i < 8; i++) cfg.slew_rate[i] = SlewRateW'(256);
     apply = 1'b0;
     run = 1'b0;
+    rest = 1'b1;
     cmd_valid = 1'b0;
     cmd_target = '0;
     cmd_slew = '0;
@@ -617,10 +626,13 @@ module tb_ref;
     idle(2);
 
     test_ready_after_reset();
-    test_soft_start(12000, 3000, 128);
-    test_soft_start(-200, 3000, 64);
-    test_soft_start(70000, 2800, 256);
-    test_soft_start(9000, 0, 100);
+    test_soft_start(12000, 3000, 128, 1'b1);
+    test_soft_start(-200, 3000, 64, 1'b1);
+    test_soft_start(70000, 2800, 256, 1'b1);
+    test_soft_start(9000, 0, 100, 1'b1);
+    test_soft_start(12000, 3000, 128, 1'b0);
+    test_soft_start(-200, 3000, 64, 1'b0);
+    test_soft_start(9000, 0, 100, 1'b0);
     test_targets();
     test_slew_codes();
     test_load_line();
@@ -633,6 +645,7 @@ module tb_ref;
       p_apply = urange(0, 5);
       p_stage = urange(0, 5);
       if (chance(30)) run = !run;
+      if (chance(20)) rest = !rest;
       idle(urange(20, 600));
       if (chance(8)) begin
         do_reset(urange(1, 3));
@@ -665,8 +678,12 @@ module tb_ref;
     need("regulation", seen_regulate);
     need("ramp down", seen_down);
     need("reset", seen_reset);
+    need("start after the rest check", seen_rest_start);
+    need("start at the first sample", seen_first_start);
     $display("presets %0d, clamped clocks %0d, regulating clocks %0d", seen_preset, seen_clamped,
              seen_regulate);
+    $display("starts after the rest check %0d, at the first sample %0d", seen_rest_start,
+             seen_first_start);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (errors == 0) $display("RESULT FAIL no checks ran");
