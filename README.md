@@ -300,8 +300,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   otherwise lift the output past the OVP level. Applied to every soft start
   the same check made a 46 mV overshoot at bring-up appear that is not
   explained, so it is limited to restarts after OVP. After OVP held the
-  phases low under a 300 A load, the plant's phase 0 reaches about 1860 A
-  and no power good follows (`test-top_prot_ovp_priority`).
+  phases low with a shorted high side on phase 0, that phase carries about
+  1860 A when UVLO tri-states the phases, the output rings up to 12 V and
+  no power good follows (`test-top_prot_ovp_priority`).
 - After every protection restart the first command carries the residue
   bound from before the stop, where the notes give zero
   (`test-top_prot_residue`); the path it takes is not found.
