@@ -231,6 +231,12 @@ Idle, Wait, Scale, Divide, Preset, Settle, Ramp and Regulate.
    to the output over some tens of microseconds. A ramp started below the
    voltage the output reaches would trip OVP again.
 
+   Other starts take the first sample. After any other stop the phases are
+   tri-stated, and a body diode empties its inductor within
+   L * I / (Vout + Vd), about 3 us for 30 A into 0.8 V with a 0.7 V diode,
+   so the output is at rest before the restart. A bring-up from a
+   discharged rail would otherwise wait out every try of the check.
+
    The rest check compares samples at least 256 clocks apart. The first
    sample in Wait becomes the base. A later sample that comes 256 or more
    clocks after the base is the start when ``volt`` differs from the base
@@ -359,8 +365,8 @@ its output clamp and the preset wait.
      - the same sequence on other seeds
    * - ref_random
      - 13
-     - fast port after reset, soft start into pre-bias after the rest
-       check, zero and over-range starts and a Vin of zero, target sources and the tie,
+     - fast port after reset, soft start into pre-bias at the first
+       sample and after the rest check, zero and over-range starts and a Vin of zero, target sources and the tie,
        clamping, every slew code, load line, random traffic with run
        toggles and resets
    * - ref_random_b
