@@ -186,9 +186,12 @@ outstanding from the clock after it is issued.
 * A request whose sampling instant could not be moved clear of every edge
   is issued at its nominal instant and counted (``V_UNBLANKED``).
 
-The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 if
-that is smaller, but never below ``V_LATENCY``. ``V_LEAD`` here is the value
-the request was placed with. A request goes ``V_LEAD`` ticks or more ahead
+The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 or
+D_min - 2 (below) if either is smaller, but never below ``V_LATENCY``.
+``V_LEAD`` here is the value the request was placed with, and D_min is taken
+for the N of the request's subcycle with P and ``RIPPLE_STEPS`` in force when
+the request is placed. For the request marked by an apply that raises
+``V_LEAD``, D_min - 2 is lowered by the raise. A request goes ``V_LEAD`` ticks or more ahead
 of its subcycle start, or one tick less where the 5-tick spacing delays it,
 so a miss closes 13 ticks or more before the start and its plan is in place
 when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
@@ -206,18 +209,23 @@ that raises ``V_LEAD``, which comes earlier by the increase.
 
 Every token, including one paired with a strobe late past the time-out of
 the previous request, reaches the pending edge register within 12 clocks
-when a + 2 is at most D_min. At M = 1 and ``V_LEAD`` up to S_min + 12 this
-holds for every ``V_LATENCY`` and ``V_TIMEOUT``, for example at N = 8,
-P = 64 and the reset ``V_LEAD`` of 20. No token waits at all when, in
+when a + 2 is at most D_min. We do not refuse or change a ``V_TIMEOUT`` or
+``V_LEAD`` past its bound. The time-out age is clamped to D_min - 2 instead,
+request by request, so the bound follows N when the phase manager changes
+it. This holds for every ``V_TIMEOUT`` and ``V_LEAD`` wherever D_min is at
+least ``V_LATENCY`` + 2, which includes M = 1 at every N and P. No token waits at all when, in
 addition, ``V_LATENCY`` equals the ADC's latency, a + 4 is at most
 D_min + ``V_LATENCY``, and no strobe comes late past its time-out. The
 second condition holds whenever ``V_TIMEOUT`` + 4 is at most D_min.
 Requests are never less than 5 ticks apart, so ``V_TIMEOUT`` of 0 or 1
 meets it at every setting.
 
-Outside these conditions pairing and counting are unchanged and the residue
-recurrence stays safe, but a token can wait up to 3 clocks, so its loop
-latency can reach 14 clocks.
+Where D_min is below ``V_LATENCY`` + 2 (M of 2 or more with short
+subcycles, for example N = 8, P = 64, M = 8 and ``V_LATENCY`` of 5 or 6),
+the clamp cannot go below ``V_LATENCY``. Pairing and counting are unchanged
+there and the residue recurrence stays safe, but after a strobe late past its
+time-out a token can wait up to 3 clocks, so its loop latency can reach
+14 clocks.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
 phase, at most one per clock. The ADC must sample on the rising edge of
@@ -681,7 +689,7 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 6
      - staging
      - Strobe time-out in clocks after ``V_LATENCY``, shortened to close a
-       miss by ``V_LEAD`` - 14 (Sense ports).
+       miss by ``V_LEAD`` - 14 or D_min - 2 (Sense ports).
    * - 
      - 
      - V_MISS_LIMIT [23:16]
@@ -900,6 +908,13 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 0
      - 
      - Edges corrected by the output-stage guard.
+   * - 0x318
+     - LATE_PLANS
+     - [15:0]
+     - RO
+     - 0
+     - 
+     - Plans dropped because their subcycle had started (DPWM notes).
    * - 0x340
      - VOLT
      - [31:0]

@@ -271,9 +271,11 @@ after it is issued.
   closes it. ``tag.sample_ok`` is ``vadc_valid``.
 * A request issued at clock R times out at clock R + a if no strobe has
   come by then, and closes as a miss in that clock. The age a is
-  ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 if that is smaller, but
-  never below ``v_latency``. The ``v_lead`` is the one the request was
-  placed with, which for the marked request is the value before the apply.
+  ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 or D_min - 2 if either is
+  smaller, but never below ``v_latency``. The ``v_lead`` is the one the
+  request was placed with, which for the marked request is the value before
+  the apply, and D_min is taken for the N of the request's subcycle (Token
+  timing).
 * If the next request is issued while one is still outstanding, the
   outstanding one closes as a miss in that clock.
 * A strobe while no request is outstanding is ignored and counted in
@@ -301,18 +303,17 @@ update of a learning token ends at its clock 3. A closing event less than 4
 clocks after the previous token's clock 0 waits in a one-entry hold until 4
 clocks have passed.
 
-The ``v_lead`` - 14 limit on the time-out serves two purposes:
+The two limits on the time-out serve two purposes:
 
 * A request goes ``v_lead`` ticks or more before its subcycle start (one less
-  when the 5-tick spacing delays it), so a miss closes at least 13 ticks
-  before the start. Its token writes the pending edge register by the clock
-  before the start, as a strobe at ``v_latency`` does, and the previous
-  command is in force for that subcycle.
+  when the 5-tick spacing delays it), so with ``v_lead`` - 14 a miss closes
+  at least 13 ticks before the start. Its token writes the pending edge
+  register by the clock before the start, as a strobe at ``v_latency`` does,
+  and the previous command is in force for that subcycle.
 * A strobe late past the time-out that pairs with the next request comes no
-  sooner than the clock after that request. The time-out is one clock
-  earlier than the first point needs, so at the reset ``v_lead`` of 20 and
-  one sampling offset that strobe is at least 3 clocks after the close and
-  waits at most one clock. The general condition follows.
+  sooner than the clock after that request. D_min - 2 keeps such a strobe
+  far enough from the close before it that its token waits at most one
+  clock.
 
 Take D as the spacing of a request from the previous one, L as the ADC
 latency and a as the time-out age above. The previous request closes by its
@@ -321,11 +322,19 @@ request, is at least D - a + 1 clocks later. With D_min the shortest spacing
 (interface notes, Sense ports):
 
 * a + 2 at most D_min keeps every wait to one clock, so every token meets
-  the 12-clock target. That holds at every ``v_latency`` and ``v_timeout``
-  for one sampling offset and ``v_lead`` up to S_min + 12.
+  the 12-clock target. The D_min - 2 limit gives this at every ``v_timeout``
+  and ``v_lead`` wherever D_min is at least ``v_latency`` + 2, which includes
+  one sampling offset at every N and P.
 * With ``v_latency`` = L a strobe that is not late comes L clocks after its
   request, so the gap to a miss before it is at least D - a + L. Nothing
   waits when that is 4 or more and no strobe comes late past its time-out.
+
+The scheduler works out the limit for each request from the N of its target
+subcycle, S_min = ``tb_starts[N-1][1]`` (P at N = 1) and the
+``ripple_steps`` in force, and passes it to the pairing with the request,
+saturated at 15. It therefore follows an N change of the phase manager as
+well as an apply. The request after an apply that raises ``v_lead`` comes
+earlier by the raise, so the marked request's limit is lowered by the raise.
 
 A token that waited once is never followed by another that waits in the
 first case, because a 3-clock gap needs a strobe in the clock after its own
@@ -334,8 +343,11 @@ lets a request advanced by blanking follow an outstanding request, and it
 places such a request at least 4 ticks after the previous close, so an
 advanced request never brings its token nearer.
 
-The hold is kept for the settings outside those bounds. A wait is at most
-3 clocks there, because two closing events are at least 1 clock apart.
+The limit never takes the age below ``v_latency``. Where D_min is below
+``v_latency`` + 2, which takes two or more sampling offsets and short
+subcycles (D_min is 6 at N = 8, P = 64 and M = 8), a late strobe taken by the
+next request can still wait. The hold is kept for that case. A wait is at
+most 3 clocks, because two closing events are at least 1 clock apart.
 
 V trim
 ------

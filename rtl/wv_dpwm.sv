@@ -31,6 +31,7 @@ module wv_dpwm
     output logic                             dpwm_rst_safe,
     output logic                             dpwm_prot_safe,
     output logic   [         15:0]           dpwm_guard_corrections,
+    output logic   [         15:0]           dpwm_late_plans,
     output logic   [NumPhases-1:0]           dpwm_dist_high,
     output logic   [NumPhases-1:0]           pwm,
     output logic   [NumPhases-1:0]           pwm_oe,
@@ -90,11 +91,13 @@ module wv_dpwm
   // Two pending entries, because a long V lead with ripple offsets can bring
   // the plan for the next subcycle before the present pending one is taken.
   localparam int unsigned Depth = 2;
+  localparam int unsigned LateCountW = 16;
 
   logic [NumPhases-1:0][TapFracW-1:0] dither_q;
   edge_t [NumPhases-1:0] plan_edges;
   edge_t [Depth-1:0][NumPhases-1:0] pending_q;
   phase_t [Depth-1:0] pending_subcycle_q;
+  period_id_t [Depth-1:0] pending_period_q;
   logic [Depth-1:0] pending_valid_q;
   logic [Depth-1:0] pending_forced_q;  // planned from a forced token
   logic pending_take;
@@ -102,26 +105,67 @@ module wv_dpwm
   logic pending_pop;
   logic pending_skip;  // stale head, and the entry behind it is for this subcycle
   logic write_slot;  // slot the incoming plan lands in after any pop
-  phase_t next_subcycle;
+  logic plan_write;
+  logic plan_late;
+
+  // PLAN IDENTITY
+  // A plan names its subcycle by index and period number. The period number
+  // counts the period starts since reset, as the sense scheduler does, and
+  // the period that starts in a clock already has its new number there.
+  period_id_t number_q;
+  period_id_t number_now;
+  period_id_t number_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      number_q <= '0;
+    end else if (tb_period_start) begin
+      number_q <= number_q + period_id_t'(1);
+    end
+  end
+
+  assign number_now = number_q + period_id_t'(tb_period_start);
+  assign number_last = number_now - period_id_t'(1);
+
+  // A plan whose subcycle has started, this clock included, is late. It is
+  // dropped on arrival and counted.
+  assign plan_late = (dist_dpwm_plan.tag.period == number_last)
+                     || ((dist_dpwm_plan.tag.period == number_now)
+                         && (dist_dpwm_plan.tag.subcycle <= tb_subcycle));
+  assign plan_write = dist_dpwm_plan.valid && !(switching && plan_late);
 
   assign dpwm_edge_write = dist_dpwm_plan.valid;
 
   assign pending_take = tb_sub_start && pending_valid_q[0]
+                        && (pending_period_q[0] == number_now)
                         && (pending_subcycle_q[0] == tb_subcycle);
 
-  // A head that is neither for this subcycle nor the next one came too late
-  // for its own start, and it is dropped.
-  assign next_subcycle = (CountW'(tb_subcycle) + CountW'(1) >= tb_count)
-                         ? '0 : tb_subcycle + phase_t'(1);
-  assign pending_stale = tb_sub_start && pending_valid_q[0] && !pending_take
-                         && (pending_subcycle_q[0] != next_subcycle);
+  // A head for an earlier subcycle is dropped as well. Late plans never
+  // enter the queue, so this only clears a plan whose index its period never
+  // reached.
+  assign pending_stale = tb_sub_start && pending_valid_q[0]
+                         && ((pending_period_q[0] == number_last)
+                             || ((pending_period_q[0] == number_now)
+                                 && (pending_subcycle_q[0] < tb_subcycle)));
   assign pending_pop = pending_take || pending_stale;
-
-  // A late plan can sit in front of the on-time plan for this subcycle, for
-  // example after a token held behind a miss. That plan is taken from the
-  // second entry, and both entries leave the queue.
   assign pending_skip = pending_stale && pending_valid_q[1]
+                        && (pending_period_q[1] == number_now)
                         && (pending_subcycle_q[1] == tb_subcycle);
+
+  // LATE PLAN COUNT
+  logic [1:0] late_events;
+  logic [LateCountW:0] late_sum;
+
+  assign late_events = 2'(dist_dpwm_plan.valid && switching && plan_late) + 2'(pending_stale);
+  assign late_sum = (LateCountW + 1)'(dpwm_late_plans) + (LateCountW + 1)'(late_events);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dpwm_late_plans <= '0;
+    end else if (late_events != '0) begin
+      dpwm_late_plans <= late_sum[LateCountW] ? '1 : late_sum[LateCountW-1:0];
+    end
+  end
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_dither
     phase_plan_t plan;
@@ -130,7 +174,7 @@ module wv_dpwm
     logic step;
 
     assign plan = dist_dpwm_plan.phase[n];
-    assign step = dist_dpwm_plan.valid && (plan.state == PhMod);
+    assign step = plan_write && (plan.state == PhMod);
     assign sum = {1'b0, dither_q[n]} + {1'b0, plan.taps[TapFracW-1:0]};
     assign code_sum = {1'b0, plan.taps[TapFineW-1:TapFracW]} + (TapW + 1)'(sum[TapFracW]);
 
@@ -167,6 +211,7 @@ module wv_dpwm
       pending_q          <= '0;
       pending_valid_q    <= '0;
       pending_subcycle_q <= '0;
+      pending_period_q   <= '0;
       pending_forced_q   <= '0;
     end else begin
       // The head keeps its fields after a take with nothing behind it, so
@@ -174,6 +219,7 @@ module wv_dpwm
       if (pending_pop && pending_valid_q[1]) begin
         pending_q[0]          <= pending_q[1];
         pending_subcycle_q[0] <= pending_subcycle_q[1];
+        pending_period_q[0]   <= pending_period_q[1];
         pending_forced_q[0]   <= pending_forced_q[1];
         pending_valid_q[1]    <= 1'b0;
         if (pending_skip) begin
@@ -182,10 +228,11 @@ module wv_dpwm
       end else if (pending_pop) begin
         pending_valid_q[0] <= 1'b0;
       end
-      if (dist_dpwm_plan.valid) begin
+      if (plan_write) begin
         pending_q[write_slot]          <= plan_edges;
         pending_valid_q[write_slot]    <= switching;
         pending_subcycle_q[write_slot] <= dist_dpwm_plan.tag.subcycle;
+        pending_period_q[write_slot]   <= dist_dpwm_plan.tag.period;
         pending_forced_q[write_slot]   <= dist_dpwm_forced;
       end
       // A restart drops every plan of the old grid
@@ -357,10 +404,10 @@ module wv_dpwm
       end
       planned  = planned && !stop && populated && !nlt_dpwm_force_off && !forced_young
                  && !cut_block && !(restart_hold_q && (since_on_q < period_now));
-      request  = planned || (force_catch && !stop && populated);
-      on_drop  = request && mod_cut;
+      request = planned || (force_catch && !stop && populated);
+      on_drop = request && mod_cut;
       on_event = request && !mod_cut && low_done;
-      on_wait  = request && !mod_cut && !low_done;
+      on_wait = request && !mod_cut && !low_done;
     end
 
     // off edge
@@ -571,11 +618,11 @@ module wv_dpwm
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // Only the guard fields of cfg and the subcycle of the tag are read. The
-  // output stage counts its own subcycle ticks, so the tick, the period strobe
-  // and N of the timebase bundle are not needed here.
+  // Only the guard fields of cfg and the subcycle and period of the tag are
+  // read. The output stage counts its own subcycle ticks, so the tick and N
+  // of the timebase bundle are not needed here.
   logic unused_inputs;
-  assign unused_inputs = ^{cfg, tb_tick, tb_period_start, tb_count, dist_dpwm_plan.tag};
+  assign unused_inputs = ^{cfg, tb_tick, tb_count, dist_dpwm_plan.tag};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

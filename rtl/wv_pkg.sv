@@ -102,6 +102,12 @@ package wv_pkg;
   typedef logic [GainW-1:0] gain_t;
   typedef logic signed [FineW:0] trim_t;  // signed balance trim, fine LSB
 
+  // Period number modulo 4, counted in every unit from the period starts
+  // since the core reset. With the subcycle index it names a subcycle from
+  // one period back to two ahead.
+  localparam int unsigned PeriodIdW = 2;
+  typedef logic [PeriodIdW-1:0] period_id_t;
+
   // LOOP TOKEN TAG
   // One token per subcycle. A token whose sample is missing or invalid still
   // travels with sample_ok low, so every stage sees exactly one token per
@@ -116,6 +122,7 @@ package wv_pkg;
     tick_t sublen;  // subcycle length S in ticks
     logic [2:0] ripple_offset;  // sampling offset index, 0 to M - 1
     logic epoch;  // toggles at every grid restart
+    period_id_t period;  // period of this subcycle
   } tag_t;
 
   // Sense to compensator, one per subcycle
@@ -255,6 +262,7 @@ package wv_pkg;
     logic residue_error;  // sticky, residue reached its bound
     logic [15:0] residue_errors;
     logic [15:0] guard_corrections;
+    logic [15:0] late_plans;
   } status_t;
 
   // Live values that software reads directly

@@ -63,6 +63,7 @@ module wv_regs
   localparam word_addr_t AddrIUnblanked = 10'h0c3;
   localparam word_addr_t AddrResidueErrors = 10'h0c4;
   localparam word_addr_t AddrGuardCorrections = 10'h0c5;
+  localparam word_addr_t AddrLatePlans = 10'h0c6;
   localparam word_addr_t AddrVolt = 10'h0d0;
   localparam word_addr_t AddrReference = 10'h0d1;
   localparam word_addr_t AddrOntime = 10'h0d2;
@@ -158,7 +159,7 @@ module wv_regs
         d.mapped  = addr[2:0] <= BankIntMax;
         d.staging = 1'b1;
       end
-      [AddrVUnblanked : AddrGuardCorrections], [AddrVolt : AddrTemp]: begin
+      [AddrVUnblanked : AddrLatePlans], [AddrVolt : AddrTemp]: begin
         d.mapped    = 1'b1;
         d.read_only = 1'b1;
       end
@@ -267,6 +268,7 @@ module wv_regs
       AddrIUnblanked: word[15:0] = status.i_unblanked;
       AddrResidueErrors: word[15:0] = status.residue_errors;
       AddrGuardCorrections: word[15:0] = status.guard_corrections;
+      AddrLatePlans: word[15:0] = status.late_plans;
       AddrVolt: word = 32'(observe.volt);
       AddrReference: word[RefW-1:0] = observe.ref_value;
       AddrOntime: word[OnTimeW-1:0] = observe.ontime;

@@ -94,6 +94,7 @@ module wv_sense
   logic pair_idle_next;
   tag_t sched_tag;
   logic [LeadW-1:0] sched_lead;
+  logic [3:0] sched_close_limit;
 
   wv_sense_vsched #(
       .Past (Past),
@@ -120,6 +121,7 @@ module wv_sense
       .vadc_req            (vadc_req),
       .sched_tag           (sched_tag),
       .sched_lead          (sched_lead),
+      .sched_close_limit   (sched_close_limit),
       .sense_tb_apply_arm  (sense_tb_apply_arm),
       .sense_tb_apply_count(sense_tb_apply_count),
       .sense_tb_apply_full (sense_tb_apply_full),
@@ -142,6 +144,7 @@ module wv_sense
       .vadc_req        (vadc_req),
       .sched_tag       (sched_tag),
       .sched_lead      (sched_lead),
+      .sched_close_limit(sched_close_limit),
       .vadc_strobe     (vadc_strobe),
       .vadc_valid      (vadc_valid),
       .vadc_data       (vadc_data),

@@ -11,11 +11,12 @@ module wv_sense_vpair
     input  logic             vadc_req,
     input  tag_t             sched_tag,
     input  logic [LeadW-1:0] sched_lead,
+    input  logic [      3:0] sched_close_limit,
     input  logic             vadc_strobe,
     input  logic             vadc_valid,
     input  logic [VAdcW-1:0] vadc_data,
     output logic             pair_idle_next,
-    output logic             launch,            // clock 0 of a token
+    output logic             launch,             // clock 0 of a token
     output tag_t             launch_tag,
     output logic [VAdcW-1:0] launch_data,
     output logic             hold_overrun,
@@ -59,10 +60,15 @@ module wv_sense_vpair
 
   assign deadline_age = (sched_lead > LeadW'(DeadlineLead)) ? sched_lead - LeadW'(DeadlineLead) : '0;
 
+  // The scheduler's limit keeps every wait to one clock, whatever the
+  // programmed time-out and lead.
   always_comb begin
     close_age = timeout_age_q;
     if (deadline_age < LeadW'(timeout_age_q)) begin
       close_age = 4'(deadline_age);
+    end
+    if (sched_close_limit < close_age) begin
+      close_age = sched_close_limit;
     end
     if (close_age < 4'(latency_q)) begin
       close_age = 4'(latency_q);

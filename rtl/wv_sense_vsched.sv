@@ -25,6 +25,7 @@ module wv_sense_vsched
     output logic vadc_req,
     output tag_t sched_tag,  // tag of the request on vadc_req
     output logic [LeadW-1:0] sched_lead,  // lead the request on vadc_req was placed with
+    output logic [3:0] sched_close_limit,  // latest time-out age of the request on vadc_req
     output logic sense_tb_apply_arm,
     output count_t sense_tb_apply_count,
     output logic sense_tb_apply_full,  // the arm is an apply, not only an N change
@@ -66,6 +67,8 @@ module wv_sense_vsched
   logic apply_taken_q;
   logic loaded_q;
 
+  period_id_t period_q;  // period of the clock after a period start
+  period_id_t target_period_q;
   logic target_marked_q;  // target is subcycle 0 of a marked period
   logic target_apply_q;  // the mark carries an apply
   logic arm_pending_q;
@@ -99,19 +102,58 @@ module wv_sense_vsched
   logic last_sub_q;
   dist_t nominal_q;
   logic [4:0] advance_max_q;
+  logic [3:0] close_limit_q;
+  logic [3:0] marked_limit_q;  // the same after an apply that raises the lead
+
+  // CLOSING LIMIT
+  // A miss must close two clocks before the next request can come, so that a
+  // late strobe taken by that request never waits more than one clock. The
+  // shortest spacing is S_min for one offset and S_min - ceil(S_min / M) - 1,
+  // at least 5, for more. The request after an apply that raises the lead
+  // comes earlier by the raise, so the marked request closes earlier too.
+  localparam int unsigned SpacingFloor = 5;
+  localparam int unsigned CloseMargin = 2;
+
+  logic [3:0] step_mask;
+  logic [TickW:0] offset_round;
+  tick_t offset_step;  // ceil(S_min / M)
+  tick_t spacing_min;
+  tick_t close_limit;
+  logic [LeadW-1:0] lead_raise;
+  logic [LeadW:0] marked_limit;
+
+  assign step_mask = (4'd1 << steps_q) - 4'd1;
+  assign offset_round = {1'b0, shortest} + (TickW + 1)'(step_mask);
+  assign offset_step = tick_t'(offset_round >> steps_q);
+  always_comb begin
+    if (steps_q == '0) begin
+      spacing_min = shortest;
+    end else if (shortest < offset_step + tick_t'(SpacingFloor + 1)) begin
+      spacing_min = tick_t'(SpacingFloor);
+    end else begin
+      spacing_min = shortest - offset_step - tick_t'(1);
+    end
+  end
+  assign close_limit  = spacing_min - tick_t'(CloseMargin);
+  assign lead_raise   = (cfg_v_lead > lead_q) ? cfg_v_lead - lead_q : '0;
+  assign marked_limit = (LeadW + 1)'(close_limit_q) - (LeadW + 1)'(lead_raise);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_sub_q    <= 1'b0;
-      sublen_q      <= '0;
-      nominal_q     <= '0;
-      advance_max_q <= '0;
+      last_sub_q     <= 1'b0;
+      sublen_q       <= '0;
+      nominal_q      <= '0;
+      advance_max_q  <= '0;
+      close_limit_q  <= '1;
+      marked_limit_q <= '1;
     end else begin
       last_sub_q <= last_sub;
       sublen_q <= sublen;
       nominal_q <= dist_t'(lead_q) + dist_t'(offset_ticks);
       advance_max_q <= (shortest - tick_t'(RequestGap) > tick_t'(AdvanceLimit))
                      ? 5'(AdvanceLimit) : 5'(shortest - tick_t'(RequestGap));
+      close_limit_q <= (close_limit > tick_t'(15)) ? 4'd15 : 4'(close_limit);
+      marked_limit_q <= marked_limit[LeadW] ? '0 : 4'(marked_limit);
     end
   end
 
@@ -229,6 +271,15 @@ module wv_sense_vsched
     end
   end
 
+  // PERIOD NUMBER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q <= '0;
+    end else if (tb_period_start) begin
+      period_q <= period_q + period_id_t'(1);
+    end
+  end
+
   // TARGET STATE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,6 +288,7 @@ module wv_sense_vsched
       settle_q        <= '0;
       target_sub_q    <= '0;
       target_count_q  <= count_t'(1);
+      target_period_q <= '0;
       target_dist_q   <= '0;
       target_marked_q <= 1'b0;
       target_apply_q  <= 1'b0;
@@ -262,17 +314,21 @@ module wv_sense_vsched
       offset_index_q  <= '0;
     end else if (!locked_q) begin
       if (tb_period_start) begin
-        locked_q       <= 1'b1;
-        settle_q       <= '0;
-        target_sub_q   <= '0;
-        target_count_q <= tb_count;
-        target_dist_q  <= dist_t'(cfg_period) - dist_t'(1);
+        locked_q        <= 1'b1;
+        settle_q        <= '0;
+        target_sub_q    <= '0;
+        target_count_q  <= tb_count;
+        target_period_q <= period_q + period_id_t'(2);
+        target_dist_q   <= dist_t'(cfg_period) - dist_t'(1);
       end
     end else begin
       target_dist_q <= advance ? moved_dist : target_dist_q - dist_t'(1);
       settle_q      <= advance ? 2'b00 : {settle_q[0], 1'b1};
       if (advance) begin
-        target_sub_q    <= wrap ? '0 : target_sub_q + phase_t'(1);
+        target_sub_q <= wrap ? '0 : target_sub_q + phase_t'(1);
+        if (wrap) begin
+          target_period_q <= target_period_q + period_id_t'(1);
+        end
         target_marked_q <= mark_next || count_next;
         target_apply_q  <= mark_next;
         if (mark_next || count_next) begin
@@ -299,13 +355,15 @@ module wv_sense_vsched
   // REQUEST AND TAG
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vadc_req   <= 1'b0;
-      sched_tag  <= '0;
-      sched_lead <= '0;
+      vadc_req          <= 1'b0;
+      sched_tag         <= '0;
+      sched_lead        <= '0;
+      sched_close_limit <= '1;
     end else begin
       vadc_req <= issue;
       if (issue) begin
         sched_lead              <= lead_q;
+        sched_close_limit       <= (mark_now && target_apply_q) ? marked_limit_q : close_limit_q;
         sched_tag.sample_ok     <= 1'b0;
         sched_tag.apply         <= mark_now && target_apply_q;
         sched_tag.hold          <= 1'b0;
@@ -315,6 +373,7 @@ module wv_sense_vsched
         sched_tag.sublen        <= sublen_q;
         sched_tag.ripple_offset <= offset_index;
         sched_tag.epoch         <= epoch_q;
+        sched_tag.period        <= target_period_q;
       end
     end
   end

@@ -585,6 +585,7 @@ module wv_top
       .dpwm_rst_safe         (dpwm_rst_safe),
       .dpwm_prot_safe        (dpwm_prot_safe),
       .dpwm_guard_corrections(status.guard_corrections),
+      .dpwm_late_plans       (status.late_plans),
       .dpwm_dist_high        (dpwm_dist_high),
       .pwm                   (pwm),
       .pwm_oe                (pwm_oe),

@@ -203,6 +203,7 @@
 #define WV_I_UNBLANKED                 0x30Cu
 #define WV_RESIDUE_ERRORS              0x310u
 #define WV_GUARD_CORRECTIONS           0x314u
+#define WV_LATE_PLANS                  0x318u
 #define WV_COUNTER_MASK                0xFFFFu
 #define WV_COUNTER_RESET               0x00000000u
 

@@ -2,25 +2,30 @@
 module wv_dpwm_chk
   import wv_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  rst_req,
-    input logic                                  prot_dpwm_low,
-    input logic                                  tb_period_start,
-    input logic                                  plan_valid,
-    input logic   [          1:0]                pending_valid,
-    input phase_t [          1:0]                pending_subcycle,
-    input edge_t  [          1:0][NumPhases-1:0] pending,
-    input edge_t  [NumPhases-1:0]                active,
-    input logic                                  tb_sub_start,
-    input phase_t                                tb_subcycle,
-    input count_t                                tb_count,
-    input tick_t                                 min_on_ticks,
-    input tick_t                                 min_off_ticks,
-    input logic                                  dpwm_rst_safe,
-    input logic   [NumPhases-1:0]                pwm,
-    input logic   [NumPhases-1:0]                pwm_oe,
-    input logic   [NumPhases-1:0][     TapW-1:0] fine_code
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic                                      rst_req,
+    input logic                                      prot_dpwm_low,
+    input logic                                      tb_period_start,
+    input logic                                      switching,
+    input logic                                      restart,
+    input logic                                      plan_valid,
+    input phase_t                                    plan_subcycle,
+    input period_id_t                                plan_period,
+    input logic       [          1:0]                pending_valid,
+    input phase_t     [          1:0]                pending_subcycle,
+    input period_id_t [          1:0]                pending_period,
+    input edge_t      [          1:0][NumPhases-1:0] pending,
+    input edge_t      [NumPhases-1:0]                active,
+    input logic                                      tb_sub_start,
+    input phase_t                                    tb_subcycle,
+    input tick_t                                     min_on_ticks,
+    input tick_t                                     min_off_ticks,
+    input logic                                      dpwm_rst_safe,
+    input logic       [         15:0]                late_plans,
+    input logic       [NumPhases-1:0]                pwm,
+    input logic       [NumPhases-1:0]                pwm_oe,
+    input logic       [NumPhases-1:0][     TapW-1:0] fine_code
 );
 
   // POWER-UP
@@ -72,28 +77,84 @@ module wv_dpwm_chk
   assign min_on_pin  = min_on_delay[PinDelay-1];
   assign min_off_pin = min_off_delay[PinDelay-1];
 
-  // EDGE REGISTERS
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && (&pending_valid) |-> tb_sub_start);
-
   // RESET HOLD
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dpwm_rst_safe |-> pwm_oe == '0 && pwm == '0);
 
-  // LATE PLAN AHEAD OF AN ON-TIME PLAN
-  // A head for neither this subcycle nor the next came too late. The plan
-  // behind it, if it is for this subcycle, must still become active, and
-  // neither entry may stay.
-  phase_t next_subcycle;
-  logic   late_ahead;
+  // PLAN IDENTITY
+  // The checker numbers the periods on its own. A subcycle start may only
+  // make active a queued plan named for that subcycle, or run it without a
+  // plan, so a plan that missed its start never reaches the pins.
+  period_id_t period_count;
+  period_id_t period_now;
+  logic plan_late;
+  logic head_now;
+  logic second_now;
+  logic head_earlier;
 
-  assign next_subcycle = (CountW'(tb_subcycle) + CountW'(1) >= tb_count) ? '0 : tb_subcycle + 1'b1;
-  assign late_ahead = tb_sub_start && (&pending_valid) && (pending_subcycle[1] == tb_subcycle)
-                      && (pending_subcycle[0] != tb_subcycle) && (pending_subcycle[0] != next_subcycle);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_count <= '0;
+    end else if (tb_period_start) begin
+      period_count <= period_count + 1'b1;
+    end
+  end
+
+  assign period_now = period_count + period_id_t'(tb_period_start);
+  assign plan_late = plan_valid && switching && ((plan_period == period_now - 1'b1)
+                     || (plan_period == period_now && plan_subcycle <= tb_subcycle));
+  assign head_now = pending_valid[0] && pending_period[0] == period_now
+                    && pending_subcycle[0] == tb_subcycle;
+  assign second_now = pending_valid[1] && pending_period[1] == period_now
+                      && pending_subcycle[1] == tb_subcycle;
+  assign head_earlier = pending_valid[0] && ((pending_period[0] == period_now - 1'b1)
+                        || (pending_period[0] == period_now && pending_subcycle[0] < tb_subcycle));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    late_ahead && !plan_valid |=> active == $past(
+    tb_sub_start |=> active == '0 || ($past(
+      head_now
+  ) && active == $past(
+      pending[0]
+  )) || ($past(
+      second_now
+  ) && active == $past(
       pending[1]
-  ) && pending_valid == '0);
+  )));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tb_sub_start && head_now |=> active == $past(
+      pending[0]
+  ));
+
+  // A plan for this subcycle behind an earlier head still becomes active
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tb_sub_start && head_earlier && second_now |=> active == $past(
+      pending[1]
+  ));
+
+  // No write into a full queue
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_valid && !plan_late && (&pending_valid) |-> tb_sub_start);
+
+  // A late plan never enters the queue
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_late && !tb_sub_start && !restart |=> pending_valid == $past(
+      pending_valid
+  ) && pending == $past(
+      pending
+  ));
+
+  // LATE PLAN COUNT
+  // Every late plan and every dropped earlier head adds one, saturating.
+  int unsigned late_expected;
+
+  assign late_expected = int'(late_plans) + int'(plan_late) + int'(tb_sub_start && head_earlier);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ##1 int'(late_plans) == ($past(
+      late_expected
+  ) > 65535 ? 65535 : $past(
+      late_expected
+  )));
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     int unsigned high_clocks;
@@ -157,7 +218,9 @@ module wv_dpwm_chk
     // After OVP a tri-stated phase is driven low without an on edge
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !$past(
         pwm_oe[n]
-    ) && pwm_oe[n] |-> rose || ($past(prot_dpwm_low) && !pwm[n]));
+    ) && pwm_oe[n] |-> rose || ($past(
+        prot_dpwm_low
+    ) && !pwm[n]));
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         pwm_oe[n]
@@ -179,17 +242,22 @@ bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
     .rst_req         (rst_req),
     .prot_dpwm_low   (prot_dpwm_low),
     .tb_period_start (tb_period_start),
+    .switching       (switching),
+    .restart         (phase_dpwm_restart),
     .plan_valid      (dist_dpwm_plan.valid),
+    .plan_subcycle   (dist_dpwm_plan.tag.subcycle),
+    .plan_period     (dist_dpwm_plan.tag.period),
     .pending_valid   (pending_valid_q),
     .pending_subcycle(pending_subcycle_q),
+    .pending_period  (pending_period_q),
     .pending         (pending_q),
     .active          (active_q),
     .tb_sub_start    (tb_sub_start),
     .tb_subcycle     (tb_subcycle),
-    .tb_count        (tb_count),
     .min_on_ticks    (min_on_ticks),
     .min_off_ticks   (min_off_ticks),
     .dpwm_rst_safe   (dpwm_rst_safe),
+    .late_plans      (dpwm_late_plans),
     .pwm             (pwm),
     .pwm_oe          (pwm_oe),
     .fine_code       (fine_code)

@@ -14,6 +14,8 @@ module wv_sense_chk
     input logic   [          2:0]                cfg_v_timeout,
     input tag_t                                  sched_tag,
     input logic   [    LeadW-1:0]                sched_lead,
+    input logic   [RippleStepsW-1:0]             sched_steps,
+    input logic   [    LeadW-1:0]                cfg_v_lead,
     input logic                                  launch,
     input logic                                  hold_overrun,
     input vtok_t                                 sense_comp_vtok,
@@ -92,14 +94,29 @@ module wv_sense_chk
   end
 
   // A miss closes at v_latency + v_timeout, or 14 ticks before the subcycle
-  // start of a request placed at its lead if that is sooner, never before
+  // start of a request placed at its lead, or two clocks before the shortest
+  // request spacing D_min of its N, whichever is sooner, never before
   // v_latency.
   int close_age;
+  int shortest;
+  int spacing;
+  int limit;
   logic [4:0] close_age_q;
+  logic [1:0][RippleStepsW-1:0] steps_delay;  // steps of the clock before the decision
+
+  always_ff @(posedge clk) steps_delay <= {steps_delay[0], sched_steps};
 
   always_comb begin
+    shortest = int'(period) / int'(sched_tag.count);
+    spacing = shortest;
+    if (steps_delay[1] != '0)
+      spacing = shortest - ((shortest + (1 << steps_delay[1]) - 1) >> steps_delay[1]) - 1;
+    if (spacing < 5) spacing = 5;
+    limit = (spacing - 2 > 15) ? 15 : spacing - 2;
+    if (sched_tag.apply && cfg_v_lead > sched_lead) limit = limit - int'(cfg_v_lead - sched_lead);
     close_age = int'(latency_q) + int'(timeout_q);
     if (int'(sched_lead) - 14 < close_age) close_age = int'(sched_lead) - 14;
+    if (limit < close_age) close_age = limit;
     if (close_age < int'(latency_q)) close_age = int'(latency_q);
   end
 
@@ -273,6 +290,8 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .cfg_v_timeout       (cfg.v_timeout),
     .sched_tag           (sched_tag),
     .sched_lead          (sched_lead),
+    .sched_steps         (u_vsched.steps_q),
+    .cfg_v_lead          (cfg.v_lead),
     .launch              (launch),
     .hold_overrun        (hold_overrun),
     .sense_comp_vtok     (sense_comp_vtok),

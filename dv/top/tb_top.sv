@@ -243,6 +243,7 @@ module tb_top;
       .dpwm_sense_pending(dut.dpwm_sense_pending),
       .tb_sub_start      (dut.tb_sub_start),
       .tb_subcycle       (dut.tb_subcycle),
+      .tb_count          (dut.tb_count),
       .phase_restart     (dut.phase_restart),
       .high_ticks_sum    (high_ticks_sum)
   );
@@ -1677,10 +1678,15 @@ module tb_top;
   // and no token may wait. Beyond the bound it comes at its time-out, and a
   // token waits at most 3 clocks, or 4 - L after a miss at an ADC latency L.
   // A stale strobe comes in the clock after the next request and pairs with
-  // it, which the V_TIMEOUT bound does not cover.
+  // it, which the V_TIMEOUT bound does not cover. With a time-out and a lead
+  // past their bounds the time-out age is clamped to D_min - 2, so a late
+  // strobe at the programmed time-out pairs with the next request and no
+  // token may exceed 12 clocks.
   localparam int CaseInBound = 0;
   localparam int CaseBeyond = 1;
   localparam int CaseStale = 2;
+  localparam int CaseClamped = 3;
+  int clamped_lead;  // V_LEAD of a clamped case
 
   task automatic strobe_latency_case(input int count, input int period, input int steps,
                                      input int latency, input int timeout, input int mode);
@@ -1714,6 +1720,7 @@ module tb_top;
     // lead of 20 keeps every request at N = 8 and P = 64 clear of blanking.
     v_lead_ticks = (mode == CaseInBound) ? late_edge + 15 : 20;
     if (v_lead_ticks < 20) v_lead_ticks = 20;
+    if (mode == CaseClamped) v_lead_ticks = clamped_lead;
     stage_case(count, period, 25600, steps);
     v_lead_ticks = 20;
     staged.v_latency = 3'(latency);
@@ -1731,13 +1738,14 @@ module tb_top;
         ticks(3 * (period / count) + 24);
       end
       where = $sformatf(
-          "after %s n=%0d p=%0d m=%0d adc=%0d timeout=%0d",
+          "after %s n=%0d p=%0d m=%0d adc=%0d timeout=%0d lead=%0d",
           names[k],
           count,
           period,
           1 << steps,
           latency,
-          timeout
+          timeout,
+          (mode == CaseClamped) ? clamped_lead : 20
       );
       $display("INFO latency %s min=%0d max=%0d held=%0d", where, sb.latency_min, sb.latency_max,
                sb.latency_held);
@@ -1776,6 +1784,24 @@ module tb_top;
       strobe_latency_case(8, 64, 3, 2, 3, CaseInBound);
       foreach (latencies[l]) strobe_latency_case(8, 64, 0, latencies[l], 7, CaseBeyond);
     end
+  endtask
+
+  // V_TIMEOUT of 7 and V_LEAD above S_min + 12 at N = 8 and 7, P = 64 and
+  // 100, and a V_LEAD alone above it with V_TIMEOUT at its bound. Each lead
+  // keeps the plans within the two-entry queue.
+  task automatic test_strobe_clamp();
+    int latencies[4];
+    latencies = '{1, 2, 3, 6};
+    foreach (latencies[l]) begin
+      clamped_lead = latencies[l] + 21;
+      strobe_latency_case(8, 64, 0, latencies[l], 7, CaseClamped);
+    end
+    clamped_lead = 23;
+    strobe_latency_case(7, 64, 0, 2, 7, CaseClamped);
+    clamped_lead = 27;
+    strobe_latency_case(8, 100, 0, 6, 7, CaseClamped);
+    clamped_lead = 24;
+    strobe_latency_case(8, 64, 0, 3, 4, CaseClamped);
   endtask
 
   function automatic void compare_count(input string what, input logic [31:0] seen,
@@ -2355,6 +2381,16 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_CONTROL
+  initial begin
+    wait (started);
+    if (test_name == "top_strobe_clamp") begin
+      test_strobe_clamp();
+      finish_test();
+    end
+  end
+`endif
+
 `ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
@@ -2783,6 +2819,7 @@ module tb_top;
     known.push_back("top_review_5");
     known.push_back("top_strobe_latency");
     known.push_back("top_strobe_stale");
+    known.push_back("top_strobe_clamp");
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");

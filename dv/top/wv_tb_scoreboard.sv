@@ -25,6 +25,7 @@ module wv_tb_scoreboard
     input edge_t    [NumPhases-1:0] dpwm_sense_pending,
     input logic                     tb_sub_start,
     input phase_t                   tb_subcycle,
+    input count_t                   tb_count,
     input logic                     phase_restart,
     input real                      high_ticks_sum
 );
@@ -522,12 +523,22 @@ module wv_tb_scoreboard
     return (v_latency == 0 || v_latency == 7) ? 6 : v_latency;
   endfunction
 
-  // A miss closes at V_LATENCY + V_TIMEOUT, or at V_LEAD - 14 if that is
-  // sooner, and never before V_LATENCY.
+  // A miss closes at V_LATENCY + V_TIMEOUT, at V_LEAD - 14 or at D_min - 2
+  // if that is sooner, and never before V_LATENCY. D_min is taken at the N
+  // of the request's clock, which the tests that fault strobes keep fixed.
   function automatic int close_age();
     int age;
+    int shortest;
+    int spacing;
+    int steps;
+    steps = int'(staged.ripple_steps);
+    shortest = int'(staged.period) / int'(tb_count);
+    spacing = shortest;
+    if (steps != 0) spacing = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
+    if (spacing < 5) spacing = 5;
     age = latency_setting() + v_timeout;
     if (int'(staged.v_lead) - 14 < age) age = int'(staged.v_lead) - 14;
+    if (spacing - 2 < age) age = spacing - 2;
     if (age < latency_setting()) age = latency_setting();
     return age;
   endfunction

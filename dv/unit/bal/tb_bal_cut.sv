@@ -88,6 +88,7 @@ module tb_bal_cut;
       .dpwm_rst_safe         (rst_safe),
       .dpwm_prot_safe        (),
       .dpwm_guard_corrections(corrections),
+      .dpwm_late_plans       (),
       .dpwm_dist_high        (),
       .pwm                   (pwm),
       .pwm_oe                (pwm_oe),
@@ -117,9 +118,10 @@ module tb_bal_cut;
   int ontime_ticks = 10;
   int residue = 0;
   int tick = 0;
+  int period_number = 0;  // period starts since reset, as the DPWM counts them
   int plan_state[NumPhases];
 
-  task automatic make_plan(input int subcycle);
+  task automatic make_plan(input int subcycle, input int period);
     int trim[8];
     int state[8];
     int off_tick[8];
@@ -138,6 +140,7 @@ module tb_bal_cut;
     plan.tag.count = count_t'(count_next);
     plan.tag.sublen = tick_t'(Period / count_next);
     plan.tag.subcycle = phase_t'(subcycle);
+    plan.tag.period = period_id_t'(period);
     for (int n = 0; n < NumPhases; n++) begin
       plan.phase[n].state = phase_state_e'(state[n]);
       plan.phase[n].off_tick = tick_t'(off_tick[n]);
@@ -157,9 +160,14 @@ module tb_bal_cut;
     tb_sub_start <= switching && (tick % sublen == 0);
     tb_period_start <= switching && tick == 0;
     tb_subcycle <= phase_t'(tick / sublen);
+    if (switching && tick == 0) period_number++;
     if (switching && tick % sublen == sublen - PlanLead) begin
-      if ((tick / sublen) + 1 == count) count_next = count_request;
-      make_plan(((tick / sublen) + 1) % count);
+      if ((tick / sublen) + 1 == count) begin
+        count_next = count_request;
+        make_plan(0, period_number + 1);
+      end else begin
+        make_plan((tick / sublen) + 1, period_number);
+      end
     end
     tick = (tick + 1) % Period;
   end

@@ -55,6 +55,7 @@ module tb_dpwm;
   logic dpwm_edge_write;
   logic dpwm_rst_safe;
   logic [15:0] dpwm_guard_corrections;
+  logic [15:0] dpwm_late_plans;
   logic [NumPhases-1:0] pwm;
   logic [NumPhases-1:0] pwm_oe;
   logic [NumPhases-1:0] stage_en;
@@ -92,6 +93,7 @@ module tb_dpwm;
       .dpwm_rst_safe         (dpwm_rst_safe),
       .dpwm_prot_safe        (),
       .dpwm_guard_corrections(dpwm_guard_corrections),
+      .dpwm_late_plans       (dpwm_late_plans),
       .dpwm_dist_high        (),
       .pwm                   (pwm),
       .pwm_oe                (pwm_oe),
@@ -116,7 +118,8 @@ module tb_dpwm;
   int seen_carry_windows = 0;
   int seen_first_plans = 0;
   int seen_chain_fine = 0;
-  int seen_late_skips = 0;  // on-time plans taken from behind a late one
+  int seen_late_drops = 0;  // late plans dropped on arrival
+  int seen_late_small = 0;  // of those, at N = 1 and 2
   bit command_walk = 1;  // random walk of the distributor command
 
   function automatic void fail(input string message);
@@ -153,13 +156,17 @@ module tb_dpwm;
   edge_t model_active[NumPhases];
   bit model_pending_valid;
   int model_pending_sub;
+  int model_pending_period;
   bit model_second_valid;
   int model_second_sub;
+  int model_second_period;
+  int model_period;  // period starts since reset, modulo 4
+  int model_late;
   int model_sub_tick;
   int model_min_on;
   int model_min_off;
   int model_populated;
-  int model_period;
+  int model_length;
   int model_corrections;
   bit model_safe;
 
@@ -200,13 +207,17 @@ module tb_dpwm;
     end
     model_pending_valid = 0;
     model_pending_sub = 0;
+    model_pending_period = 0;
     model_second_valid = 0;
     model_second_sub = 0;
+    model_second_period = 0;
+    model_period = 0;
+    model_late = 0;
     model_sub_tick = AgeMax;
     model_min_on = 3;
     model_min_off = 3;
     model_populated = 0;
-    model_period = PeriodMax;
+    model_length = PeriodMax;
     model_corrections = 0;
     model_safe = 0;
     wvm_dither_reset();
@@ -228,27 +239,35 @@ module tb_dpwm;
     int corrections;
     bit all_tri;
     edge_t now[NumPhases];
-    int next_sub;
+    int period_now;
+    int period_last;
+    bit take;
+    bit stale;
     bit skip;
+    bit late;
 
     stop = !switching || rst_req;
     take_cfg = tb_apply_done || !switching;
     min_on = floor3(take_cfg ? int'(cfg.min_on) : model_min_on);
     min_off = floor3(take_cfg ? int'(cfg.min_off) : model_min_off);
     populated = take_cfg ? int'(cfg.populated) : model_populated;
-    period = take_cfg ? int'(cfg.period) : model_period;
+    period = take_cfg ? int'(cfg.period) : model_length;
     sub_tick = tb_sub_start ? 0 : model_sub_tick;
-    // A head for neither this subcycle nor the next came late, and a plan
-    // for this subcycle behind it is taken instead
-    next_sub = (int'(tb_subcycle) + 1 >= int'(tb_count)) ? 0 : int'(tb_subcycle) + 1;
-    skip = tb_sub_start && model_pending_valid && model_second_valid
-        && model_pending_sub != int'(tb_subcycle) && model_pending_sub != next_sub
+
+    // A plan names its subcycle by index and period number. The head is
+    // taken at its own start, and a head for an earlier subcycle is dropped,
+    // with a plan for this subcycle behind it taken instead.
+    period_now = (model_period + int'(tb_period_start)) % 4;
+    period_last = (period_now + 3) % 4;
+    take = tb_sub_start && model_pending_valid && model_pending_period == period_now
+        && model_pending_sub == int'(tb_subcycle);
+    stale = tb_sub_start && model_pending_valid && (model_pending_period == period_last
+        || (model_pending_period == period_now && model_pending_sub < int'(tb_subcycle)));
+    skip = stale && model_second_valid && model_second_period == period_now
         && model_second_sub == int'(tb_subcycle);
-    if (skip) seen_late_skips++;
     for (int n = 0; n < NumPhases; n++) begin
       if (!tb_sub_start) now[n] = model_active[n];
-      else if (model_pending_valid && model_pending_sub == int'(tb_subcycle))
-        now[n] = model_pending[n];
+      else if (take) now[n] = model_pending[n];
       else if (skip) now[n] = model_second[n];
       else now[n] = '0;
     end
@@ -334,21 +353,32 @@ module tb_dpwm;
     if (tb_sub_start) begin
       for (int n = 0; n < NumPhases; n++) model_active[n] = now[n];
     end
-    // Queue pop: a head taken at its subcycle start, or one that is neither
-    // for this subcycle nor the next
-    if (tb_sub_start && model_pending_valid) begin
-      if (model_pending_sub == int'(tb_subcycle) || model_pending_sub != next_sub) begin
-        if (model_second_valid) begin
-          model_pending = model_second;
-          model_pending_sub = model_second_sub;
-          model_second_valid = 0;
-          if (skip) model_pending_valid = 0;
-        end else begin
-          model_pending_valid = 0;
-        end
+    // Queue pop: a head taken at its subcycle start, or one for an earlier
+    // subcycle
+    if (take || stale) begin
+      if (model_second_valid) begin
+        model_pending = model_second;
+        model_pending_sub = model_second_sub;
+        model_pending_period = model_second_period;
+        model_second_valid = 0;
+        if (skip) model_pending_valid = 0;
+      end else begin
+        model_pending_valid = 0;
       end
     end
-    if (plan.valid) begin
+    if (stale) model_late++;
+
+    // A plan whose subcycle has started, this clock included, is dropped
+    late = plan.valid && switching && (int'(plan.tag.period) == period_last
+        || (int'(plan.tag.period) == period_now && int'(plan.tag.subcycle) <= int'(tb_subcycle)));
+    if (late) begin
+      model_late++;
+      seen_late_drops++;
+      if (tb_count <= 2) seen_late_small++;
+    end
+    if (model_late > 65535) model_late = 65535;
+    if (tb_period_start) model_period = (model_period + 1) % 4;
+    if (plan.valid && !late) begin
       edge_t incoming[NumPhases];
       for (int n = 0; n < NumPhases; n++) begin
         incoming[n].state = plan.phase[n].state;
@@ -364,10 +394,12 @@ module tb_dpwm;
         model_pending = incoming;
         model_pending_valid = switching;
         model_pending_sub = int'(plan.tag.subcycle);
+        model_pending_period = int'(plan.tag.period);
       end else begin
         model_second = incoming;
         model_second_valid = 1;
         model_second_sub = int'(plan.tag.subcycle);
+        model_second_period = int'(plan.tag.period);
       end
     end
     if (!switching) begin
@@ -378,7 +410,7 @@ module tb_dpwm;
       model_min_on = int'(cfg.min_on);
       model_min_off = int'(cfg.min_off);
       model_populated = int'(cfg.populated);
-      model_period = int'(cfg.period);
+      model_length = int'(cfg.period);
     end
   endtask
 
@@ -422,6 +454,8 @@ module tb_dpwm;
     check(dpwm_rst_safe == model_safe, $sformatf(
           "rst_safe %0b, expected %0b", dpwm_rst_safe, model_safe));
     check(dpwm_edge_write == plan.valid, "edge write strobe");
+    check(int'(dpwm_late_plans) == model_late, $sformatf(
+          "late plans %0d, expected %0d", dpwm_late_plans, model_late));
     if (dpwm_rst_safe) seen_safe++;
   endtask
 
@@ -450,6 +484,7 @@ module tb_dpwm;
   int late_left = 0;  // plans still to be sent after their own start
   plan_t late_plan;
   longint late_at = -1;
+  int drive_period = 0;  // number of the driven period, as the DPWM counts it
   int count_planned = 1;  // N of the next period, fixed with its first plan
   bit apply_planned = 0;
   int raw_was_on[NumPhases];
@@ -462,8 +497,8 @@ module tb_dpwm;
     return (j + 1 < n ? start_of(p, n, j + 1) : p) - start_of(p, n, j);
   endfunction
 
-  // Plan of subcycle k under count n, length s ticks
-  function automatic plan_t build_plan(input int k, input int n, input int s);
+  // Plan of subcycle k of period number p under count n, length s ticks
+  function automatic plan_t build_plan(input int k, input int p, input int n, input int s);
     plan_t result;
     int trim[8];
     int state[8];
@@ -475,6 +510,7 @@ module tb_dpwm;
     result = '0;
     result.valid = 1'b1;
     result.tag.subcycle = phase_t'(k);
+    result.tag.period = period_id_t'(p);
     result.tag.count = count_t'(n);
     result.tag.sublen = tick_t'(s);
     unique case (mode)
@@ -552,6 +588,7 @@ module tb_dpwm;
         wrap_start = 1;
         start = 1;
         drive_sub = 0;
+        drive_period = (drive_period + 1) % 4;
         apply = apply_planned || (count_planned != count_now) || tb_first;
         apply_planned = 0;
         count_now = count_planned;
@@ -590,14 +627,16 @@ module tb_dpwm;
         if (command > (period_ticks - int'(cfg.min_off)) * 512)
           command = (period_ticks - int'(cfg.min_off)) * 512;
       end
-      plan_next = build_plan(k, n, length_of(period_ticks, n, k));
+      plan_next = build_plan(k, k == 0 ? (drive_period + 1) % 4 : drive_period, n,
+                             length_of(period_ticks, n, k));
       window = length_of(period_ticks, count_now, drive_sub);
       if ($urandom_range(0, 1) == 1) plan_at = next + window - 1 - $urandom_range(0, 1);
       else plan_at = next + $urandom_range(0, window - 1);
       // A late plan arrives one or two clocks after its own start, and the
-      // on-time plan of the subcycle after it comes later still
+      // on-time plan of the subcycle after it comes later still. At N = 1
+      // and 2 its index is that of the present or the next subcycle.
       if (plan_at <= late_at) plan_at = late_at + 1;
-      if (late_left > 0 && k >= 1 && k + 1 < count_now && count_now >= 3) begin
+      if (late_left > 0 && (count_now <= 2 || (k >= 1 && k + 1 < count_now))) begin
         late_plan = plan_next;
         late_at   = next + window + $urandom_range(1, 2);
         plan_at   = -1;
@@ -697,13 +736,20 @@ module tb_dpwm;
     wvm_dist_config(int'(cfg.min_on), int'(cfg.min_off), period_ticks, int'(cfg.scale),
                     int'(cfg.high_time) << HighFracW);
     rst_req = 1'b0;
-    rst_n   = 1'b1;
+    rst_n = 1'b1;
+
+    // The DPWM counts periods again from the start driven in this clock
+    drive_period = int'(tb_period_start);
 
     // Move a waiting plan into the first clock out of reset, rebuilt from the
     // reset generator so that it carries no chain from before the reset.
     if (plan_at > cycle + 1) begin
-      plan_next = build_plan(int'(plan_next.tag.subcycle), int'(plan_next.tag.count),
-                             int'(plan_next.tag.sublen));
+      plan_next = build_plan(
+          int'(plan_next.tag.subcycle),
+          plan_next.tag.subcycle == '0 ? (drive_period + 1) % 4 : drive_period,
+          int'(plan_next.tag.count),
+          int'(plan_next.tag.sublen)
+      );
       plan_at = cycle + 1;
       seen_first_plans++;
     end
@@ -835,8 +881,29 @@ module tb_dpwm;
       late_left = 1;
       periods(2);
     end
+    restart(64, 1, 8, 4, 4);
+    for (int i = 0; i < 6; i++) begin
+      late_left = 1;
+      periods(3);
+    end
+    restart(100, 2, 8, 3, 3);
+    for (int i = 0; i < 6; i++) begin
+      late_left = 1;
+      periods(3);
+    end
+    mode = PlanDist;
+    command_walk = 0;
+    restart(64, 2, 8, 4, 4);
+    command = 6000;
+    for (int i = 0; i < 6; i++) begin
+      late_left = 1;
+      periods(3);
+    end
+    command_walk = 1;
     late_left = 0;
-    check(seen_late_skips >= 12, $sformatf("%0d late plans skipped", seen_late_skips));
+    check(seen_late_drops >= 34, $sformatf("%0d late plans dropped", seen_late_drops));
+    check(seen_late_small >= 18, $sformatf("%0d late plans dropped at N = 1 and 2", seen_late_small
+          ));
 
     // dither carries
     restart(64, 1, 8, 4, 4);
@@ -890,8 +957,8 @@ module tb_dpwm;
              errors, seen_plans, seen_falling, seen_fine_rising, seen_corrections);
     $display("tri %0d adds %0d safe %0d carry windows %0d first plans %0d", seen_tri, seen_adds,
              seen_safe, seen_carry_windows, seen_first_plans);
-    $display("fine chain edges at a subcycle start %0d, late plans skipped %0d", seen_chain_fine,
-             seen_late_skips);
+    $display("fine chain edges at a subcycle start %0d, late plans dropped %0d (%0d at N = 1, 2)",
+             seen_chain_fine, seen_late_drops, seen_late_small);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (checks == 0) $display("RESULT FAIL no checks ran");
     else $display("RESULT FAIL %s", first_error);

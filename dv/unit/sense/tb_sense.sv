@@ -553,6 +553,7 @@ module tb_sense;
   int stat_after_miss_short;  // the same at an ADC latency of 1 or 2
   int ref_close_age;  // age at which the outstanding request closes as a miss
   int ref_request_lead;  // lead the latest request was placed with
+  int ref_request_limit;  // latest close age of the latest request
   int ref_timeout;  // copies of the scheduling fields
   int ref_latency;
   int ref_miss_limit;
@@ -614,6 +615,8 @@ module tb_sense;
   bit sched_locked;
   bit sched_started;
   int lock_cycle;
+  int period_starts;  // period starts since reset, before this clock
+  int lock_number;  // number of the period that starts at the lock
   int period_count[MaxPeriods];
   int target_period;
   int target_sub;
@@ -767,6 +770,18 @@ module tb_sense;
     return nominal;
   endfunction
 
+  // Latest time-out age of a request for a subcycle under count n, from the
+  // shortest request spacing D_min of the interface notes
+  function automatic int close_limit(input int n, input int steps);
+    int shortest;
+    int spacing;
+    shortest = int'(cfg.period) / n;
+    if (steps == 0) spacing = shortest;
+    else spacing = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
+    if (spacing < 5) spacing = 5;
+    return spacing - 2 > 15 ? 15 : spacing - 2;
+  endfunction
+
   function automatic tag_t expected_tag(input int p, input int k, input int offset_index,
                                         input bit mark);
     tag_t tag;
@@ -777,6 +792,7 @@ module tb_sense;
     tag.subcycle = phase_t'(k);
     tag.sublen = tick_t'(sublen_of(p, k));
     tag.ripple_offset = 3'(offset_index);
+    tag.period = period_id_t'(lock_number + p);
     return tag;
   endfunction
 
@@ -844,6 +860,11 @@ module tb_sense;
     stat_requests++;
     if (expected < expected_nominal) stat_early++;
     request_tag = expected_tag(target_period, target_sub, offset_index, target_marked);
+    ref_request_limit = close_limit(period_count[target_period], sched_steps);
+    // An apply that raises the lead brings the next request nearer by the raise
+    if (target_marked && int'(cfg.v_lead) > sched_lead)
+      ref_request_limit = ref_request_limit - (int'(cfg.v_lead) - sched_lead);
+    if (ref_request_limit < 0) ref_request_limit = 0;
 
     // Apply mark and arm
     if (target_marked) begin
@@ -908,6 +929,9 @@ module tb_sense;
     ref_timeout = 0;
     ref_close_age = LatencyMax;
     ref_request_lead = 0;
+    ref_request_limit = 15;
+    period_starts = 0;
+    lock_number = 0;
     ref_latency = LatencyMax;
     ref_miss_limit = 0;
     for (int i = 0; i < Ring; i++) begin
@@ -955,6 +979,7 @@ module tb_sense;
       monitor_v();
       monitor_i();
       monitor_slow();
+      if (tb_period_start) period_starts++;
     end
     if (cyc > watchdog_limit) begin
       $display("RESULT FAIL watchdog expired at cycle %0d", cyc);
@@ -1020,6 +1045,7 @@ module tb_sense;
     end else if (!sched_locked && tb_period_start) begin
       sched_locked = 1'b1;
       lock_cycle   = cyc;
+      lock_number  = period_starts + 1;
       for (int p = 0; p < MaxPeriods; p++) period_count[p] = int'(tb_count);
     end
     if (!regs_apply_req) apply_taken = 1'b0;
@@ -1100,9 +1126,11 @@ module tb_sense;
       ref_out = 1'b1;
       ref_age = 1;
       ref_out_tag = request_tag;
-      // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 if sooner, never before V_LATENCY
+      // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 or D_min - 2 if sooner, never
+      // before V_LATENCY
       ref_close_age = ref_latency + ref_timeout;
       if (ref_request_lead - 14 < ref_close_age) ref_close_age = ref_request_lead - 14;
+      if (ref_request_limit < ref_close_age) ref_close_age = ref_request_limit;
       if (ref_close_age < ref_latency) ref_close_age = ref_latency;
     end else begin
       if (close) ref_out = 1'b0;
