@@ -65,43 +65,59 @@ Pending and active
 
 ``dist_dpwm_plan`` is valid for one clock (end of loop clock 10). On the next
 rising edge (loop clock 11) the DPWM writes the plan after dither, with its
-``tag.subcycle``, into a two-entry pending queue of per-phase edge registers
-(``edge_t``). ``dpwm_edge_write`` equals ``dist_dpwm_plan.valid``, so it is
-high when sampled on exactly the edge that writes the queue. The dither
-steps on every valid plan. While ``switching`` is low a plan still lands in
+``tag.subcycle`` and ``tag.period``, into a two-entry pending queue of
+per-phase edge registers (``edge_t``). ``dpwm_edge_write`` equals
+``dist_dpwm_plan.valid``, so it is high when sampled on exactly the edge that
+writes the queue, or that drops a late plan (below). The dither steps on
+every plan that is written. While ``switching`` is low a plan still lands in
 the head but stays invalid, and the queue is emptied in every such clock, so
 a plan written before a stop is never used after the restart.
 
-In the clock in which ``tb_sub_start`` is high for subcycle k, the output
-stages use the head of the queue if it holds a plan for k, and the active
-register takes it on the edge that ends that clock. If no plan for k is at
-the head, every phase is taken as Off for subcycle k. A head that is taken
-leaves the queue. A head that is neither for k nor for the subcycle after k
-leaves it too, because it came too late for its own start. If the second
-entry then holds the plan for k, the output stages use that plan, and both
-entries leave the queue. A head for the subcycle after k stays. The active register shows the plan of subcycle k from
-the second tick of k up to and including the start tick of k+1.
-``dpwm_sense_pending`` shows the head, which keeps its fields after it is
-taken until the next plan arrives.
+A plan names its subcycle by the index k and a period number p. The sense
+scheduler and the DPWM each count the ``tb_period_start`` clocks since the
+core reset modulo 4, and the period that starts in a clock already carries
+its new number in that clock. The scheduler stamps every request with the
+number of the period that contains its subcycle. Within the queue bounds
+below a plan arrives at most one period behind and two ahead of the present
+one, and the pair (p, k) tells all of these apart at every N.
+
+A plan is late when it arrives in or after the ``tb_sub_start`` clock of its
+own subcycle, that is when its period is the previous one, or the present
+one with k at or below ``tb_subcycle``. A late plan is dropped on arrival. It
+does not enter the queue, does not step the dither and adds one to
+``dpwm_late_plans`` (``LATE_PLANS``), which saturates at 65535. Plans that
+arrive while ``switching`` is low are not counted.
+
+In the clock in which ``tb_sub_start`` is high for subcycle k of period p,
+the output stages use the head of the queue if it holds the plan for (p, k),
+and the active register takes it on the edge that ends that clock. A head
+taken this way leaves the queue. A head for a later subcycle stays. A head
+for an earlier subcycle leaves and is counted in ``dpwm_late_plans``, which
+only happens to a plan whose index its period never reached. If the second
+entry then holds the plan for (p, k), the output stages use it and both
+entries leave.
+
+A subcycle with no plan runs as if its plan were Off for every phase: the
+active register is cleared to zero (state Off, ``off_tick`` 0, code 0). A
+phase that is high gets its off edge at the start of k, on the rising clock
+edge with code 0 and subject to the minimum on time, and a phase that is
+low or tri-stated stays so. The active register shows the plan of subcycle
+k, or zero, from the second tick of k up to and including the start tick of
+k+1. ``dpwm_sense_pending`` shows the head, which keeps its fields after it
+is taken until the next plan is written.
 
 The queue holds two plans, so the plan for k must be written no earlier than
 the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the
 edge at which ``tb_tick`` enters the start of k. The loop pipeline meets the
 late bound with two ticks to spare. A miss is closed at least 13 ticks
-before its subcycle, and within the bounds of the interface notes every
-token takes 12 clocks or less, so no plan is late there. Past those bounds
-a late strobe taken by the next request can take 14 clocks (see the sense
-notes), and with ``v_lead`` at its minimum its plan is then one clock late.
+before its subcycle, and the time-out clamp of the sense unit keeps every
+token within 12 clocks wherever D_min is at least ``V_LATENCY`` + 2 (sense
+notes), so no plan is late there. Only a token held behind a late strobe can
+be late. Neither a restart nor an N change makes one: a restart empties the
+queue and drops every plan of the old epoch, and the first token of a new
+grid or a new N is requested one lead ahead of its subcycle like any other.
 A write into a full queue replaces its second entry, and the checker flags
 it.
-
-A late plan is told apart only by its subcycle index. At N of 3 or more it is
-dropped as above. At N of 1 and 2 the index of a late plan equals that of the
-present or next subcycle, so it is taken one subcycle or one period late as
-if it were on time. Only a token held behind a late strobe can be late.
-Neither a restart nor an N change makes one: a restart empties the queue and
-drops every plan of the old epoch, and the first token of a new grid or a
-new N is requested one lead ahead of its subcycle like any other.
 
 ``dpwm_sense_last_ontime[n]`` is the on-time in whole ticks of the latest
 completed pulse of phase n (off tick minus on tick as decided by the output
@@ -529,6 +545,9 @@ Ports
    * - dpwm_guard_corrections
      - out
      - edges delayed or dropped by the guards
+   * - dpwm_late_plans
+     - out
+     - plans dropped because their subcycle had started
    * - pwm, pwm_oe, stage_en, fine_code
      - out
      - per phase pin, output enable (low is tri-state), stage enable, tap code
@@ -599,8 +618,10 @@ every testbench. The DPWM checker asserts at most one on edge per phase per
 period, the minimum on and off times at the pins, a stable code around every
 coarse edge, no change on a tri-stated phase other than its first on edge, no
 ``pwm`` high while ``pwm_oe`` is low, no pending plan overwritten before
-use, and that a plan for the present subcycle queued behind a late one
-becomes active. ``wv_cal_chk`` asserts a ring code that stays put inside a
+use, and, from its own count of the periods, that a subcycle start makes
+active only the queued plan named for that subcycle or none, that a late
+plan never enters the queue and that ``dpwm_late_plans`` counts every late
+plan and every dropped earlier head. ``wv_cal_chk`` asserts a ring code that stays put inside a
 window and matches its phase, the ring off while the engine is disabled or
 after a stop, the divider idle at every start, published values inside the
 limits, a sticky VALID, and counters that move only with their events.
@@ -627,8 +648,9 @@ limits, a sticky VALID, and counters that move only with their events.
        (N = 8, P = 64), carries per 16 Mod plans, switching low, ``rst_req``
        one clock into a pulse, core reset in mid-traffic, a plan in the
        first clock after reset, and late plans followed by on-time plans at
-       N = 8 and 5
-     - pass (seeds 3 and 41)
+       N = 8, 5, 2 and 1, each dropped and counted
+     - pass (seeds 3 and 41), 34 late plans dropped, 18 of them at N = 1
+       and 2
    * - cal_random
      - ``CAL_SCALE``, ``CAL_HIGH_TIME``, the counters and every status bit
        in every clock against the sampling rule applied to the transitions
