@@ -267,10 +267,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
   request can still wait up to 3 clocks (14 clocks in all). The top-level
   scoreboard models a miss with the staged `V_LEAD`, not the lead its
   request was placed with.
-- The DPWM pending queue tells a late plan apart only by its subcycle index.
-  At N of 3 or more a late plan is dropped and the on-time plan behind it is
-  taken, but at N = 1 and 2 a late plan is used one subcycle or one period
-  late. Within the interface notes' bounds no plan is late.
+- The top-level scoreboard and invariants still model the DPWM queue by
+  subcycle index alone, as before plans carried their period. They agree
+  with the design wherever no plan is late. The DPWM unit test and the DPWM
+  checker cover the late-plan drop (`test-dpwm_random`, N = 1, 2, 5 and 8).
 - A calibration block that spans a step of the macro delay keeps the
   previous high time, but `test-top_cal_drift` ends before a whole block has
   been measured at the new delay, so the high time of the first whole block
