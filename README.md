@@ -262,11 +262,17 @@ Failing tests stay in the suite and are listed, with their reasons, in
   (`test-top_nlt_steps`), and at N = 4 in `test-top_transient` (92.7
   against 90.4 mV). Planning held tokens from their own u fixed N = 5, 6
   and 8 but not N = 2, and is not in.
-- Past the `V_TIMEOUT` bound of the interface notes, or with `V_LEAD` above
-  the shortest subcycle plus 12 ticks, a late strobe taken by the next
-  request can still wait up to 3 clocks (14 clocks in all). The top-level
-  scoreboard models a miss with the staged `V_LEAD`, not the lead its
-  request was placed with.
+- The V time-out age is clamped to D_min - 2 at every request, so a
+  `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
+  12 ticks no longer lets a late strobe wait. `test-top_strobe_clamp`, which
+  writes such values, has not been run on this version. The clamp cannot go
+  below `V_LATENCY`, so where D_min is below `V_LATENCY` + 2 (two or more
+  sampling offsets with short subcycles, for example N = 8, P = 64 and
+  M = 8 at the reset `V_LATENCY` of 6) a late strobe taken by the next
+  request can still wait up to 3 clocks (14 clocks in all), and no test
+  covers that case. The top-level scoreboard models a miss with the staged
+  `V_LEAD`, not the lead its request was placed with, and takes D_min at the
+  N of the present period.
 - The top-level scoreboard and invariants still model the DPWM queue by
   subcycle index alone, as before plans carried their period. They agree
   with the design wherever no plan is late. The DPWM unit test and the DPWM
