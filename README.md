@@ -142,6 +142,7 @@ customer's.
 | token after a missed, late or invalid strobe, ADC latency 1, 2, 3 and 6 with `V_LATENCY` equal, `V_TIMEOUT` within its bound, N = 8 at P = 64 (M = 1, 4, 8) and N = 4 at P = 100 | 12 clocks or less | 11 clocks, no token waits | `test-top_strobe_latency` |
 | the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 12 clocks or less, 14 at most outside the bounds (interface notes) | 11 clocks after a miss at every latency, 12, 12, 11 and 11 after a late strobe | `test-top_strobe_latency` |
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 12 and 12 clocks | `test-top_strobe_stale` |
+| token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_min - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state | within 0.5 mV | 0.42 mV worst of the other 17 regulation points, N = 1 to 8, Vin 10.8 to 13.2 V; 0.75 mV low at N = 2, P = 64, Vin 12 V (unmet) | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
@@ -264,9 +265,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   and 8 but not N = 2, and is not in.
 - The V time-out age is clamped to D_min - 2 at every request, so a
   `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
-  12 ticks no longer lets a late strobe wait. `test-top_strobe_clamp`, which
-  writes such values, has not been run on this version. The clamp cannot go
-  below `V_LATENCY`, so where D_min is below `V_LATENCY` + 2 (two or more
+  12 ticks keeps every token within 12 clocks (`test-top_strobe_clamp`).
+  The clamp cannot go below `V_LATENCY`, so where D_min is below `V_LATENCY` + 2 (two or more
   sampling offsets with short subcycles, for example N = 8, P = 64 and
   M = 8 at the reset `V_LATENCY` of 6) a late strobe taken by the next
   request can still wait up to 3 clocks (14 clocks in all), and no test
