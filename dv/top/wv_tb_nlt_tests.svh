@@ -168,11 +168,11 @@ function automatic nlt_setting_t nlt_recommended(input int count, input int peri
   nlt_setting_t setting;
   setting.under_threshold = 40;
   setting.under_release = 10;
-  setting.under_max = 8;
+  setting.under_max = (period > 64 && count == 8) ? 64 : 40;
   setting.over_threshold = 40;
   setting.over_release = 10;
-  setting.over_max = 8;
-  setting.lockout = 2048;
+  setting.over_max = (period == 64 && count == 5) ? 128 : 256;
+  setting.lockout = 4095;
   setting.count = 0;
   return setting;
 endfunction
@@ -204,6 +204,8 @@ endtask
 // periods. Recovery is the last tick at which the mean of Vout over the
 // period ending there lies more than 2 mV from that final mean, so the
 // switching ripple does not count.
+bit nlt_active_seen;
+
 typedef struct {
   real peak_mv;
   real recovery_ticks;
@@ -256,7 +258,32 @@ task automatic load_edge(input real to_amps, input int record_ticks, output nlt_
     end
   end
   result.recovery_ticks = real'(last_out);
+
+  // Per-period trace for tuning runs
+  if ($test$plusargs("nlt_dump")) begin
+    for (int k = 0; k + period <= nlt_trace.size(); k += period) begin
+      real low;
+      real high;
+      window = 0.0;
+      low = nlt_trace[k];
+      high = nlt_trace[k];
+      for (int j = k; j < k + period; j++) begin
+        window += nlt_trace[j];
+        if (nlt_trace[j] < low) low = nlt_trace[j];
+        if (nlt_trace[j] > high) high = nlt_trace[j];
+      end
+      $display("TRACE %0d mean %0.2f low %0.2f high %0.2f", k,
+               (window / real'(period) - final_mean) * 1.0e3, (low - final_mean) * 1.0e3,
+               (high - final_mean) * 1.0e3);
+    end
+  end
 endtask
+
+always @(posedge clk) begin
+  if (nlt_trace_on && $test$plusargs("nlt_dump") && dut.nlt_active != nlt_active_seen)
+    $display("TRACE event %s at %0d", dut.nlt_active ? "start" : "end", nlt_trace.size());
+  nlt_active_seen = dut.nlt_active;
+end
 
 // LOAD STEPS AT EVERY N, PATH ON AND OFF
 // 2 A to 22 A per phase and back, with the recommended settings and both
@@ -285,6 +312,8 @@ task automatic nlt_steps(input int period);
     setting = nlt_setting_args(nlt_recommended(count, period));
     for (int path = 0; path < 2; path++) begin
       if (only_path >= 0 && path != only_path) continue;
+      // Both paths run on the same draw of inductor and DCR mismatch
+      void'($urandom(32'(1000 * count + period)));
       start_case(count, period, 12.0, 25600, 0);
       invariants_on();
       nlt_clear();
