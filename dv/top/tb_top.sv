@@ -2581,7 +2581,15 @@ module tb_top;
   initial begin
     wait (started);
     if (test_name == "top_nlt_steps") begin
-      nlt_steps();
+      nlt_steps(64);
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_nlt_steps_p256") begin
+      nlt_steps(256);
       finish_test();
     end
   end
@@ -2735,6 +2743,7 @@ module tb_top;
     groups["top_bal_limit_step"] = "bal";
     groups["top_bal_chain_bias"] = "bal";
     groups["top_nlt_steps"] = "nlt";
+    groups["top_nlt_steps_p256"] = "nlt";
     groups["top_nlt_undershoot_n1"] = "nlt";
     groups["top_nlt_overshoot"] = "nlt";
     groups["top_phase_step_p64"] = "phase";
