@@ -298,6 +298,24 @@ and with ``DEGLITCH`` of D the deglitched fault is present from clock
 e+D+1, so c = e+D+1 and the pin's phase outputs start to fall after edge
 e+D+5.
 
+Restart
+~~~~~~~
+
+Once the sequence is back in Run with ``CTRL.ENABLE`` set, the timebase
+runs from the next clock and the reference starts an ordinary soft start.
+Its first token with a sample belongs to the first subcycle whose request,
+``V_LEAD`` ticks before that subcycle's start, the scheduler can still meet,
+so it comes at most P + ``V_LEAD`` clocks after the timebase starts.
+``STATUS.SWITCHING`` rises 38 clocks after that token. We bound the restart
+at P + ``V_LEAD`` + 48 clocks from the first clock in which the timebase
+may run.
+
+While ``prot_ref_rest`` is high the rest check adds up to 16 windows of 256
+clocks, each closed by a sample that can come up to 2P clocks after the
+window ends, so the bound grows by 16 (256 + 2P) clocks. A soft start whose
+samples are invalid waits longer, because it takes only tokens with their
+sample.
+
 Output stage
 ------------
 
@@ -472,3 +490,12 @@ Checker
 
 The pin properties are bound to ``wv_top`` (``wv_prot_pin_chk``), because
 they read ``pwm`` and ``pwm_oe``. The others are bound to ``wv_prot``.
+
+``wv_top_chk`` adds two properties of the restart in every top-level test.
+
+* While ``STATUS.SWITCHING`` is high, a subcycle start follows the previous
+  one within ceil(P/N) clocks, with P and N as the timebase holds them at
+  that start.
+* After the sequence returns to Run, switching is up again within the
+  restart bound above, counted over the clocks in which the timebase may
+  run, unless a new stop comes first.

@@ -876,6 +876,8 @@ endtask
 task automatic prot_action_case(input int kind, input int action);
   string where;
   int wait_units;
+  int polls;
+  logic [31:0] value;
   where = $sformatf("kind %0d action %0d", kind, action);
   wait_units = 8;
   prot_start(2, 64);
@@ -903,6 +905,14 @@ task automatic prot_action_case(input int kind, input int action);
       expect_true(fault === 1'b1, $sformatf("%s: released with the sense fault set", where));
     end
   end else if (kind != KindUvlo) begin
+    // A condition still present at the release raises a new event at once,
+    // and the OTP average takes a few slow samples to fall below RELEASE.
+    polls = 0;
+    do begin
+      reg_read(AddrProtActive, value);
+      polls++;
+    end while (value[kind] && polls < 200);
+    expect_true(!value[kind], $sformatf("%s: PROT_ACTIVE 0x%03h before the release", where, value));
     if (action == ActShutdownCode && kind % 2 == 0) begin
       write_ctrl(1'b0, 1'b0);
       ticks(10);
