@@ -673,6 +673,7 @@ endtask
 // Each source is raised by the plant, the ADCs or the pins, and removed
 // again, so the restart after the release runs on a healthy regulator.
 task automatic prot_raise(input int kind, input bit on);
+  int waited;
   case (kind)
     KindPhaseOc: adc.i_extra_amps[1] = on ? 40.0 : 0.0;
     KindTotalOc: begin
@@ -684,13 +685,22 @@ task automatic prot_raise(input int kind, input bit on);
     KindOtp: adc.temperature_code = on ? 3000 : 1100;
     KindUvlo: prot_set_vin(on ? 8.0 : 12.0);
     KindStage: stage_fault_n[3] = !on;
+    // The fault stops switching and with it the V requests, so the misses end
+    // once the fault pin is up, and a miss still armed is taken back.
     KindSense: begin
       if (on) begin
         repeat (int'(staged.v_miss_limit) + 2) begin
-          adc.fault_next = FaultMissing;
-          @(posedge vadc_req);
-          ticks(2);
+          if (fault !== 1'b1) begin
+            adc.fault_next = FaultMissing;
+            waited = 0;
+            while (vadc_req !== 1'b1 && fault !== 1'b1 && waited < 4096) begin
+              ticks(1);
+              waited++;
+            end
+            ticks(2);
+          end
         end
+        adc.fault_next = 0;
       end
     end
     // A full open-loop command keeps the residue that the chain built when
@@ -1122,6 +1132,7 @@ endtask
 // and the end of every pulse cut.
 task automatic prot_test_oc_positions();
   int commands[3];
+  int events;
   int offsets[2];
   int sublen;
   min_on_ticks = 6;
@@ -1131,6 +1142,10 @@ task automatic prot_test_oc_positions();
   foreach (commands[c]) begin
     prot_start(4, 64);
     prot_levels();
+    // The restart of the 33-tick command from a stop starts every phase at
+    // zero current, which puts its first samples near 31 A, so the phase
+    // level sits at 45 A here and the injected current clears it.
+    reg_write(AddrProtOcPhase, {1'b0, 15'h7fff, 1'b0, 15'(int'(45.0 * ProtCodesPerAmp))});
     force_command(commands[c]);
     write_banks_and_apply();
     // The step to the open-loop output rings on the output filter with
@@ -1143,17 +1158,19 @@ task automatic prot_test_oc_positions();
       ticks(40 * 64);
 
       // phase overcurrent, raised a few ticks into a subcycle
+      events = wvm_prot_events();
       prot_wait_sub_start("overcurrent in a subcycle");
       ticks(offsets[k]);
-      adc.i_extra_amps[k % 4] = 40.0;
+      adc.i_extra_amps[k % 4] = 60.0;
       prot_wait_fault(400, $sformatf("command %0d offset %0d", commands[c], offsets[k]));
       adc.i_extra_amps[k % 4] = 0.0;
       prot_wait_state(StateHold, 400, "overcurrent");
       prot_clear();
       prot_wait_state(StateRun, 100, "overcurrent clear");
-      // The ADC clips the open-loop output, so the soft start's rest check
-      // gives up only after its 15 new bases, about 4,100 clocks.
-      prot_expect_pulses(4, 8000, "overcurrent");
+      prot_expect_pulses(4, 2000, "overcurrent");
+      expect_true(fault === 1'b0 && wvm_prot_events() == events + 1,
+                  $sformatf("overcurrent: fault %b, %0d events after the restart", fault,
+                             wvm_prot_events() - events));
       ticks(40 * 64);
 
       // stage pin low so that the fault lands the given ticks into a subcycle
@@ -1165,7 +1182,10 @@ task automatic prot_test_oc_positions();
       prot_wait_state(StateHold, 400, "stage pin");
       prot_clear();
       prot_wait_state(StateRun, 100, "stage pin clear");
-      prot_expect_pulses(4, 8000, "stage pin");
+      prot_expect_pulses(4, 2000, "stage pin");
+      expect_true(fault === 1'b0 && wvm_prot_events() == events + 2,
+                  $sformatf("stage pin: fault %b, %0d events after the restart", fault,
+                             wvm_prot_events() - events));
     end
     prot_read_log();
   end
