@@ -303,9 +303,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - After every protection restart the first command carries the residue
   bound from before the stop, where the notes give zero
   (`test-top_prot_residue`); the path it takes is not found.
-- `test-top_prot_oc_positions`: after some releases of the forced open-loop
-  command no subcycle start comes within 512 clocks; not explained.
-  `test-top_prot_limit` fails on the bench's own count of phase
+- `test-top_prot_limit` fails on the bench's own count of phase
   overcurrent samples. In `test-top_telem_fault` the clearing writes of the
   PROT_FAULT interrupt case no longer meet an event edge with the APB wait
   state.
