@@ -342,8 +342,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - After every protection restart the first command carries the residue
   bound from before the stop, where the notes give zero
   (`test-top_prot_residue`); the path it takes is not found.
-- `test-top_prot_oc_positions`: after some releases of the forced open-loop
-  command no subcycle start comes within 512 clocks; not explained.
 - If switching stops while an automatic phase-count change is armed in the
   timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
   while stopped). No check sees it.
