@@ -208,15 +208,17 @@ module wv_timebase
   end
 
   // APPLY BOUNDARY
+  // A stopped timebase keeps the manager's N. An arm it takes there may come
+  // from a request made before the stop, so only its apply-done is passed on.
   count_t count_next;
 
   always_comb begin
-    if (restart) begin
+    if (!running_q) begin
+      count_next = saturate_count(count);
+    end else if (restart) begin
       count_next = saturate_count(phase_tb_restart_count);
     end else if (apply_now) begin
       count_next = armed_count_q;
-    end else if (!running_q) begin
-      count_next = saturate_count(count);
     end else begin
       count_next = tb_count;
     end

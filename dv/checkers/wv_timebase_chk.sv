@@ -5,6 +5,7 @@ module wv_timebase_chk
     input logic                                    clk,
     input logic                                    rst_n,
     input logic                                    enable,
+    input count_t                                  count,
     input tick_t                                   table_period,
     input logic                                    running,
     input tick_t                                   tb_tick,
@@ -64,6 +65,21 @@ module wv_timebase_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !enable |=> !running);
 
+  // N WHILE STOPPED
+  // A stopped timebase holds the manager's N, which the first period then
+  // takes. An arm from before the stop or one taken while stopped never
+  // shows its N.
+  function automatic count_t legal_count(input count_t value);
+    if (value == '0) return count_t'(1);
+    if (value > count_t'(NumPhases)) return count_t'(NumPhases);
+    return value;
+  endfunction
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    !running |=> tb_count == legal_count(
+      $past(count)
+  ));
+
   // GRID
   // Subcycle j starts at floor(j*P/N) of the N in force, and the table
   // holds exactly those starts for every N once it is ready.
@@ -109,6 +125,7 @@ bind wv_timebase wv_timebase_chk u_timebase_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .enable         (enable),
+    .count          (count),
     .table_period   (table_period_q),
     .running        (running_q),
     .tb_tick        (tb_tick),

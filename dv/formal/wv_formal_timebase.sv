@@ -96,6 +96,7 @@ module wv_formal_timebase
   logic   running_q;
   tick_t  tick_q;
   count_t count_q;
+  count_t manager_count_q;
   logic   restart_q;
   count_t restart_count_q;
 
@@ -103,6 +104,7 @@ module wv_formal_timebase
     running_q       <= u_timebase.running_q;
     tick_q          <= tb_tick;
     count_q         <= tb_count;
+    manager_count_q <= count;
     restart_q       <= restart;
     restart_count_q <= restart_count;
   end
@@ -211,6 +213,9 @@ module wv_formal_timebase
       // N changes only at a period start, and a restart takes its own count
       assert (!(running && running_q) || tb_count == count_q || tb_period_start);
       assert (!(running && running_q && restart_q) || tb_count == restart_count_q);
+
+      // a stopped timebase holds the manager's N, whatever is armed
+      assert (running_q || tb_count == manager_count_q);
     end
   end
 

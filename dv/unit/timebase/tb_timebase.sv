@@ -26,26 +26,26 @@ module tb_timebase;
   always #5 clk = ~clk;
 
   wv_timebase dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .enable              (enable),
-      .period              (period),
-      .count               (count),
-      .sense_tb_apply_arm  (arm),
-      .sense_tb_apply_count(arm_count),
-      .sense_tb_apply_full (1'b1),
-      .phase_tb_restart    (1'b0),
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .enable                (enable),
+      .period                (period),
+      .count                 (count),
+      .sense_tb_apply_arm    (arm),
+      .sense_tb_apply_count  (arm_count),
+      .sense_tb_apply_full   (1'b1),
+      .phase_tb_restart      (1'b0),
       .phase_tb_restart_count(count_t'(1)),
-      .tb_tick             (tb_tick),
-      .tb_subcycle         (tb_subcycle),
-      .tb_sub_start        (tb_sub_start),
-      .tb_period_start     (tb_period_start),
-      .tb_count            (tb_count),
-      .tb_count_copy       (),
-      .tb_starts           (tb_starts),
-      .tb_ready            (tb_ready),
-      .tb_apply_done       (tb_apply_done),
-      .tb_period           ()
+      .tb_tick               (tb_tick),
+      .tb_subcycle           (tb_subcycle),
+      .tb_sub_start          (tb_sub_start),
+      .tb_period_start       (tb_period_start),
+      .tb_count              (tb_count),
+      .tb_count_copy         (),
+      .tb_starts             (tb_starts),
+      .tb_ready              (tb_ready),
+      .tb_apply_done         (tb_apply_done),
+      .tb_period             ()
   );
 
   // BOOKKEEPING
@@ -114,8 +114,8 @@ module tb_timebase;
     wrap = model_running && (model_tick == model_period - 1);
     apply = model_armed && (!model_running || wrap);
     model_done = apply;
-    if (apply) model_count = model_armed_count;
-    else if (!model_running) model_count = sat_count(cnt);
+    if (!model_running) model_count = sat_count(cnt);
+    else if (apply) model_count = model_armed_count;
     if (arm_in) model_armed_count = sat_count(arm_n);
     model_armed = arm_in || (model_armed && !apply);
     if (!en) begin
@@ -241,6 +241,44 @@ module tb_timebase;
     model_on = 1;
   endtask
 
+  // STOP WITH AN ARMED N
+  // Run at N = 2, arm N = 3 a few clocks before the stop, then stop with the
+  // manager's N still 2 and arm again while stopped. The N in force must stay
+  // 2 in every clock while stopped, whatever the arms ask.
+  int stopped_count_checks = 0;
+
+  task automatic stop_with_arm(input int offset);
+    new_period(64);
+    count = count_t'(2);
+    @(negedge clk);
+    enable = 1'b1;
+    wait_clocks(64 * 3 + 10);
+    arm = 1'b1;
+    arm_count = count_t'(3);
+    @(negedge clk);
+    arm = 1'b0;
+    wait_clocks(offset);
+    enable = 1'b0;
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      arm = (i == 10) || (i == 20);
+      arm_count = count_t'(i == 10 ? 5 : 3);
+      if (i > 1) begin
+        stopped_count_checks++;
+        check(tb_count == count_t'(2), $sformatf(
+              "N %0d while stopped, arm %0d clocks before the stop", tb_count, offset + 1));
+      end
+    end
+    arm   = 1'b0;
+    // the first period after the start takes the manager's N
+    count = count_t'(4);
+    @(negedge clk);
+    enable = 1'b1;
+    wait_clocks(3);
+    check(tb_count == count_t'(4), $sformatf("N %0d at the start, manager's N 4", tb_count));
+    traffic(64 * 4, 1'b0);
+  endtask
+
   // SEQUENCE
   int periods[] = '{64, 100, 255, 256, 64, 256};
 
@@ -294,6 +332,10 @@ module tb_timebase;
       enable = 1'b1;
       traffic(1500, 1'b0);
     end
+
+    // an arm that meets a stop, and arms while stopped, never show their N
+    for (int offset = 0; offset < 4; offset++) stop_with_arm(offset);
+    check(stopped_count_checks > 100, $sformatf("only %0d stopped N checks", stopped_count_checks));
 
     check(applies_seen > 20, $sformatf("only %0d applies seen", applies_seen));
     check(wraps_seen > 100, $sformatf("only %0d period wraps seen", wraps_seen));
