@@ -54,8 +54,15 @@ next period. The timebase keeps the request and applies it at the next
 period wrap: in the first clock of the new period ``tb_count`` shows the new
 N and ``tb_apply_done`` is high for that one clock. An arm in the last clock
 of a period (``tb_tick`` at P-1) is too late for that wrap and waits for the
-following one. While the timebase is stopped an arm is applied in the next
-clock. A second arm before the boundary replaces the count of the first.
+following one. A second arm before the boundary replaces the count of the
+first.
+
+While the timebase is stopped an arm is taken in the next clock, with
+``tb_apply_done`` high for that clock if the arm is an apply, but its count
+is not used. ``tb_count`` keeps following ``count``, so N changes only at a
+period boundary while running, at a grid restart and at the start of
+switching. This matters for an arm made just before a stop, whose count
+is stale by the time the stopped timebase takes it.
 
 Edge registers
 --------------

@@ -29,7 +29,10 @@ any N, and grid restarts at any time. It proves:
 * the start table holds floor(j*P/N) for every N from 2 to 8 once it is
   ready, and the counter never runs without it,
 * ticks count up by one and wrap at P - 1, or restart the grid,
-* N changes only at a period start, and a restart takes its own N.
+* N changes only at a period start, and a restart takes its own N,
+* while the counter is stopped, N is the phase manager's N in the clock
+  before, so an arm from before the stop, or one taken while stopped, never
+  shows its N.
 
 The table build takes about 340 clocks, far beyond any unrolled check. The
 proof closes instead with helper invariants on the restoring divider (the

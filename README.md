@@ -309,6 +309,3 @@ Failing tests stay in the suite and are listed, with their reasons, in
   overcurrent samples. In `test-top_telem_fault` the clearing writes of the
   PROT_FAULT interrupt case no longer meet an event edge with the APB wait
   state.
-- If switching stops while an automatic phase-count change is armed in the
-  timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
-  while stopped). No check sees it.
