@@ -450,7 +450,9 @@ A forced token leaves r and saturated unchanged and the bound unchecked. fp move
 for a plan without skip, and st[n] and last[n] are written as for any plan.
 The compensator and comb rules are unchanged, because the transient path
 acts on them only through the tag's hold bit. While switching is stopped or at a restart, r and fp
-are zero and every phase is Off. An N change is described in the
+are zero and every phase is Off. A token that arrives while switching is
+stopped, or that takes a restart, therefore has c = y, and a forced one
+keeps r at zero. An N change is described in the
 distributor's own section below.
 
 For the Mod phase the off edge is at ``off_tick = a >> 9`` ticks after the

@@ -284,12 +284,27 @@ The ``restart`` input ends every phase's present period. A clock with
 token to arrive (a token arriving in that same clock included) takes it and
 is planned as if r, fp and every last[n] were zero and every st[n] were Off.
 A token already in the pipeline when the restart comes is planned and stored
-as usual. While a restart is pending or a restarted token is in the
-pipeline, ``dist_comb_residue`` reads zero and ``dist_comp_saturated`` is
-low, so the comb adds nothing of the old residue. The mask is a register
-loaded from the next state of the pending flag and of the restart bits of
-clocks 8 to 10, so it is high in exactly those clocks, and no valid bit of
-the pipeline reaches the comb.
+as usual.
+
+The comb adds the residue it reads in the clock before a token arrives, and
+a token that takes a restart must carry none of the old residue. So
+``dist_comb_residue`` reads zero in these clocks:
+
+* every clock with ``restart`` high, ``switching`` low or ``run`` low,
+* every clock in which a restart is pending,
+* every clock in which a restarted token is in clocks 8 to 10.
+
+``run`` low tells the distributor that ``switching`` is low in the next
+clock (the reference leaves regulation on the clock after ``run`` falls), so
+the token whose command is formed in the last clock before a stop, and which
+arrives while stopped, also gets c = y. The last two terms come from a
+register loaded from the next state of the pending flag and of the restart
+bits of clocks 8 to 10, so no valid bit of the distributor's pipeline reaches
+the comb. ``dist_comp_saturated`` is low in the clocks of that register.
+
+A token that takes a restart and is forced stores r = 0 and saturated low.
+It was planned with r = 0, and a forced token otherwise holds r, so without
+this the residue from before the restart would reach the next token.
 
 A token that arrives while ``switching`` is low gets a plan with every phase
 n < N Off and every other phase Tri. It stores r = 0, fp = 0 and every phase
@@ -319,6 +334,10 @@ Ports
      - in
      - logic
      - low while switching is stopped
+   * - run
+     - in
+     - logic
+     - low when ``switching`` is low in the next clock
    * - restart
      - in
      - logic
@@ -389,7 +408,10 @@ bound to the unit and asserts:
   edge per period,
 * a newest phase that was Mod in the plan before held the last position,
 * the firing pointer advances after every plan except a skip,
-* one plan per token, three clocks after it.
+* one plan per token, three clocks after it,
+* ``dist_comb_residue`` is zero in every clock with ``restart`` high,
+  ``switching`` low or a restart pending, and a forced token that took a
+  restart stores a zero residue.
 
 A second checker, ``wv_dist_edge_chk``, reads the stream of plans as the
 waveform at the pins and asserts the two-edge rule against its own model of

@@ -6,6 +6,7 @@ module wv_dist
     input  logic                     rst_n,
     input  cfg_t                     cfg,
     input  logic                     switching,
+    input  logic                     run,                  // low: switching is low next clock
     input  logic                     restart,
     input  ctok_t                    comb_dist_ctok,
     input  trim_t    [NumPhases-1:0] bal_dist_trim,
@@ -382,6 +383,7 @@ module wv_dist
   logic                     valid_s10;
   cmd_t                     command_s10;
   logic                     running_s10;
+  logic                     restart_s10;
   fine_t                    sublen_s10;
   tick_t                    period_s10;
   logic  [CountW+TickW-1:0] full_ticks_s10;
@@ -398,12 +400,14 @@ module wv_dist
     if (!rst_n) begin
       command_s10    <= '0;
       running_s10    <= 1'b0;
+      restart_s10    <= 1'b0;
       sublen_s10     <= '0;
       period_s10     <= '0;
       full_ticks_s10 <= '0;
     end else if (valid_s9) begin
       command_s10    <= command_s9;
       running_s10    <= running_s9;
+      restart_s10    <= restart_s9;
       sublen_s10     <= sublen_s9;
       period_s10     <= period_s9;
       full_ticks_s10 <= full_ticks;
@@ -435,16 +439,23 @@ module wv_dist
   assign residue = reached_high ? residue_t'(bound) : reached_low ? residue_t'(-bound)
                  : residue_t'(difference);
 
+  // A forced token holds the residue, except after a restart, where the
+  // residue it holds is the zero it was planned with.
   residue_t residue_q;
   logic     saturated_q;
+  logic     residue_load;
+  logic     residue_keep;
+
+  assign residue_keep = running_s10 && forced_s10 && !restart_s10;
+  assign residue_load = running_s10 && !forced_s10;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       residue_q   <= '0;
       saturated_q <= 1'b0;
-    end else if (valid_s10 && !(running_s10 && forced_s10)) begin
-      residue_q   <= running_s10 ? residue : '0;
-      saturated_q <= running_s10 && difference > diff_t'(sublen_s10);
+    end else if (valid_s10 && !residue_keep) begin
+      residue_q   <= residue_load ? residue : '0;
+      saturated_q <= residue_load && difference > diff_t'(sublen_s10);
     end
   end
 
@@ -478,7 +489,12 @@ module wv_dist
     end
   end
 
-  assign dist_comb_residue   = clear_q ? '0 : residue_q;
+  // The registered mask is one clock late for the clock of the event itself,
+  // where the comb can be forming the command of the token that will take
+  // the restart, so the event also masks the residue directly. A token whose
+  // command is formed in the last clock before a stop arrives while stopped,
+  // which run low announces one clock ahead.
+  assign dist_comb_residue   = (clear_q || restart_event || !run) ? '0 : residue_q;
   assign dist_comp_saturated = !clear_q && saturated_q;
 
   // Only the timing fields of the configuration are read here.

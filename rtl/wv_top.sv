@@ -531,6 +531,7 @@ module wv_top
       .rst_n              (core_rst_n),
       .cfg                (regs_cfg),
       .switching          (ref_switching),
+      .run                (run),
       .restart            (dist_restart),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (bal_dist_trim),

@@ -4,7 +4,10 @@ module wv_dist_chk
 (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     switching,
+    input logic                     restart_in,      // restart input of the unit
     input ctok_t                    comb_dist_ctok,
+    input residue_t                 comb_residue,    // dist_comb_residue
     input plan_t                    dist_dpwm_plan,
     input residue_t                 residue,         // stored residue, before the restart mask
     input logic                     saturated,
@@ -203,11 +206,32 @@ module wv_dist_chk
   ));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    plan_valid && running && forced |=> $stable(
+    plan_valid && running && forced && !restart |=> $stable(
       residue
   ) && $stable(
       saturated
   ));
+
+  // RESTART
+  // A restart is pending from a clock with the restart input high or
+  // switching low until the next token takes it. In every such clock the comb
+  // reads a zero residue, the event clock included, and a forced token that
+  // took the restart keeps the zero it was planned with.
+  logic pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else begin
+      pending_q <= !comb_dist_ctok.valid && (pending_q || restart_in || !switching);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pending_q || restart_in || !switching |-> comb_residue == '0);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_valid && running && forced && restart |=> residue == '0 && !saturated);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     plan_valid && !running |=> residue == '0 && !saturated);
@@ -236,7 +260,10 @@ endmodule
 bind wv_dist wv_dist_chk u_dist_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .switching     (switching),
+    .restart_in    (restart),
     .comb_dist_ctok(comb_dist_ctok),
+    .comb_residue  (dist_comb_residue),
     .dist_dpwm_plan(dist_dpwm_plan),
     .residue       (residue_q),
     .saturated     (saturated_q),
