@@ -26,6 +26,11 @@ module tb_dist;
     output int error
   );
   import "DPI-C" function int wvm_dist_firing_pointer();
+  import "DPI-C" function void wvm_dist_force(
+    input int force_on,
+    input int force_off,
+    input int high[8]
+  );
 
   localparam int Latency = 3;
   localparam int TrimMax = 2 ** FineW - 1;
@@ -37,6 +42,7 @@ module tb_dist;
   cfg_t                     cfg;
   logic                     switching;
   logic                     restart;
+  logic                     force_on;
   ctok_t                    ctok;
   trim_t    [NumPhases-1:0] trim;
   logic     [   ScaleW-1:0] scale;
@@ -56,7 +62,7 @@ module tb_dist;
       .restart            (restart),
       .comb_dist_ctok     (ctok),
       .bal_dist_trim      (trim),
-      .nlt_dist_force_on  (1'b0),
+      .nlt_dist_force_on  (force_on),
       .nlt_dist_force_off (1'b0),
       .dpwm_dist_high     ('0),
       .cal_dist_scale     (scale),
@@ -97,13 +103,14 @@ module tb_dist;
   int unsigned seen_skip;
   int unsigned seen_reached;
   int unsigned seen_restart;
+  int unsigned seen_forced_restart;
   int unsigned seen_stopped;
   int unsigned seen_full;
   int unsigned seen_saturated;
   int unsigned seen_count_change;
-  int unsigned seen_guard        [NumPhases];
-  int unsigned seen_clip_low     [NumPhases];
-  int unsigned seen_clip_high    [NumPhases];
+  int unsigned seen_guard          [NumPhases];
+  int unsigned seen_clip_low       [NumPhases];
+  int unsigned seen_clip_high      [NumPhases];
   count_t      previous_count;
 
   // MIRROR OF THE SPECIFIED INPUT RULES
@@ -169,6 +176,7 @@ module tb_dist;
       item.tag = ctok.tag;
       item.restart = pending || event_now;
       wvm_dist_config(active.min_on, active.min_off, active.period, active.scale, active.high_time);
+      wvm_dist_force(int'(force_on), 0, '{default: 0});
       item.residue = wvm_dist_step(
           int'(ctok.command),
           int'(ctok.tag.count),
@@ -280,6 +288,7 @@ module tb_dist;
     end
     ctok.valid = 1'b0;
     restart = 1'b0;
+    force_on = 1'b0;
     if (rst_n) check_outputs();
   endtask
 
@@ -574,6 +583,16 @@ module tb_dist;
       restart_at(gap);
     end
 
+    // A forced token that takes a restart keeps the zero residue it was
+    // planned with, and the next token must not see the residue from before.
+    scenario = "forced restart";
+    for (int k = 0; k < 3; k++) begin
+      level = (2 + k) * 25 * 512;
+      for (int t = 0; t < 6; t++) token();
+      restart_at(0, 1'b1);
+      for (int t = 0; t < 2; t++) token();
+    end
+
     // switching low between and around tokens
     scenario = "switching low";
     for (int t = 0; t < 6; t++) token();
@@ -624,9 +643,10 @@ module tb_dist;
   endtask
 
   // Restart a given number of clocks after the latest token arrived.
-  task automatic restart_at(input int offset);
+  task automatic restart_at(input int offset, input bit forced = 1'b0);
     int s;
     s = sublen_of(period, count, subcycle);
+    force_on = forced && offset == 0;
     ctok.valid = 1'b1;
     ctok.command = cmd_t'(level + int'(residue));
     ctok.tag = '0;
@@ -679,7 +699,7 @@ module tb_dist;
           0, 199
       ))
         0: token_then_reset(pick(0, 4));
-        1, 2: restart_at(pick(0, 5));
+        1, 2: restart_at(pick(0, 5), $urandom_range(0, 3) == 0);
         3, 4: stop_switching(pick(1, 12));
         5, 6, 7: apply_new_config();
         8, 9: start(periods[$urandom_range(0, 2)], pick(1, NumPhases));
@@ -703,6 +723,7 @@ module tb_dist;
       if (!u_dut.running_s9) seen_stopped++;
       if (u_dut.running_s9 && u_dut.skip) seen_skip++;
       if (u_dut.running_s9 && u_dut.restart_s9) seen_restart++;
+      if (u_dut.running_s9 && u_dut.restart_s9 && u_dut.force_on_s9) seen_forced_restart++;
       if (u_dut.running_s9 && u_dut.quotient_s9 == u_dut.tag_s9.count) seen_full++;
       if (u_dut.running_s9 && u_dut.tag_s9.count != previous_count) seen_count_change++;
       previous_count <= u_dut.tag_s9.count;
@@ -741,14 +762,17 @@ module tb_dist;
     end
     $display("skips %0d, guard skips %0d, clips %0d low %0d high, full chains %0d", seen_skip,
              guard, clip_low, clip_high, seen_full);
-    $display("restarts %0d, stopped %0d, N changes %0d, saturated %0d, bound reached %0d",
-             seen_restart, seen_stopped, seen_count_change, seen_saturated, seen_reached);
+    $display(
+        "restarts %0d (%0d forced), stopped %0d, N changes %0d, saturated %0d, bound reached %0d",
+        seen_restart, seen_forced_restart, seen_stopped, seen_count_change, seen_saturated,
+        seen_reached);
     expect_seen("newest pulse skipped", seen_skip);
     expect_seen("newest skipped after an N change", guard);
     expect_seen("trim clipped low", clip_low);
     expect_seen("trim clipped high", clip_high);
     expect_seen("command of full N", seen_full);
     expect_seen("restart", seen_restart);
+    expect_seen("forced token at a restart", seen_forced_restart);
     expect_seen("switching low", seen_stopped);
     expect_seen("N change", seen_count_change);
     expect_seen("saturation", seen_saturated);
@@ -780,6 +804,7 @@ module tb_dist;
     ctok = '0;
     trim = '0;
     restart = 1'b0;
+    force_on = 1'b0;
     switching = 1'b0;
     scale = 16'(42 << 10);
     high_time = HighTimeW'(4096);
