@@ -300,9 +300,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   explained, so it is limited to restarts after OVP. After OVP held the
   phases low under a 300 A load, the plant's phase 0 reaches about 1860 A
   and no power good follows (`test-top_prot_ovp_priority`).
-- After every protection restart the first command carries the residue
-  bound from before the stop, where the notes give zero
-  (`test-top_prot_residue`); the path it takes is not found.
+- The first token planned after a stop carried the residue bound from
+  before it, where the notes give zero (`test-top_prot_residue`). The comb
+  read the residue unmasked in the last clock before the stop and in the
+  clock of the stop. The distributor now masks both clocks, but
+  `test-top_prot_residue` has not been run with that change.
 - `test-top_prot_oc_positions`: after some releases of the forced open-loop
   command no subcycle start comes within 512 clocks; not explained.
   `test-top_prot_limit` fails on the bench's own count of phase
