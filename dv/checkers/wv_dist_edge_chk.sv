@@ -302,7 +302,8 @@ module wv_dist_edge_chk
     if (!rst_n) begin
       stored_q <= '0;
     end else if (plan_valid) begin
-      if (!planned.running) begin
+      // a forced token that took a restart keeps the zero it was planned with
+      if (!planned.running || (dist_dpwm_forced && planned.restart)) begin
         stored_q <= '0;
       end else if (!dist_dpwm_forced) begin
         stored_q <= residue_t'(residue_expected);
