@@ -304,7 +304,8 @@ module wv_dist_edge_chk
     if (!rst_n) begin
       stored_q <= '0;
     end else if (plan_valid) begin
-      if (!planned.running) begin
+      // a forced token that took a restart keeps the zero it was planned with
+      if (!planned.running || (dist_dpwm_forced && planned.restart)) begin
         stored_q <= '0;
       end else if (!dist_dpwm_forced) begin
         stored_q <= residue_t'(residue_expected);
@@ -361,7 +362,7 @@ module wv_dist_edge_chk
 
   // Forced plans hold the residue, and stopped plans clear it
   assert property (@(posedge clk) disable iff (!checking)
-    plan_valid && planned.running && dist_dpwm_forced |=> $stable(
+    plan_valid && planned.running && dist_dpwm_forced && !planned.restart |=> $stable(
       residue
   ) && $stable(
       saturated
@@ -369,6 +370,10 @@ module wv_dist_edge_chk
 
   assert property (@(posedge clk) disable iff (!checking)
     plan_valid && !planned.running |=> residue == '0 && !saturated);
+
+  // A forced token that took a restart keeps the zero it was planned with
+  assert property (@(posedge clk) disable iff (!checking)
+    plan_valid && planned.running && dist_dpwm_forced && planned.restart |=> residue == '0 && !saturated);
 
   assert property (@(posedge clk) disable iff (!checking)
     loop_plan |=> saturated == (wide_t'(residue) > wide_t'($past(

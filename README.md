@@ -339,9 +339,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   phases low with a shorted high side on phase 0, that phase carries about
   1860 A when UVLO tri-states the phases, the output rings up to 12 V and
   no power good follows (`test-top_prot_ovp_priority`).
-- After every protection restart the first command carries the residue
-  bound from before the stop, where the notes give zero
-  (`test-top_prot_residue`); the path it takes is not found.
-- If switching stops while an automatic phase-count change is armed in the
-  timebase, the stopped timebase applies it for one clock (N goes 2, 3, 2
-  while stopped). No check sees it.
+- The first token planned after a stop carried the residue bound from
+  before it, where the notes give zero (`test-top_prot_residue`). The comb
+  read the residue unmasked in the last clock before the stop and in the
+  clock of the stop. The distributor now masks both clocks, but
+  `test-top_prot_residue` has not been run with that change.
