@@ -37,8 +37,6 @@ module tb_top;
   localparam logic [11:0] AddrHighTime = 12'h1c4;
   localparam logic [11:0] AddrBank = 12'h200;
   localparam logic [11:0] AddrCalCtrl = 12'h400;
-  localparam logic [11:0] AddrCalWindow = 12'h408;
-  localparam logic [11:0] AddrCalStatus = 12'h414;
   localparam logic [11:0] AddrVUnblanked = 12'h300;
   localparam logic [11:0] AddrVUnexpected = 12'h304;
   localparam logic [11:0] AddrVMissed = 12'h308;
@@ -269,16 +267,6 @@ module tb_top;
   // TEST STATE
   bit started;
   string test_name;
-  string test_group;
-
-  // A group's monitors and scoreboard hooks run only in the tests of that
-  // group, because they follow units that the other tests leave unconfigured.
-  bit group_bal;
-  bit group_cal;
-  bit group_phase;
-  bit group_prot;
-  bit group_telem;
-  bit nlt_hooks;  // +nlt, transient-path hooks of the scoreboard and pin monitors
   int seed;
   int checks;
   int errors;
@@ -1114,6 +1102,7 @@ module tb_top;
     stage_diode_drop(1'b0);
   endtask
 
+`ifdef WV_TB_NLT
   // Immediate add from a real undershoot. A load step at a set point of
   // phase 0's period pulls Vout 20 mV below the reference by the next V
   // sample, the transient path starts an undershoot event, and the phase
@@ -1202,6 +1191,8 @@ module tb_top;
     phase_restart_case(1, 256, 20, 3, 1, 40.0);
     phase_restart_case(4, 100, 20, 20, 0, 160.0);
   endtask
+
+`endif
 
   task automatic test_phase();
     phase_shedding(64, 30);
@@ -2158,10 +2149,12 @@ module tb_top;
              dut.status.guard_corrections);
   endtask
 
-  `include "wv_tb_bal_tests.svh"
-  `include "wv_tb_nlt_tests.svh"
-  `include "wv_tb_phase_tests.svh"
+`include "wv_tb_bal_tests.svh"
+`include "wv_tb_nlt_tests.svh"
+`include "wv_tb_phase_tests.svh"
+`ifdef TOP_GROUP_PROT
   `include "wv_tb_prot_tests.svh"
+`endif
 
   task automatic finish_test();
     int total_errors;
@@ -2184,7 +2177,9 @@ module tb_top;
   endtask
 
   `include "wv_tb_loop_tests.svh"
+`ifdef TOP_GROUP_CAL
   `include "wv_tb_cal_tests.svh"
+`endif
   `include "wv_tb_telem_tests.svh"
 
   initial begin
@@ -2201,17 +2196,9 @@ module tb_top;
     measures = 0;
     vin_volts = 12.0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "none";
-    test_group  = test_group_of(test_name);
-    group_bal   = test_group == "bal";
-    group_cal   = test_group == "cal";
-    group_phase = test_group == "phase";
-    group_prot  = test_group == "prot";
-    group_telem = test_group == "telem";
-    nlt_hooks   = $test$plusargs("nlt");
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    $display("INFO test %s group %s seed %0d%s", test_name, test_group, seed,
-             nlt_hooks ? ", transient-path hooks on" : "");
+    $display("INFO test %s seed %0d", test_name, seed);
 
     // power-up reset with the plant off, because the outputs start random
     if ($value$plusargs("powerup_low_edges=%d", powerup_low_edges))
@@ -2224,6 +2211,7 @@ module tb_top;
   // TEST PROCESSES
   // One process per test, because Verilator inlines every task call and the
   // timing code of one process grows faster than its size.
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p64") begin
@@ -2231,7 +2219,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p100") begin
@@ -2239,7 +2229,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p256") begin
@@ -2247,7 +2239,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_vin") begin
@@ -2255,7 +2249,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_latency") begin
@@ -2263,7 +2259,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_extremes") begin
@@ -2271,7 +2269,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_dvid") begin
@@ -2279,7 +2279,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_softstart") begin
@@ -2287,7 +2289,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_reset") begin
@@ -2295,7 +2299,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_apb") begin
@@ -2303,7 +2309,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_1") begin
@@ -2311,7 +2319,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_2") begin
@@ -2319,7 +2329,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_3") begin
@@ -2327,7 +2339,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_4") begin
@@ -2335,7 +2349,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_5") begin
@@ -2343,7 +2359,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_latency") begin
@@ -2351,7 +2369,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_stale") begin
@@ -2359,7 +2379,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_clamp") begin
@@ -2367,7 +2389,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_6") begin
@@ -2375,7 +2399,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_7") begin
@@ -2383,7 +2409,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_8") begin
@@ -2391,7 +2419,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_9") begin
@@ -2399,7 +2429,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_transient") begin
@@ -2407,7 +2439,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_restart") begin
@@ -2415,7 +2449,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase") begin
@@ -2423,7 +2459,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_11") begin
@@ -2431,7 +2469,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_loadline") begin
@@ -2439,7 +2479,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_walk") begin
@@ -2448,7 +2490,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_strobe_timeout") begin
@@ -2456,7 +2500,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p64") begin
@@ -2464,7 +2510,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_RESET
   initial begin
     wait (started);
     if (test_name == "top_short_reset") begin
@@ -2472,7 +2520,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p100") begin
@@ -2480,7 +2530,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_RESET
   initial begin
     wait (started);
     if (test_name == "top_short_reset_powerup") begin
@@ -2488,7 +2540,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p256") begin
@@ -2496,7 +2550,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_linearity_p64") begin
@@ -2504,7 +2560,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_converge") begin
@@ -2512,7 +2570,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_linearity_p256") begin
@@ -2520,7 +2580,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_change") begin
@@ -2529,7 +2591,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_drift") begin
@@ -2537,7 +2601,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_limit_positions") begin
@@ -2545,7 +2611,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_start") begin
@@ -2553,7 +2621,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_limit_step") begin
@@ -2561,7 +2631,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_faults") begin
@@ -2569,7 +2641,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_chain_bias") begin
@@ -2577,7 +2651,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_steps") begin
@@ -2593,7 +2669,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_undershoot_n1") begin
@@ -2601,7 +2679,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_overshoot") begin
@@ -2609,7 +2689,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_step_p64") begin
@@ -2617,7 +2699,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_step_p256") begin
@@ -2625,7 +2709,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_every_count") begin
@@ -2634,7 +2720,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_dvid") begin
@@ -2642,7 +2730,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_restart_sweep") begin
@@ -2650,7 +2740,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_undershoot_n1") begin
@@ -2658,7 +2750,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_diode") begin
@@ -2666,7 +2760,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_skip") begin
@@ -2675,7 +2771,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_light_current") begin
@@ -2685,7 +2783,9 @@ module tb_top;
       finish_test();
     end
   end
+`endif
 
+`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_prebias") begin
@@ -2693,84 +2793,107 @@ module tb_top;
       finish_test();
     end
   end
-
-  // TEST GROUPS
-  // An empty name is an unknown test
-  function automatic string test_group_of(input string name);
-    string groups[string];
-    groups["top_regulation_p64"] = "loop";
-    groups["top_regulation_p100"] = "loop";
-    groups["top_regulation_p256"] = "loop";
-    groups["top_regulation_vin"] = "loop";
-    groups["top_latency"] = "loop";
-    groups["top_review_1"] = "loop";
-    groups["top_review_2"] = "loop";
-    groups["top_review_3"] = "loop";
-    groups["top_extremes"] = "plant";
-    groups["top_dvid"] = "plant";
-    groups["top_softstart"] = "plant";
-    groups["top_review_4"] = "plant";
-    groups["top_review_6"] = "plant";
-    groups["top_review_11"] = "plant";
-    groups["top_transient"] = "plant";
-    groups["top_phase"] = "plant";
-    groups["top_phase_restart"] = "plant";
-    groups["top_reset"] = "control";
-    groups["top_apb"] = "control";
-    groups["top_review_5"] = "control";
-    groups["top_strobe_latency"] = "control";
-    groups["top_strobe_stale"] = "control";
-    groups["top_strobe_clamp"] = "control";
-    groups["top_review_7"] = "control";
-    groups["top_review_8"] = "control";
-    groups["top_review_9"] = "control";
-    groups["top_loadline"] = "loadline";
-    groups["top_strobe_timeout"] = "loadline";
-    groups["top_short_reset"] = "reset";
-    groups["top_short_reset_powerup"] = "reset";
-    groups["top_cal_linearity_p64"] = "cal";
-    groups["top_cal_linearity_p256"] = "cal";
-    groups["top_cal_drift"] = "cal";
-    groups["top_cal_start"] = "cal";
-    groups["top_cal_faults"] = "cal";
-    groups["top_phase_walk"] = "plant";
-    groups["top_bal_share_p64"] = "bal";
-    groups["top_bal_share_p100"] = "bal";
-    groups["top_bal_share_p256"] = "bal";
-    groups["top_bal_converge"] = "bal";
-    groups["top_bal_change"] = "bal";
-    groups["top_bal_limit_positions"] = "bal";
-    groups["top_bal_limit_step"] = "bal";
-    groups["top_bal_chain_bias"] = "bal";
-    groups["top_nlt_steps"] = "nlt";
-    groups["top_nlt_steps_p256"] = "nlt";
-    groups["top_nlt_undershoot_n1"] = "nlt";
-    groups["top_nlt_overshoot"] = "nlt";
-    groups["top_phase_step_p64"] = "phase";
-    groups["top_phase_step_p256"] = "phase";
-    groups["top_phase_every_count"] = "phase";
-    groups["top_phase_dvid"] = "phase";
-    groups["top_phase_restart_sweep"] = "phase";
-    groups["top_phase_undershoot_n1"] = "phase";
-    groups["top_phase_diode"] = "phase";
-    groups["top_phase_skip"] = "phase";
-    groups["top_phase_light_current"] = "phase";
-    groups["top_phase_prebias"] = "phase";
-    groups["top_telem_registers"] = "telem";
-    groups["top_telem_accuracy"] = "telem";
-    groups["top_telem_extremes"] = "telem";
-    groups["top_telem_energy"] = "telem";
-    groups["top_telem_irq"] = "telem";
-    groups["top_telem_irq_clear"] = "telem";
-    groups["top_telem_power_good"] = "telem";
-    groups["top_telem_fault"] = "telem";
-    if (prot_is_test(name)) return "prot";
-    return groups.exists(name) ? groups[name] : "";
-  endfunction
+`endif
 
   initial begin
+    string known[$];
+    bit found;
     wait (started);
-    if (test_group == "") begin
+    known = '{};
+`ifdef TOP_GROUP_LOOP
+    known.push_back("top_regulation_p64");
+    known.push_back("top_regulation_p100");
+    known.push_back("top_regulation_p256");
+    known.push_back("top_regulation_vin");
+    known.push_back("top_latency");
+    known.push_back("top_review_1");
+    known.push_back("top_review_2");
+    known.push_back("top_review_3");
+`endif
+`ifdef TOP_GROUP_PLANT
+    known.push_back("top_extremes");
+    known.push_back("top_dvid");
+    known.push_back("top_softstart");
+    known.push_back("top_review_4");
+    known.push_back("top_review_6");
+    known.push_back("top_review_11");
+    known.push_back("top_transient");
+    known.push_back("top_phase");
+    known.push_back("top_phase_restart");
+`endif
+`ifdef TOP_GROUP_CONTROL
+    known.push_back("top_reset");
+    known.push_back("top_apb");
+    known.push_back("top_review_5");
+    known.push_back("top_strobe_latency");
+    known.push_back("top_strobe_stale");
+    known.push_back("top_strobe_clamp");
+    known.push_back("top_review_7");
+    known.push_back("top_review_8");
+    known.push_back("top_review_9");
+`endif
+`ifdef TOP_GROUP_LOADLINE
+    known.push_back("top_loadline");
+    known.push_back("top_strobe_timeout");
+`endif
+`ifdef TOP_GROUP_RESET
+    known.push_back("top_short_reset");
+    known.push_back("top_short_reset_powerup");
+`endif
+`ifdef TOP_GROUP_CAL
+    known.push_back("top_cal_linearity_p64");
+    known.push_back("top_cal_linearity_p256");
+    known.push_back("top_cal_drift");
+    known.push_back("top_cal_start");
+    known.push_back("top_cal_faults");
+`endif
+`ifdef TOP_GROUP_PLANT
+    known.push_back("top_phase_walk");
+`endif
+`ifdef TOP_GROUP_BAL
+    known.push_back("top_bal_share_p64");
+    known.push_back("top_bal_share_p100");
+    known.push_back("top_bal_share_p256");
+    known.push_back("top_bal_converge");
+    known.push_back("top_bal_change");
+    known.push_back("top_bal_limit_positions");
+    known.push_back("top_bal_limit_step");
+    known.push_back("top_bal_chain_bias");
+`endif
+`ifdef TOP_GROUP_NLT
+    known.push_back("top_nlt_steps");
+    known.push_back("top_nlt_steps_p256");
+    known.push_back("top_nlt_undershoot_n1");
+    known.push_back("top_nlt_overshoot");
+`endif
+`ifdef TOP_GROUP_PHASE
+    known.push_back("top_phase_step_p64");
+    known.push_back("top_phase_step_p256");
+    known.push_back("top_phase_every_count");
+    known.push_back("top_phase_dvid");
+    known.push_back("top_phase_restart_sweep");
+    known.push_back("top_phase_undershoot_n1");
+    known.push_back("top_phase_diode");
+    known.push_back("top_phase_skip");
+    known.push_back("top_phase_light_current");
+    known.push_back("top_phase_prebias");
+`endif
+`ifdef TOP_GROUP_TELEM
+    known.push_back("top_telem_registers");
+    known.push_back("top_telem_accuracy");
+    known.push_back("top_telem_extremes");
+    known.push_back("top_telem_energy");
+    known.push_back("top_telem_irq");
+    known.push_back("top_telem_irq_clear");
+    known.push_back("top_telem_power_good");
+    known.push_back("top_telem_fault");
+`endif
+    found = 0;
+    foreach (known[k]) if (known[k] == test_name) found = 1;
+`ifdef TOP_GROUP_PROT
+    if (prot_is_test(test_name)) found = 1;
+`endif
+    if (!found) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
     end

@@ -1,3 +1,4 @@
+`ifdef TOP_GROUP_BAL
 // BALANCE WINDOW
 localparam logic [11:0] AddrBalCtrl = 12'h700;
 localparam logic [11:0] AddrBalGain = 12'h704;
@@ -17,17 +18,15 @@ longint bal_rise_edge[NumPhases];
 longint bal_sub_start_edge;
 
 // The scoreboard plans with the trims and holds the integrator as the
-// distributor and the compensator see them. The protection tests use the
-// same hook for the limit events.
+// distributor and the compensator see them.
 always_comb begin
-  for (int n = 0; n < NumPhases; n++)
-    sb.trim_now[n] = group_bal || group_prot ? int'(dut.bal_dist_trim[n]) : 0;
-  sb.hold_now = (group_bal || group_prot) && dut.bal_comp_hold;
+  for (int n = 0; n < NumPhases; n++) sb.trim_now[n] = int'(dut.bal_dist_trim[n]);
+  sb.hold_now = dut.bal_comp_hold;
 end
 
 // Cuts are exempt from the conservation check, and each cut is classed by
 // the plan of the pulse it ends.
-always @(posedge clk) if (group_bal) begin
+always @(posedge clk) begin
   inv.cut_seen = |dut.bal_dpwm_cut;
   if (tb_sub_start_seen()) bal_sub_start_edge = cycles;
   for (int n = 0; n < NumPhases; n++) begin
@@ -398,3 +397,4 @@ task automatic bal_chain_bias();
             share <= 2.0);
   end
 endtask
+`endif

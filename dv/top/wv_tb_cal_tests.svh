@@ -1,5 +1,7 @@
   // DELAY-LINE CALIBRATION
   localparam logic [11:0] AddrCalCode = 12'h404;
+  localparam logic [11:0] AddrCalWindow = 12'h408;
+  localparam logic [11:0] AddrCalStatus = 12'h414;
   localparam logic [11:0] AddrCalScale = 12'h418;
   localparam logic [11:0] AddrCalHighTime = 12'h41c;
   localparam logic [11:0] AddrCalAccepted = 12'h420;
@@ -9,7 +11,7 @@
 
   // The scoreboard places off edges with the values the distributor copies
   // with the token of subcycle 0, so it follows the engine's outputs here.
-  always @(negedge clk) if (group_cal) begin
+  always @(negedge clk) begin
     sb.cal_scale = int'(dut.cal_dist_scale);
     sb.cal_high_time = int'(dut.cal_dist_high_time);
   end

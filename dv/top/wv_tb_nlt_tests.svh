@@ -1,3 +1,7 @@
+`ifdef TOP_GROUP_NLT
+`define WV_TB_NLT
+`endif
+
 // PIN EDGES AND STEP RESPONSE
 // Shared with the phase-manager tests.
 logic [NumPhases-1:0] nlt_pwm_seen;
@@ -36,16 +40,17 @@ task automatic step_response(input real from_amps, input real to_amps, input int
   recovery_ticks = real'(last_out);
 endtask
 
+`ifdef WV_TB_NLT
 // The window addresses of the transient path are declared in tb_top.
 
 // The pin monitors skip alignment and conservation while a force level is
 // up, and the scoreboard plans forced tokens and freezes ripple learning.
 always_comb begin
-  inv.event_active = nlt_hooks && (dut.nlt_force_on | dut.nlt_force_off);
-  sb.force_on_now = nlt_hooks && dut.nlt_force_on;
-  sb.force_off_now = nlt_hooks && dut.nlt_force_off;
-  sb.high_now = nlt_hooks ? dut.dpwm_dist_high : '0;
-  sb.freeze_now = nlt_hooks && dut.nlt_active;
+  inv.event_active = dut.nlt_force_on | dut.nlt_force_off;
+  sb.force_on_now = dut.nlt_force_on;
+  sb.force_off_now = dut.nlt_force_off;
+  sb.high_now = dut.dpwm_dist_high;
+  sb.freeze_now = dut.nlt_active;
 end
 
 // EVENT RECORDER
@@ -456,3 +461,4 @@ task automatic nlt_overshoot();
     inv.enable = 0;
   end
 endtask
+`endif

@@ -68,6 +68,7 @@ task automatic phase_walk(input int period);
   inv.enable = 0;
 endtask
 
+`ifdef TOP_GROUP_PHASE
 // PHASE MANAGER WINDOW
 localparam logic [11:0] AddrPhCtrl = 12'h600;
 localparam logic [11:0] AddrPhTiming = 12'h604;
@@ -112,7 +113,7 @@ import "DPI-C" function int wvm_light_average(
   input int volt
 );
 
-always_comb inv.diode_allowed = group_phase && (dut.phase_diode | ph_diode_late);
+always_comb inv.diode_allowed = dut.phase_diode | ph_diode_late;
 
 // The output stage tri-states one tick after the off edge, so a phase that
 // was high when diode emulation ended may still go tri-state once.
@@ -131,7 +132,7 @@ int ph_bank_steps;  // u steps across a bank change
 int ph_u_prev;
 int ph_bank_prev;
 
-always @(posedge clk) if (group_phase) begin
+always @(posedge clk) begin
   if (!dut.core_rst_n || !dut.ref_switching) begin
     wvm_phase_stopped(int'(staged.count));
     ph_model_primed = 0;
@@ -311,6 +312,7 @@ task automatic phase_dvid();
   inv.enable = 0;
 endtask
 
+`ifdef WV_TB_NLT
 // RESTART AGAINST A RECENT ON EDGE
 // N = 2 of 8 at P = 64. The V lead moves the undershoot sample around
 // phase 0's on edge, so the restart lands at offsets from 7 to 17 ticks
@@ -321,7 +323,7 @@ endtask
 // 11 + L + 2 * S = 30 ticks (ADC latency L of 3, S of 8).
 longint ph_rise0;
 int ph_restart_offsets[$];
-always @(posedge clk) if (group_phase) begin
+always @(posedge clk) begin
   if (pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) ph_rise0 = cycles;
   if (dut.phase_restart) ph_restart_offsets.push_back(int'(cycles - ph_rise0));
 end
@@ -421,6 +423,17 @@ task automatic phase_undershoot_n1();
   invariants_report("undershoot n=1 p=256 immediate add");
   inv.enable = 0;
 endtask
+
+`else
+// Both need undershoot events from the transient path
+task automatic phase_restart_offsets();
+  fail("the restart sweep needs the transient path in the build");
+endtask
+
+task automatic phase_undershoot_n1();
+  fail("the undershoot test needs the transient path in the build");
+endtask
+`endif
 
 // DIODE EMULATION ENTRY AND EXIT
 task automatic phase_diode_cycle();
@@ -586,3 +599,4 @@ task automatic phase_prebias();
                 ph_soft_diode_gaps));
   end
 endtask
+`endif

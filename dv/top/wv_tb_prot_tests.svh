@@ -101,6 +101,8 @@ localparam logic [11:0] AddrLogClear = 12'h984;
 localparam logic [11:0] AddrTimestamp = 12'h988;
 localparam logic [11:0] AddrBalanceCtrl = 12'h700;
 localparam logic [11:0] AddrBalanceLimit = 12'h70c;
+localparam logic [11:0] AddrCalStatus = 12'h414;
+localparam logic [11:0] AddrCalWindow = 12'h408;
 
 localparam int KindPhaseOc = 0;
 localparam int KindTotalOc = 1;
@@ -251,7 +253,7 @@ function automatic logic [31:0] prot_log_word(input logic [11:0] address);
   return 32'hx;
 endfunction
 
-always @(posedge clk) if (group_prot) begin
+always @(posedge clk) begin
   int conditions;
   int phase_oc;
   int values[12];
@@ -516,9 +518,13 @@ end
 
 // BALANCE LIMIT
 // The scoreboard plans with the balance trims and the integrator hold of
-// limit events (the hook sits with the balance tests), and a cut pulse is
-// exempt from the conservation check.
-always @(posedge clk) if (group_prot) inv.cut_seen = |dut.bal_prot_limit;
+// limit events, and a cut pulse is exempt from the conservation check.
+always_comb begin
+  for (int n = 0; n < NumPhases; n++) sb.trim_now[n] = int'(dut.bal_dist_trim[n]);
+  sb.hold_now = dut.bal_comp_hold;
+end
+
+always @(posedge clk) inv.cut_seen = |dut.bal_prot_limit;
 
 // STIMULUS
 task automatic prot_set_vin(input real volts);

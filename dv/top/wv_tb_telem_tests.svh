@@ -1,3 +1,4 @@
+`ifdef TOP_GROUP_TELEM
 // PLANT OBSERVATION WINDOW
 import "DPI-C" function void wvp_window_clear();
 import "DPI-C" function real wvp_window_ticks();
@@ -114,7 +115,7 @@ task automatic telem_model_reset();
   telem_clear_met_sample = 0;
 endtask
 
-always @(posedge clk) if (group_telem) begin
+always @(posedge clk) begin
   bit write_edge;
   logic [31:0] data;
   bit clear_peaks;
@@ -375,6 +376,17 @@ function automatic void pin_watch_clear();
   pg_rises = 0;
   pg_falls = 0;
 endfunction
+
+// PROTECTION WINDOW
+localparam logic [11:0] AddrProtEnable = 12'h800;
+localparam logic [11:0] AddrProtAction = 12'h804;
+localparam logic [11:0] AddrProtHiccup = 12'h808;
+localparam logic [11:0] AddrProtClear = 12'h834;
+localparam logic [11:0] AddrProtStatus = 12'h840;
+localparam logic [11:0] AddrProtAlert = 12'h84c;
+localparam logic [11:0] AddrProtWarning = 12'h848;
+localparam logic [11:0] AddrLogEntry = 12'h900;
+localparam logic [11:0] AddrLogStatus = 12'h980;
 
 // From the first rising edge that samples a low stage-fault pin to the edge
 // that sets IRQ_STATUS.PROT_FAULT, with DEGLITCH at its reset value of 4
@@ -1290,3 +1302,4 @@ initial begin
     finish_test();
   end
 end
+`endif

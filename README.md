@@ -112,7 +112,7 @@ line.
 | `make test` | unit and top-level tests, then a summary line |
 | `make mutants` | the planted-fault table against its tests |
 | `make formal` | SymbiYosys proofs of the distributor and the timebase (doc/formal.rst) |
-| `make ci` | all five at once, the command CI runs through `.ci/run` |
+| `make ci` | all five, the command CI runs through `.ci/run` |
 | `make synth`, `make pnr` | OpenROAD flow on IHP SG13G2, outside CI (needs FLOW_HOME) |
 | `make sta` | setup timing of the synthesized netlist at the slow corner, before placement |
 
@@ -121,15 +121,6 @@ sized for, so `make pnr` takes it one unit at a time (`make pnr
 PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
 whole design, or one unit with the same `PNR_TOP`.
-
-The top-level tests share one Verilator binary and pick their test at run
-time (`+test=NAME`). `make ci` is sized for an 8-core machine, where the tests
-take five cores (`CI_TEST_JOBS`) with the longest started first, the mutants
-three (`CI_MUTANT_JOBS`), and the proofs, lint and elab run beside them. Each
-result line gives the test's wall time, and the summary lists the ten
-slowest. The last full `make ci` on 8 cores took about 60 minutes, when its
-steps ran one after the other and each group of top-level tests had a binary
-of its own.
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, gcc and
 Python with SciPy are needed. `.ci/run` installs the packages it can and fails if a tool is
