@@ -112,15 +112,26 @@ line.
 | `make test` | unit and top-level tests, then a summary line |
 | `make mutants` | the planted-fault table against its tests |
 | `make formal` | SymbiYosys proofs of the distributor and the timebase (doc/formal.rst) |
-| `make ci` | all five, the command CI runs through `.ci/run` |
+| `make ci` | all five at once, the command CI runs through `.ci/run` |
 | `make synth`, `make pnr` | OpenROAD flow on IHP SG13G2, outside CI (needs FLOW_HOME) |
 | `make sta` | setup timing of the synthesized netlist at the slow corner, before placement |
+| `make pnr-report` | one table of every `make pnr` run under build/pnr |
+| `make gl` | gate-level reset from X (Icarus) and one regulation point (Verilator) on the whole-design synthesis netlist, outside CI |
 
 The whole design is well above the 40,000 cells that one layout run is
 sized for, so `make pnr` takes it one unit at a time (`make pnr
 PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
 whole design, or one unit with the same `PNR_TOP`.
+
+`make ci` runs the tests on all but three cores (`CI_TEST_JOBS`), the
+longest first, beside the mutants on three (`CI_MUTANT_JOBS`), lint and
+elab, and the proofs, and prints their output after the tests'. The
+top-level tests are built into one Verilator binary per group of tests,
+which compile in parallel. One binary for every test was tried and had
+compiled a quarter of its objects after 17 minutes on 8 cores, so the
+groups stay. Each result line gives the test's wall time, and the summary
+lists the ten slowest.
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, gcc and
 Python with SciPy are needed. `.ci/run` installs the packages it can and fails if a tool is
