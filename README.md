@@ -131,7 +131,9 @@ top-level tests are built into one Verilator binary per group of tests,
 which compile in parallel. One binary for every test was tried and had
 compiled a quarter of its objects after 17 minutes on 8 cores, so the
 groups stay. Each result line gives the test's wall time, and the summary
-lists the ten slowest.
+lists the ten slowest. From a clean build, `make test` took 30 minutes on
+8 cores with a layout run beside it. The whole `make ci` was not timed on
+this version.
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, gcc and
 Python with SciPy are needed. `.ci/run` installs the packages it can and fails if a tool is
@@ -317,10 +319,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   previous high time, but `test-top_cal_drift` ends before a whole block has
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
-- Setup timing fails 64 MHz at the slow corner before placement by 1.47 ns
-  (`make sta`), see above. `make pnr` was not run on this version, so
-  routed timing at the slow and fast corners, hold slack and the gate-level
-  test are not measured.
+- Setup timing failed 64 MHz at the slow corner before placement by
+  1.47 ns (`make sta`) before the edge map took its own copies of N, see
+  above. The whole design was not synthesized again, so `make sta` and
+  `make gl` have not run on this version. Routed timing at the slow and
+  fast corners and hold slack are not measured for any unit yet.
 - The coverage target is not set up yet. `make formal` proves the
   distributor and the timebase separately, without the DPWM, transient
   events, restarts or stops (doc/formal.rst). The residue bound is shown
@@ -334,13 +337,29 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - After OVP has held every phase low, a soft start waits until the output is
   at rest, because the current still circulating in the inductors would
   otherwise lift the output past the OVP level. Applied to every soft start
-  the same check made a 46 mV overshoot at bring-up appear that is not
-  explained, so it is limited to restarts after OVP. After OVP held the
-  phases low with a shorted high side on phase 0, that phase carries about
-  1860 A when UVLO tri-states the phases, the output rings up to 12 V and
-  no power good follows (`test-top_prot_ovp_priority`).
-- The first token planned after a stop carried the residue bound from
-  before it, where the notes give zero (`test-top_prot_residue`). The comb
-  read the residue unmasked in the last clock before the stop and in the
-  clock of the stop. The distributor now masks both clocks, but
-  `test-top_prot_residue` has not been run with that change.
+  the same check deepens the dip below a pre-biased output (42 mV at 0.4 V
+  and 19 mV at 0.7 V in `test-top_softstart`, against 0.5 mV without it).
+  The start voltage, Vin and integrator preset were the same in both runs
+  and only the wait before the ramp differed, so the cause is not found and
+  the check stays limited to restarts after OVP. After OVP held the phases
+  low with a shorted high side on phase 0, that phase carries about 1860 A
+  when UVLO tri-states the phases, the output rises past the top of the V
+  ADC range, OVP is raised again and no power good follows
+  (`test-top_prot_ovp_priority`).
+- At a start of switching the comb still holds the outputs of tokens taken
+  during soft start, before the integrator preset, so the first period's
+  commands follow the old integrator. The notes do not yet say what the
+  comb holds at a start, and no checker covers it. The residue at every
+  start is checked (`wv_start_chk`, `test-top_prot_residue`).
+- The top-level scoreboard compares the residue that the comb reads with
+  the model's unmasked residue, while the distributor masks it in the clock
+  before a stop and the clock of the stop. A plan that lands just before a
+  stop with a nonzero residue would show a mismatch. No test has hit it.
+- Letting the tokens of a transient event enter the comb, with the forced
+  pattern kept out of it and the residue, met the on-against-off target for
+  one load step at every N, P = 64 and 256, but `test-top_phase_restart_sweep`
+  then saw a phase turned on twice within one period at restart leads 20
+  and 21 (N = 8, P = 64, two undershoot events 84 ticks apart). The
+  two-edge rule must hold at the pins for any command sequence, so the
+  fault lies in the distributor or the DPWM after back-to-back grid
+  restarts. It is not found, and the comb change is not in.
