@@ -108,7 +108,12 @@ A subcycle with no plan runs as if its plan were Off for every phase: the
 active register is cleared to zero (state Off, ``off_tick`` 0, code 0). A
 phase that is high gets its off edge at the start of k, on the rising clock
 edge with code 0 and subject to the minimum on time, and a phase that is
-low or tri-stated stays so. The active register shows the plan of subcycle
+low or tri-stated stays so. The chains that the missing plan would have
+continued are then unknown, so from that start up to the next period start
+no phase takes a planned on edge at a subcycle start (the first start after
+a stop, which follows no live subcycle, is the exception). Without this a
+phase that lost its slot would turn on as a chain in the next subcycle, less
+than a period before its next slot. The active register shows the plan of subcycle
 k, or zero, from the second tick of k up to and including the start tick of
 k+1. ``dpwm_sense_pending`` shows the head, which keeps its fields after it
 is taken until the next plan is written.

@@ -307,6 +307,8 @@ module wv_dpwm
   // The active register keeps its plan through a stop, where the timebase
   // halts, so the first subcycle start after it has no previous plan.
   logic active_live_q;
+  logic missing_hold_q;
+  logic missing_hold;  // a live subcycle of this period had no plan
   logic single_phase;  // N of 1, where every subcycle start is phase 0's slot
 
   assign single_phase = tb_count == count_t'(1);
@@ -318,6 +320,24 @@ module wv_dpwm
       active_live_q <= 1'b0;
     end else if (tb_sub_start) begin
       active_live_q <= 1'b1;
+    end
+  end
+
+  // After a subcycle with no plan the chains that its plan would have
+  // continued are unknown, so every phase then low stays low until the next
+  // period start. Planned on edges thus stay a period apart.
+  assign missing_hold = tb_sub_start
+                        ? ((active_live_q && !(pending_take || pending_skip))
+                           || (missing_hold_q && !tb_period_start))
+                        : missing_hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      missing_hold_q <= 1'b0;
+    end else if (!switching) begin
+      missing_hold_q <= 1'b0;
+    end else if (tb_sub_start) begin
+      missing_hold_q <= missing_hold;
     end
   end
 
@@ -465,7 +485,8 @@ module wv_dpwm
         planned = on_request_q;
       end
       planned  = planned && !stop && populated && !nlt_dpwm_force_off && !forced_young
-                 && !chain_block && !(restart_hold_q && !period_old);
+                 && !chain_block && !(tb_sub_start && missing_hold)
+                 && !(restart_hold_q && !period_old);
       request = planned || (force_catch && !stop && populated);
       on_drop = request && mod_cut;
       on_event = request && !mod_cut && low_done;

@@ -122,6 +122,7 @@ module tb_dpwm;
   int seen_chain_fine = 0;
   int seen_late_drops = 0;  // late plans dropped on arrival
   int seen_late_small = 0;  // of those, at N = 1 and 2
+  int seen_missing = 0;  // live subcycle starts with no plan
   int seen_chain_waits = 0;  // low phases held off in a chain they missed
   bit command_walk = 1;  // random walk of the distributor command
   bit model_on = 1;  // the model has no force levels or grid restarts
@@ -166,6 +167,7 @@ module tb_dpwm;
   int model_second_period;
   int model_period;  // period starts since reset, modulo 4
   int model_late;
+  bit model_missing;  // a live subcycle of this period had no plan
   int model_sub_tick;
   bit model_live;  // the active plan is from the present run
   int model_min_on;
@@ -218,6 +220,7 @@ module tb_dpwm;
     model_second_period = 0;
     model_period = 0;
     model_late = 0;
+    model_missing = 0;
     model_sub_tick = AgeMax;
     model_live = 0;
     model_min_on = 3;
@@ -271,6 +274,11 @@ module tb_dpwm;
         || (model_pending_period == period_now && model_pending_sub < int'(tb_subcycle)));
     skip = stale && model_second_valid && model_second_period == period_now
         && model_second_sub == int'(tb_subcycle);
+    // A live subcycle with no plan holds every low phase low up to the next
+    // period start
+    if (tb_sub_start)
+      model_missing = (model_live && !(take || skip)) || (model_missing && !tb_period_start);
+    if (tb_sub_start && model_live && !(take || skip)) seen_missing++;
     for (int n = 0; n < NumPhases; n++) begin
       if (!tb_sub_start) now[n] = model_active[n];
       else if (take) now[n] = model_pending[n];
@@ -304,7 +312,7 @@ module tb_dpwm;
         request = model_state[n] != ModelHigh && (now[n].state == PhOn || now[n].state == PhMod);
         if (request && model_live && model_active[n].state == PhOn && !stop && n < populated)
           seen_chain_waits++;
-        request = request && !(model_live && model_active[n].state == PhOn);
+        request = request && !(model_live && model_active[n].state == PhOn) && !model_missing;
         model_on_counted[n] = 0;
       end else begin
         request = model_request[n];
@@ -364,6 +372,7 @@ module tb_dpwm;
       for (int n = 0; n < NumPhases; n++) model_active[n] = now[n];
     end
     model_live = switching && (model_live || tb_sub_start);
+    if (!switching) model_missing = 0;
     // Queue pop: a head taken at its subcycle start, or one for an earlier
     // subcycle
     if (take || stale) begin
@@ -977,6 +986,31 @@ module tb_dpwm;
     check_rises("restart chain", origin, 2 * 64 + 2, 3 * 64 + 1);
   endtask
 
+  // N = 8, P = 64, c = 1.5 subcycles, with the plan of one subcycle late.
+  // Its subcycle runs Off, so the phase whose slot it was misses its on
+  // edge, and the next plan continues that phase's chain. The phase must
+  // wait for its next slot, because an on edge there would come less than
+  // a period before the one in its slot.
+  task automatic missed_chain_late();
+    longint origin;
+    model_on = 0;
+    mode = PlanDist;
+    command_walk = 0;
+    command = 12 * 512;
+    restart(64, 8, 8, 3, 3);
+    periods(4);
+    wait_period_start();
+    origin = cycle;
+    foreach (rise_at[n]) rise_at[n].delete();
+    record_rises = 1;
+    wait_tick(20);
+    late_left = 1;
+    periods(4);
+    record_rises = 0;
+    late_left = 0;
+    check_rises("late chain", origin, 2 * 64 + 2, 3 * 64 + 1);
+  endtask
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1113,6 +1147,7 @@ module tb_dpwm;
 
     missed_chain_forced();
     missed_chain_restart();
+    missed_chain_late();
 
     check(seen_falling > 0, "no falling-edge launch seen");
     check(seen_fine_rising > 0, "no rising-edge launch with a code seen");
@@ -1127,7 +1162,8 @@ module tb_dpwm;
              seen_safe, seen_carry_windows, seen_first_plans);
     $display("fine chain edges at a subcycle start %0d, late plans dropped %0d (%0d at N = 1, 2)",
              seen_chain_fine, seen_late_drops, seen_late_small);
-    $display("low phases held off in a missed chain %0d", seen_chain_waits);
+    $display("low phases held off in a missed chain %0d, live starts with no plan %0d",
+             seen_chain_waits, seen_missing);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (checks == 0) $display("RESULT FAIL no checks ran");
     else $display("RESULT FAIL %s", first_error);
