@@ -276,31 +276,44 @@ module wv_sense_isample
   end
 
   // TRIM
+  // The phase's gain and correction are selected in the strobe clock, so the
+  // next clock holds only the multiply and the add. A correction written in
+  // the strobe clock is taken from its adder, which is the value the phase
+  // holds one clock later.
   logic s1_valid_q;
   phase_t s1_phase_q;
   diff_t s1_diff_q;
+  gain_t s1_gain_q;
+  corr_t s1_corr_q;
+  corr_t strobe_corr;
   logic signed [ProductW-1:0] product;
   logic signed [SumW-1:0] rounded;
   logic signed [SumW-1:0] rounded_raw;
   cur_t current;
   cur_t current_raw;
 
+  assign strobe_corr = (corr_valid_q && corr_phase_q == iadc_phase) ? corr : corr_q[iadc_phase];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid_q <= 1'b0;
       s1_phase_q <= '0;
       s1_diff_q  <= '0;
+      s1_gain_q  <= '0;
+      s1_corr_q  <= '0;
     end else begin
       s1_valid_q <= iadc_strobe && iadc_valid;
       if (iadc_strobe && iadc_valid) begin
         s1_phase_q <= iadc_phase;
         s1_diff_q  <= diff_t'({2'b00, iadc_data, 4'b0000}) - diff_t'(offset_q[iadc_phase]);
+        s1_gain_q  <= gain_q[iadc_phase];
+        s1_corr_q  <= strobe_corr;
       end
     end
   end
 
-  assign product = ProductW'(s1_diff_q) * ProductW'($signed({1'b0, gain_q[s1_phase_q]}));
-  assign rounded = (SumW'(product) + SumW'(corr_q[s1_phase_q])) >>> GainFracW;
+  assign product = ProductW'(s1_diff_q) * ProductW'($signed({1'b0, s1_gain_q}));
+  assign rounded = (SumW'(product) + SumW'(s1_corr_q)) >>> GainFracW;
   assign rounded_raw = (SumW'(product) + SumW'(Round)) >>> GainFracW;
 
   function automatic cur_t clip_current(input logic signed [SumW-1:0] value);

@@ -2086,6 +2086,24 @@ module tb_sense;
     end
     check(i_requests > 200, $sformatf("only %0d current requests", i_requests));
     check(mid_corrections > 200, $sformatf("only %0d midpoint corrections", mid_corrections));
+
+    // RESULTS ONE AND TWO CLOCKS AFTER THEIR REQUEST
+    // At one clock the correction is written in the clock of the strobe.
+    for (int latency = 1; latency <= 2; latency++) begin
+      int corrections;
+      corrections = mid_corrections;
+      i_latency = latency;
+      newest_off = int'($urandom_range(3, 7));
+      cal_scale <= ScaleW'($urandom_range(4097, 65535));
+      cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
+      run_segment(8, 64, 20, 0, 10);
+      newest_off = int'($urandom_range(3, 40));
+      run_segment(2, 100, 20, 0, 10);
+      check(mid_corrections - corrections > 20, $sformatf(
+            "only %0d midpoint corrections at ADC latency %0d", mid_corrections - corrections,
+            latency));
+    end
+    i_latency = 3;
   endtask
 
   // One stretch at N = 1 with Vin, V and the diode drop held, after the slow
