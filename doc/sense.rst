@@ -453,8 +453,15 @@ last value.
 Results come back in order, each with its phase. A result with
 ``iadc_valid`` high is trimmed (microarchitecture notes, I trim) with that
 phase's ``i_offset`` and ``i_gain``, corrected to the midpoint (below) and
-replaces that phase's current. A result with ``iadc_valid`` low is dropped
-and the phase keeps its value. Currents are zero after reset.
+replaces that phase's current two clocks after its strobe. A result with
+``iadc_valid`` low is dropped and the phase keeps its value. Currents are
+zero after reset.
+
+The offset and the gain are the ones the configuration copy holds in the
+clock of the strobe, where a copy taken in that clock acts from the next
+result on. The phase's gain and correction are selected in the strobe clock
+and multiplied in the next, to keep the 8-way select out of the multiplier's
+clock.
 
 Midpoint correction
 ~~~~~~~~~~~~~~~~~~~
@@ -511,6 +518,10 @@ All times below are in 2^-12 tick unless stated. The arithmetic is:
   c = ((a * early) >>> 7) + (((a + b) * late) >> 6) + 2^13, in 2^-14 current
   LSB with the rounding of the trim, with the slopes of that clock. The phase
   keeps c from the second clock after that.
+* A result is corrected with the c that its phase keeps in the clock after
+  its strobe, so a strobe in the clock after its request already takes the
+  c of that request. A c written in the strobe clock is passed straight to
+  the trim.
 * The trimmed current is ((adc << 4) - i_offset) * i_gain + c, shifted right
   by 14 and saturated, where the uncorrected trim adds 2^13.
 
@@ -660,7 +671,9 @@ note. Every test runs with random initial state and a cycle watchdog.
        on-time midpoint at the pin. Mod pulses carry random launch edges and
        tap codes, with random ``I_SLOPE``, scales (some at or below 4 taps
        per tick) and high times, and every current is compared with
-       ``wvm_itrim_corrected`` and ``wvm_icorrect``.
+       ``wvm_itrim_corrected`` and ``wvm_icorrect``. Results come three
+       clocks after their request, and one and two clocks after it at
+       N = 8, P = 64 and N = 2, P = 100.
    * - sense_light
      - light-load averages of phase 0 at N = 1: fixed pulses at P = 256 with
        and without the diode drop, with a fall bit and a tap code, in
