@@ -279,23 +279,26 @@ buffers, about 0.1 ns each.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 326,183, of which 152,315 are single buffers | `make synth` |
-| cell area | (none stated) | 3.544 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -3.78 ns, total -514.9 ns (unmet) | `make sta` |
-| the same after fanout repair | 0 ns or more | -1.63 ns, total -169.1 ns (unmet) | `make sta` |
-| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.84 ns | `make sta` |
+| cells | (none stated) | 326,345, of which 152,980 are single buffers | `make synth` |
+| cell area | (none stated) | 3.556 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -1.10 ns, total -44.6 ns (unmet) | `make sta` |
+| the same after fanout repair | 0 ns or more | +0.03 ns | `make sta` |
+| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.87 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-After fanout repair every failing path ends in the phase-current registers
-of the current sampler (`sense_phase_current`). The trim stage there takes
-the ADC word times the phase's gain and adds the phase's midpoint
-correction in the same clock, with both picked by the phase of the sample,
-which is one multiplier and a wide add behind an 8-way select. On the
-version before the midpoint correction the same flow gave -1.18 ns as
-synthesized and +0.41 ns after fanout repair, with that path the worst at
-+0.41 ns. The paths into the DPWM stage registers and the sense edge map,
-which failed as synthesized then, pass after fanout repair on both
-versions. The DPWM compares the plan's period number with its stored count
+Every path that fails as synthesized passes after fanout repair. The worst
+path after repair runs from the reference ramp's state into the phase
+manager's current filter (+0.03 ns), and the next ones are in the
+distributor's per-phase stage (+1.11 ns) and the current sampler's trim
+stage (+1.26 ns). The trim stage selects the phase's gain and midpoint
+correction in the clock of the ADC strobe, so its own clock holds only the
+multiply and the add. Taken alone (`make sta PNR_TOP=wv_sense`), the sense
+unit has -0.48 ns as synthesized and after fanout repair, on paths from its
+`tb_edges_count` input into the edge map. That input is a register of the
+timebase in the whole design, and the unit's input delay of 30% of the clock
+is what leaves those paths short.
+
+The DPWM compares the plan's period number with its stored count
 and that count's neighbours, takes the due test at a subcycle start from a
 zero off tick, and compares against both copies of the guard times and the
 period, so the timebase strobes only select results on their way to the
@@ -402,9 +405,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   previous high time, but `test-top_cal_drift` ends before a whole block has
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
-- Setup timing fails 64 MHz at the slow corner before placement, by
-  1.63 ns after fanout repair, in the trim stage of the current sampler
-  (Measured results). No unit has been routed without DRC violations, so
+- Setup timing at 64 MHz at the slow corner before placement is met after
+  fanout repair with only 0.03 ns to spare, and fails as synthesized by
+  1.10 ns (Measured results). No unit has been routed without DRC violations, so
   routed slack at both corners and hold slack are not measured, and
   `make gl` has not run its regulation point.
 - `make formal` proves the distributor and the timebase separately by
