@@ -5,6 +5,25 @@ function automatic tick_t subcycle_start(input int unsigned period, input int un
   return tick_t'((index * period) / count);
 endfunction
 
+// Length of subcycle j of N, the last one ending at P
+function automatic tick_t subcycle_length(input int unsigned period, input int unsigned count,
+                                          input int unsigned index);
+  return tick_t'(((index + 1) * period) / count - (index * period) / count);
+endfunction
+
+// Shortest subcycle of every N from low to high
+function automatic tick_t shortest_subcycle(input int unsigned period, input int unsigned low,
+                                            input int unsigned high);
+  shortest_subcycle = tick_t'(period);
+  for (int unsigned n = low; n <= high; n++) begin
+    for (int unsigned j = 0; j < n; j++) begin
+      if (subcycle_length(period, n, j) < shortest_subcycle) begin
+        shortest_subcycle = subcycle_length(period, n, j);
+      end
+    end
+  end
+endfunction
+
 // Subcycle of N that starts at this tick, or NumPhases where none does
 function automatic int unsigned subcycle_at(input int unsigned period, input int unsigned count,
                                             input tick_t tick);

@@ -23,4 +23,5 @@ opt_clean
 ../../rtl/wv_dist_phase.sv
 ../../rtl/wv_dist.sv
 ../checkers/wv_dist_edge_chk.sv
+../checkers/wv_grid.svh
 wv_formal_dist.sv

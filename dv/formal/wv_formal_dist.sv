@@ -44,26 +44,15 @@ module wv_formal_dist
     min_off_q <= min_off_in;
   end
 
-  function automatic tick_t start_of(input count_t n, input int unsigned j);
-    return tick_t'((j * Period) / int'(n));
-  endfunction
+  `include "wv_grid.svh"
 
-  function automatic tick_t shortest();
-    tick_t s;
-    s = tick_t'(Period);
-    for (int unsigned n = 2; n <= 3; n++) begin
-      for (int unsigned j = 0; j < n; j++) begin
-        if (start_of(count_t'(n), j + 1) - start_of(count_t'(n), j) < s) begin
-          s = start_of(count_t'(n), j + 1) - start_of(count_t'(n), j);
-        end
-      end
-    end
-    return s;
+  function automatic tick_t start_of(input count_t n, input int unsigned j);
+    return subcycle_start(Period, n, j);
   endfunction
 
   always_comb begin
     assume (min_on >= MinTimeW'(3) && min_off >= MinTimeW'(3));
-    assume (tick_t'(min_on) + tick_t'(min_off) <= shortest());
+    assume (tick_t'(min_on) + tick_t'(min_off) <= shortest_subcycle(Period, 2, 3));
     if (!first) assume (min_on == min_on_q && min_off == min_off_q);
   end
 
@@ -131,11 +120,7 @@ module wv_formal_dist
       comb_dist_ctok.tag.count <= count;
       comb_dist_ctok.tag.bank <= phase_t'(count - 1'b1);
       comb_dist_ctok.tag.subcycle <= subcycle_q;
-      comb_dist_ctok.tag.sublen <= (last ? tick_t'(Period) : start_of(
-          count, int'(subcycle_q) + 1
-      )) - start_of(
-          count, int'(subcycle_q)
-      );
+      comb_dist_ctok.tag.sublen <= subcycle_length(Period, count, subcycle_q);
       comb_dist_ctok.command <= cmd_t'(command) + cmd_t'(dist_comb_residue);
     end
   end

@@ -28,6 +28,8 @@ module wv_formal_pins
 
   localparam count_t Populated = count_t'(3);
 
+  `include "wv_grid.svh"
+
   // CLOCK
   // Each solver step is half a clock, so the output stage's falling-edge
   // launch is seen between two rising edges. The random run drives the same
@@ -60,24 +62,7 @@ module wv_formal_pins
   // CONFIGURATION
   // min on and min off are constants of at least 3 ticks that fit in every
   // subcycle, and the lead keeps every plan inside the queue bounds.
-  function automatic tick_t start_of(input count_t n, input int unsigned j);
-    return tick_t'((j * Period) / int'(n));
-  endfunction
-
-  function automatic tick_t shortest();
-    tick_t s;
-    s = tick_t'(Period);
-    for (int unsigned n = 2; n <= 3; n++) begin
-      for (int unsigned j = 0; j < n; j++) begin
-        if (start_of(count_t'(n), j + 1) - start_of(count_t'(n), j) < s) begin
-          s = start_of(count_t'(n), j + 1) - start_of(count_t'(n), j);
-        end
-      end
-    end
-    return s;
-  endfunction
-
-  localparam tick_t Shortest = shortest();
+  localparam tick_t Shortest = shortest_subcycle(Period, 2, 3);
 
   logic [MinTimeW-1:0] min_on_q;
   logic [MinTimeW-1:0] min_off_q;
@@ -204,8 +189,6 @@ module wv_formal_pins
       .tb_period             (tb_period)
   );
 
-  `include "wv_grid.svh"
-
   // Stopped with the table of this period built, as after reset and the build
   always_comb begin
     if (first && TableBuilt) begin
@@ -252,22 +235,30 @@ module wv_formal_pins
 
   function automatic grid_t grid_starts(input int unsigned n);
     for (int unsigned j = 0; j < 3; j++)
-    grid_starts[j] = j < n ? start_of(count_t'(n), j) : tick_t'(Period);
+    grid_starts[j] = j < n ? subcycle_start(Period, n, j) : tick_t'(Period);
+  endfunction
+
+  function automatic grid_t grid_lengths(input int unsigned n);
+    for (int unsigned j = 0; j < 3; j++) grid_lengths[j] = j < n ? subcycle_length(Period, n, j) : '0;
   endfunction
 
   localparam grid_t StartsTwo = grid_starts(2);
   localparam grid_t StartsThree = grid_starts(3);
+  localparam grid_t LengthsTwo = grid_lengths(2);
+  localparam grid_t LengthsThree = grid_lengths(3);
 
   assign period_now = period_count_q + period_id_t'(tb_period_start);
   assign next_count = next_three_in ? count_t'(3) : count_t'(2);
 
   always_comb begin
     grid_t starts;
+    grid_t lengths;
     target         = int'(tb_tick) + int'(lead_q);
     target_next    = target >= Period;
     target_count   = target_next ? (target == Period ? next_count : next_count_q) : tb_count;
     target_tick    = tick_t'(target_next ? target - Period : target);
     starts         = target_count == count_t'(3) ? StartsThree : StartsTwo;
+    lengths        = target_count == count_t'(3) ? LengthsThree : LengthsTwo;
     target_start   = 1'b0;
     token_subcycle = '0;
     token_sublen   = '0;
@@ -275,7 +266,7 @@ module wv_formal_pins
       if (starts[j] == target_tick && starts[j] != tick_t'(Period)) begin
         target_start   = 1'b1;
         token_subcycle = phase_t'(j);
-        token_sublen   = (j == 2 ? tick_t'(Period) : starts[j+1]) - starts[j];
+        token_sublen   = lengths[j];
       end
     end
     token = running && !first && !restart_q && target_start && (target_next || !hold_q) && !recent;
