@@ -93,7 +93,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 # SymbiYosys proofs, one run per file and task; a failed or undecided proof fails
-FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256 dist:p19 dist:p64 pins:p19 pins:p24
+FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256 dist:p19 dist:p64 pins:p19 pins:p24 pins:reach
 
 formal:
 	@mkdir -p $(BUILD)/formal

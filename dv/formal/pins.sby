@@ -1,9 +1,12 @@
 [tasks]
 p19
 p24
+reach
 
 [options]
-mode bmc
+p19: mode bmc
+p24: mode bmc
+reach: mode cover
 depth 22
 multiclock on
 
@@ -13,6 +16,7 @@ smtbmc yices
 [script]
 p19: read_slang -DFORMAL -G Period=19 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_pins.sv
 p24: read_slang -DFORMAL -G Period=24 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_pins.sv
+reach: read_slang -DFORMAL -DPINS_COVER -G Period=19 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_pins.sv
 prep -top wv_formal_pins
 cutpoint wv_formal_pins/w:u_dist.taps_* wv_formal_pins/w:u_dist.falling_*
 opt_clean

@@ -541,4 +541,74 @@ module wv_formal_pins
     end
   end
 
+`ifdef PINS_COVER
+  // REACH
+  // Every case the pin properties speak of must show at the pins within the
+  // bound, or the bound says nothing about it.
+  logic [2:0] pin_q;  // pins at the rising edge before
+  logic [2:0] fall;
+  logic [1:0] force_off_line_q;
+  logic       new_grid_q;  // an N change reached the pins in this period
+  logic       restarted_q;
+  logic       stopping_q;
+  logic [1:0] periods_q;  // periods begun at the pins since switching started
+  logic [2:0] cut_fall;
+
+  assign fall = pin_q & ~pwm[2:0];
+
+  for (genvar n = 0; n < 3; n++) begin : g_cut
+    assign cut_fall[n] = u_pins_chk.g_phase[n].cut_armed_q && fall[n];
+  end
+
+  always_ff @(posedge clk) begin
+    if (first) begin
+      pin_q            <= '0;
+      force_off_line_q <= '0;
+      new_grid_q       <= 1'b0;
+      restarted_q      <= 1'b0;
+      stopping_q       <= 1'b0;
+      periods_q        <= '0;
+    end else begin
+      pin_q            <= pwm[2:0];
+      force_off_line_q <= {force_off_line_q[0], force_off_q};
+      if (u_pins_chk.n_change && periods_q != '0) begin
+        new_grid_q <= 1'b1;
+      end else if (u_pins_chk.pin_d.period_start) begin
+        new_grid_q <= 1'b0;
+      end
+      restarted_q <= restarted_q || u_pins_chk.pin_d.restart;
+      stopping_q  <= stopping_q || (prot_stop_q && pwm_oe[2:0] != '0);
+      if (!u_pins_chk.pin_d.free_run) begin
+        periods_q <= '0;
+      end else if (u_pins_chk.pin_d.period_start && !u_pins_chk.pin_d.restart && periods_q != 2'd3) begin
+        periods_q <= periods_q + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!first) begin
+      // two whole periods after a start
+      cover (periods_q == 2'd3);
+
+      // realignment after N changes up and down
+      cover (new_grid_q && u_pins_chk.pin_d.quiet && u_pins_chk.pin_d.count == count_t'(3)
+             && u_pins_chk.rise[2]);
+      cover (new_grid_q && u_pins_chk.pin_d.quiet && u_pins_chk.pin_d.count == count_t'(2)
+             && u_pins_chk.rise[1]);
+
+      // shed phase tri-stated
+      cover (u_pins_chk.g_phase[2].oe_q && !pwm_oe[2] && u_pins_chk.pin_d.free_run
+             && u_pins_chk.pin_d.quiet && u_pins_chk.pin_d.count == count_t'(2) && periods_q >= 2'd2);
+
+      // force levels, cuts, restarts and stops
+      cover (u_pins_chk.pin_d.force_on && u_pins_chk.rises != 0);
+      cover (force_off_line_q[1] && fall != '0);
+      cover (cut_fall != '0);
+      cover (restarted_q && u_pins_chk.rises != 0 && switching_q);
+      cover (stopping_q && pwm_oe[2:0] == '0);
+    end
+  end
+`endif
+
 endmodule
