@@ -92,14 +92,18 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# SymbiYosys proofs, one run per file and task; a failed or undecided proof fails
+# SymbiYosys proofs, one run per file and task; a failed or undecided proof
+# or an unreached cover fails, unless the run is a known issue (formal_FILE_TASK)
 FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256 dist:p19 dist:p64 pins:p19 pins:p24 pins:reach
 
 formal:
 	@mkdir -p $(BUILD)/formal
 	@rc=0; for run in $(FORMAL_RUNS); do file=$${run%%:*}; task=$${run##*:}; \
+	  known=$$(grep "^formal_$${file}_$$task " dv/known_issues.txt | cut -d' ' -f2-); \
 	  if (cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/$${file}_$$task $$file.sby $$task) \
 	      > $(BUILD)/formal/$${file}_$$task.log 2>&1; then echo "PASS formal $$file $$task"; \
+	    [ -z "$$known" ] || echo "NOTE formal $$file $$task passes but is listed as a known issue"; \
+	  elif [ -n "$$known" ]; then echo "KNOWN formal $$file $$task: $$known, log $(BUILD)/formal/$${file}_$$task.log"; \
 	  else echo "FAIL formal $$file $$task, log $(BUILD)/formal/$${file}_$$task.log"; rc=1; fi; \
 	done; exit $$rc
 

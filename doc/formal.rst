@@ -6,9 +6,10 @@ distributor, and the subcycle grid of the timebase, with SymbiYosys at N of
 2 and 3 and small periods, and check the same rules at the phase pins with
 the distributor, the DPWM and the timebase together. The harnesses are in
 ``dv/formal``. The engine is ``smtbmc`` with Yices. The distributor and
-timebase proofs close by k-induction. The pin check is bounded, and its depth
-is given below. ``make formal`` runs every task and fails if any proof fails
-or stays undecided.
+timebase proofs close by k-induction. The pin check is bounded, its depth is
+given below, and a cover run shows which cases that depth reaches. ``make
+formal`` runs every task and fails if any proof fails or stays undecided, or
+if a cover is not reached, unless the task is listed as a known issue.
 
 Each property is written twice. The proof form is an immediate assertion,
 which is what Yosys takes. The simulation form is a concurrent assertion in a
@@ -19,6 +20,10 @@ no twin of their own: the restart count of the timebase, and the
 conservation identity of the distributor harness, which in simulation follows
 from the residue read below and from the check of r against c - delivered in
 ``wv_dist_chk``.
+
+The grid rule is defined once, in ``dv/checkers/wv_grid.svh``: the start
+floor(j*P/N) of subcycle j, the subcycle lengths and the shortest subcycle
+over a range of N. The timebase checker and the three harnesses include it.
 
 Timebase
 --------
@@ -226,6 +231,11 @@ Runs
      - 2, 3
      - bounded, 22 steps (11 clocks)
      - no failure within the bound
+   * - ``pins reach``
+     - 19
+     - 2, 3
+     - cover, 22 steps
+     - 4 of 9 covers reached, listed as a known issue
 
 At P = 19 the subcycles are 9 and 10 ticks at N = 2 and 6, 6 and 7 at N = 3,
 so unequal subcycle lengths occur at both N, and min_on and min_off are 3.
@@ -234,27 +244,78 @@ P = 64 is the shortest period in the specification.
 At P = 24 the subcycles are 8 ticks at N = 3 and 12 at N = 2, so min_on and
 min_off can differ (3 to 5 ticks, 8 together).
 
-The pin check is bounded. No helper invariant ties the state of the output
-stage to the plans it was given, so induction was not tried, and each step
-beyond 18 took 1.5 to 2 times as long as the one before. At 22 steps the first tokens have
-just reached the pins: the bound covers reset, the start of switching, the
-first plans with every lead, a force level or restart in the first period
-and a stop, but no N change and no second period. The properties over
-several periods are checked in simulation only. Each pin task took 3 to 6
-minutes of wall time on a loaded machine, and the whole of ``make formal``
-about 12 minutes.
+The pin check is bounded. The ``reach`` task runs the P = 19 harness in
+cover mode to the same 22 steps, with one cover for each case that the pin
+properties speak of, and fails unless every cover is reached. The covers are
+written on the pins and on the decision clocks of ``wv_pins_chk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cover
+     - first reached (22 steps)
+   * - two whole periods
+     - the third period start at the pins since switching last started, not
+       counting restarts
+     - no
+   * - realignment to N = 3
+     - phase 2 turns on after N changed from 2 to 3 at a period boundary
+       while switching ran, in the same period and with no force level or
+       restart in its decision clock
+     - no
+   * - realignment to N = 2
+     - phase 1 turns on after N changed from 3 to 2 in the same way
+     - no
+   * - shed phase
+     - phase 2 is tri-stated at N = 2 while switching runs, two periods into
+       switching and with no force level or restart in its decision clock
+     - no
+   * - force-on
+     - an on edge at the pins while force-on is up
+     - step 15
+   * - force-off
+     - an off edge at the pins two clocks after force-off
+     - step 21
+   * - current-limit cut
+     - an off edge of a phase that a cut has armed
+     - step 21
+   * - grid restart
+     - an on edge after a restart, with switching on
+     - step 21
+   * - stop
+     - every phase tri-stated after a stop met a driving phase
+     - no
+
+The bound therefore shows force levels, a cut and a restart at the pins, but
+no N change, no shed phase, no second period and no complete stop. An N
+change at a running period boundary reaches the pins one period after the
+first period start, and the new slot of phase 1 lies half a period later, so
+at P = 19 a bound that shows realignment needs more than 60 steps. Each step
+past 18 takes 1.5 to 2 times as long as the one before, so such a bound does
+not fit in the run time of ``make formal``. Induction would need invariants
+that tie the output stage's own state (its pending queue, active copies,
+minimum-time counts and edge-cell flops) to the pins, and the harness has
+none. The pin rules over several periods are therefore checked in simulation
+only, by ``test-pins_random`` below and by ``wv_pins_chk`` in every
+top-level test.
+
+``formal_pins_reach`` is listed in ``dv/known_issues.txt``, so ``make
+formal`` reports the task as KNOWN with its reason instead of failing. Any
+other failed task fails the run, and a listed task that passes is reported.
+
+The bounded pin tasks took 11 and 7 minutes of wall time (4.4 and 4.5
+minutes of solver time) and ``reach`` 2 minutes. The whole of ``make formal``
+took 29 minutes of wall time and 15 minutes of solver time, on a machine
+shared with other runs.
 
 The same harness also runs in Verilator on random inputs, with the proof
 form of every assertion (``test-pins_random``, one harness at P = 19 and
 one at P = 24, 200,000 clocks each). The testbench drives the harness inputs
 within its assumptions, builds the start table after reset, and fails unless
-both runs reach restarts and N changes. It fails at present: a phase turns
-on twice in one period after a force-on event whose forced plan is taken
-once the event has ended. The released forced On turns the phase off at the
-loop's end, and the next plan, which continues that phase in the
-distributor's chain, turns it on again in the next phase's slot. The same
-run without transient events (``+no_events``) passes on Verilator seeds 5,
-6 and 7, with stops, cuts and 4,000 to 5,300 N changes in each harness.
+both runs reach restarts and N changes. On its seed (5) it passes, with 2,447
+and 2,425 transient events, 614 and 565 restarts, 75 and 60 stops, and 5,144
+and 4,083 N changes in the two harnesses.
 
 What is left out
 ----------------

@@ -571,7 +571,8 @@ module wv_formal_pins
     end else begin
       pin_q            <= pwm[2:0];
       force_off_line_q <= {force_off_line_q[0], force_off_q};
-      if (u_pins_chk.n_change && periods_q != '0) begin
+      if (u_pins_chk.n_change && u_pins_chk.pin_d.free_run && u_pins_chk.line_q[2].free_run
+          && periods_q != '0) begin
         new_grid_q <= 1'b1;
       end else if (u_pins_chk.pin_d.period_start) begin
         new_grid_q <= 1'b0;
@@ -580,7 +581,8 @@ module wv_formal_pins
       stopping_q  <= stopping_q || (prot_stop_q && pwm_oe[2:0] != '0);
       if (!u_pins_chk.pin_d.free_run) begin
         periods_q <= '0;
-      end else if (u_pins_chk.pin_d.period_start && !u_pins_chk.pin_d.restart && periods_q != 2'd3) begin
+      end else if (u_pins_chk.pin_d.period_start && !u_pins_chk.pin_d.restart && !u_pins_chk.line_q[2].restart
+                   && periods_q != 2'd3) begin
         periods_q <= periods_q + 1'b1;
       end
     end
@@ -592,10 +594,10 @@ module wv_formal_pins
       cover (periods_q == 2'd3);
 
       // realignment after N changes up and down
-      cover (new_grid_q && u_pins_chk.pin_d.quiet && u_pins_chk.pin_d.count == count_t'(3)
-             && u_pins_chk.rise[2]);
-      cover (new_grid_q && u_pins_chk.pin_d.quiet && u_pins_chk.pin_d.count == count_t'(2)
-             && u_pins_chk.rise[1]);
+      cover (new_grid_q && u_pins_chk.pin_d.free_run && u_pins_chk.pin_d.quiet
+             && u_pins_chk.pin_d.count == count_t'(3) && u_pins_chk.rise[2]);
+      cover (new_grid_q && u_pins_chk.pin_d.free_run && u_pins_chk.pin_d.quiet
+             && u_pins_chk.pin_d.count == count_t'(2) && u_pins_chk.rise[1]);
 
       // shed phase tri-stated
       cover (u_pins_chk.g_phase[2].oe_q && !pwm_oe[2] && u_pins_chk.pin_d.free_run

@@ -122,7 +122,7 @@ header, so the script is run again after every change to the header.
 | `make elab` | Yosys elaboration: no latch, initial value, loop, undriven or multiply driven net |
 | `make test` | unit and top-level tests, then a summary line |
 | `make mutants` | the planted-fault table against its tests |
-| `make formal` | SymbiYosys proofs of the distributor and the timebase, and a bounded check of both with the DPWM at the pins (doc/formal.rst) |
+| `make formal` | SymbiYosys proofs of the distributor and the timebase, a bounded check of both with the DPWM at the pins, and a cover run of what that bound reaches (doc/formal.rst) |
 | `make coverage` | merged line, branch and cover-point coverage of the tests last run with `COVERAGE=1` |
 | `make ci` | all six at once, the command CI runs through `.ci/run` |
 | `make synth`, `make pnr` | OpenROAD flow on IHP SG13G2, outside CI (needs FLOW_HOME) |
@@ -262,7 +262,7 @@ less and nothing at 0 V. Targets are the customer's.
 | shortest pulse at the pins with UVLO landing at every tick of a subcycle, N = 8 and 2, P = 64 | the minimum on time, 3 ticks | 3.0 ticks, 5 pulses cut | `test-top_prot_uvlo_cut` |
 | timebase subcycle starts at floor(j*P/N) and an exact start table, N = 1 to 8, P = 19, 25, 64 and 256 | proved | proved, k-induction depth 4 | `make formal` |
 | distributor two-edge rule, minimum on and off times and residue conservation across N changes, N = 2 and 3, P = 19 and 64 (on edges P apart at P = 19) | proved | proved, k-induction depth 12 | `make formal` |
-| the same rules, tri-state of shed phases and on-time as planned at the pins, distributor, DPWM and timebase together with transient events, restarts, cuts and stops, N = 2 and 3, P = 19 and 24 | proved | no failure within 11 clocks (bounded, unmet) | `make formal` |
+| the same rules, tri-state of shed phases and on-time as planned at the pins, distributor, DPWM and timebase together with transient events, restarts, cuts and stops, N = 2 and 3, P = 19 and 24 | proved | no failure within 11 clocks (bounded, unmet), which reaches force levels, a cut and a restart but no N change, shed phase, second period or complete stop | `make formal` |
 | planted faults caught, the whole table of 44 rows over 15 units | every row | 44 of 44, none waived | `make mutants` |
 | light-load average against the C model, random and fixed pulses at N = 1 | equal | equal in 434 updates, zero after a gap past 4095 ticks | `test-sense_light` |
 
@@ -409,8 +409,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
   `make gl` has not run its regulation point.
 - `make formal` proves the distributor and the timebase separately by
   induction, and checks them together with the DPWM at the pins only to 11
-  clocks, which reaches no N change and no second period (doc/formal.rst). The pin rules over longer
-  runs are the assertions of `wv_pins_chk` in the top-level tests.
+  clocks. Its cover run shows that this bound reaches no N change, no shed
+  phase, no second period and no complete stop, so `formal_pins_reach` is a
+  known issue (doc/formal.rst). The pin rules over longer runs are the
+  assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
