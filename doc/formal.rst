@@ -294,7 +294,7 @@ first period start, and the new slot of phase 1 lies half a period later, so
 at P = 19 a bound that shows realignment needs more than 60 steps. Each step
 past 18 takes 1.5 to 2 times as long as the one before, so such a bound does
 not fit in the run time of ``make formal``. Induction would need invariants
-that tie the output stage's own state (its pending queue, active copies,
+that tie the output stage's own state (its pending queue, active register,
 minimum-time counts and edge-cell flops) to the pins, and the harness has
 none. The pin rules over several periods are therefore checked in simulation
 only, by ``test-pins_random`` below and by ``wv_pins_chk`` in every
