@@ -290,8 +290,9 @@ written on the pins and on the decision clocks of ``wv_pins_chk``.
 The bound therefore shows force levels, a cut and a restart at the pins, but
 no N change, no shed phase, no second period and no complete stop. An N
 change at a running period boundary reaches the pins one period after the
-first period start, and the new slot of phase 1 lies half a period later, so
-at P = 19 a bound that shows realignment needs more than 60 steps. Each step
+first period start, and the next subcycle start of the new grid lies a third
+of a period or more later, so at P = 19 a bound that shows realignment needs
+at least 60 steps. Each step
 past 18 takes 1.5 to 2 times as long as the one before, so such a bound does
 not fit in the run time of ``make formal``. Induction would need invariants
 that tie the output stage's own state (its pending queue, active register,
