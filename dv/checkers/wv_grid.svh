@@ -8,7 +8,7 @@ endfunction
 // Length of subcycle j of N, the last one ending at P
 function automatic tick_t subcycle_length(input int unsigned period, input int unsigned count,
                                           input int unsigned index);
-  return tick_t'(((index + 1) * period) / count - (index * period) / count);
+  return subcycle_start(period, count, index + 1) - subcycle_start(period, count, index);
 endfunction
 
 // Shortest subcycle of every N from low to high
