@@ -92,20 +92,25 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
-# SymbiYosys proofs, one run per file and task; a failed or undecided proof
-# or an unreached cover fails, unless the run is a known issue (formal_FILE_TASK)
-FORMAL_RUNS := timebase:p19 timebase:p25 timebase:p64 timebase:p256 dist:p19 dist:p64 pins:p19 pins:p24 pins:reach
+# SymbiYosys proofs, one run per file and task, the longest first; a failed
+# or undecided proof or an unreached cover fails, unless the run is a known
+# issue (formal_FILE_TASK)
+FORMAL_RUNS := pins:p19 pins:p24 dist:p19 pins:reach dist:p64 timebase:p19 timebase:p25 \
+               timebase:p64 timebase:p256
+FORMAL_JOBS ?= 3
 
 formal:
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(subst :,-,$(FORMAL_RUNS)))
+
+formal-%:
 	@mkdir -p $(BUILD)/formal
-	@rc=0; for run in $(FORMAL_RUNS); do file=$${run%%:*}; task=$${run##*:}; \
+	@run=$*; file=$${run%%-*}; task=$${run##*-}; \
 	  known=$$(grep "^formal_$${file}_$$task " dv/known_issues.txt | cut -d' ' -f2-); \
 	  if (cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/$${file}_$$task $$file.sby $$task) \
 	      > $(BUILD)/formal/$${file}_$$task.log 2>&1; then echo "PASS formal $$file $$task"; \
 	    [ -z "$$known" ] || echo "NOTE formal $$file $$task passes but is listed as a known issue"; \
 	  elif [ -n "$$known" ]; then echo "KNOWN formal $$file $$task: $$known, log $(BUILD)/formal/$${file}_$$task.log"; \
-	  else echo "FAIL formal $$file $$task, log $(BUILD)/formal/$${file}_$$task.log"; rc=1; fi; \
-	done; exit $$rc
+	  else echo "FAIL formal $$file $$task, log $(BUILD)/formal/$${file}_$$task.log"; exit 1; fi
 
 # Release flow on the IHP SG13G2 platform, outside per-landing CI
 # FLOW_HOME names the OpenROAD flow scripts installation
