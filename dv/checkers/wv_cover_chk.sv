@@ -128,7 +128,8 @@ module wv_cover_chk
 
   // TRANSIENT EVENT ENDS
   // An event that lasted max(MAX, 1) clocks ended at its time limit. A
-  // shorter one that ended with switching on and no soft start was released.
+  // shorter one that ended with switching on, no soft start and its
+  // direction still enabled was ended by a sample inside its release level.
   int unsigned force_clocks;
   logic force_on_q;
   logic force_off_q;
@@ -156,11 +157,11 @@ module wv_cover_chk
   assign force_on_timed_out = force_on_q && !nlt_force_on
       && force_clocks >= int'(at_least_one(nlt_cfg.under.max_ticks));
   assign force_on_released = force_on_q && !nlt_force_on && ref_switching && !ref_soft_start
-      && force_clocks < int'(at_least_one(nlt_cfg.under.max_ticks));
+      && nlt_cfg.under.enable && force_clocks < int'(at_least_one(nlt_cfg.under.max_ticks));
   assign force_off_timed_out = force_off_q && !nlt_force_off
       && force_clocks >= int'(at_least_one(nlt_cfg.over.max_ticks));
   assign force_off_released = force_off_q && !nlt_force_off && ref_switching && !ref_soft_start
-      && force_clocks < int'(at_least_one(nlt_cfg.over.max_ticks));
+      && nlt_cfg.over.enable && force_clocks < int'(at_least_one(nlt_cfg.over.max_ticks));
 
   // GRID RESTART AFTER UNDERSHOOT
   int unsigned since_undershoot;

@@ -2680,6 +2680,26 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_PROT
+  initial begin
+    wait (started);
+    if (test_name == "top_prot_none") begin
+      prot_test_none();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_PROT
+  initial begin
+    wait (started);
+    if (test_name == "top_prot_positions") begin
+      prot_test_positions();
+      finish_test();
+    end
+  end
+`endif
+
   initial begin
     string known[$];
     bit found;

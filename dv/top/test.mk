@@ -259,7 +259,8 @@ $(BUILD)/top_prot/tb: $(TOP_DEPS)
 TOP_PROT_SEEDS := top_prot_regs:101 top_prot_actions:102 top_prot_oc_positions:103 \
                   top_prot_change:104 top_prot_hiccup:105 top_prot_ovp_priority:106 \
                   top_prot_uvlo_cut:107 top_prot_reset:108 top_prot_log:109 top_prot_warning:110 \
-                  top_prot_residue:111 top_prot_cal:112 top_prot_limit:113
+                  top_prot_residue:111 top_prot_cal:112 top_prot_limit:113 \
+                  top_prot_none:114 top_prot_positions:115
 TOP_PROT_TESTS := $(foreach t,$(TOP_PROT_SEEDS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(addprefix test-,$(TOP_PROT_TESTS))
 $(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(BUILD)/top_prot/tb

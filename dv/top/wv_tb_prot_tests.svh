@@ -96,7 +96,7 @@ localparam int StateHold = 3;
 localparam real ProtCodesPerAmp = 128.0;  // trimmed current, 1/16 I-ADC LSB per ampere
 
 function automatic bit prot_is_test(input string name);
-  string names[13];
+  string names[15];
   names = '{
       "top_prot_regs",
       "top_prot_actions",
@@ -110,7 +110,9 @@ function automatic bit prot_is_test(input string name);
       "top_prot_warning",
       "top_prot_residue",
       "top_prot_cal",
-      "top_prot_limit"
+      "top_prot_limit",
+      "top_prot_none",
+      "top_prot_positions"
   };
   foreach (names[k]) if (names[k] == name) return 1;
   return 0;
@@ -1599,6 +1601,227 @@ task automatic prot_test_warning();
   ticks(4);
   expect_true(alert_n === 1'b1, "alert_n low after clearing a report-only fault");
   prot_read_log();
+  prot_summary();
+endtask
+
+// REPORT-ONLY FAULTS
+// Each source is raised with the action None. The event is logged and
+// reported on alert_n and IRQ_STATUS, and switching goes on.
+task automatic prot_none_case(input int kind);
+  string where;
+  int events;
+  int waited;
+  int log_before;
+  logic [31:0] value;
+  where = $sformatf("kind %0d action None", kind);
+  prot_start(2, 64);
+  prot_levels();
+  power.wvp_set_load(4.0);
+  reg_write(AddrIrqStatus, 32'hffff_ffff);
+  prot_setup(ProtEnableReset | (1 << kind), action_word(kind, 0), 8, 3);
+  ticks(2000);
+  expect_true(fault === 1'b0 && alert_n === 1'b1, {where, ": fault or alert before the source"});
+  reg_read(AddrLogStatus, value);
+  log_before = int'(value[4:0]);
+
+  events = wvm_prot_events();
+  prot_raise(kind, 1);
+  waited = 0;
+  while (wvm_prot_events() == events && waited < 8000) begin
+    ticks(1);
+    waited++;
+  end
+  expect_true(wvm_prot_events() > events, $sformatf("%s: no event in %0d clocks", where, waited));
+
+  // reported, not acted on
+  prot_expect_pulses(2, 2000, where);
+  expect_true(fault === 1'b0 && alert_n === 1'b0 && prot_state == StateRun, $sformatf(
+              "%s: fault %b alert_n %b model state %0d after the event", where, fault, alert_n,
+              prot_state));
+  prot_compare_status(where);
+  reg_read(AddrIrqStatus, value);
+  expect_true(value[16], $sformatf("%s: IRQ_STATUS 0x%08h without PROT_FAULT", where, value));
+  reg_read(AddrLogStatus, value);
+  expect_true(int'(value[4:0]) > log_before, $sformatf("%s: LOG_STATUS 0x%08h, %0d entries before",
+                                                       where, value, log_before));
+  if (kind != KindSense) prot_raise(kind, 0);
+  ticks(2000);
+  expect_true(fault === 1'b0, {where, ": fault after the source went away"});
+  prot_read_log();
+endtask
+
+task automatic prot_test_none();
+  int kinds[5];
+  kinds = '{KindPhaseOc, KindTotalOc, KindUvp, KindOtp, KindSense};
+  foreach (kinds[k]) prot_none_case(kinds[k]);
+  prot_summary();
+endtask
+
+// CHAIN POSITIONS
+// A stage pin lands a few ticks into a subcycle while a chained Mod pulse
+// is high. At N = 4, P = 64 and 26.6 ticks the newest phase is On for the
+// whole subcycle and the one before it carries a chained Mod pulse of 10.6
+// ticks.
+task automatic prot_chain_fault();
+  int offsets[2];
+  int events;
+  int high_at_fault;
+  int high_after;
+  offsets = '{4, 6};
+  prot_start(4, 64);
+  force_command(26 * 512 + 300);
+  write_banks_and_apply();
+  ticks(40000);
+  foreach (offsets[k]) begin
+    events = wvm_prot_events();
+    prot_wait_sub_start("stage pin in a chained subcycle");
+    ticks(offsets[k] + 16 - 7);
+    stage_fault_n[k % 4] = 0;
+    prot_wait_fault(40, $sformatf("stage pin at offset %0d", offsets[k]));
+    high_at_fault = $countones(pwm & pwm_oe);
+    stage_fault_n[k % 4] = 1;
+    ticks(3);
+    high_after = $countones(pwm & pwm_oe);
+    $display("INFO chained fault offset %0d: %0d phases high at the fault, %0d three clocks later",
+             offsets[k], high_at_fault, high_after);
+    expect_true(high_at_fault == 2, $sformatf(
+                "offset %0d: %0d phases high at the fault, not the On and the chained Mod phase",
+                offsets[k], high_at_fault));
+    expect_true(high_after == 0, $sformatf("offset %0d: %0d phases high three clocks after the fault",
+                                           offsets[k], high_after));
+    prot_wait_state(StateHold, 400, "chained stage pin");
+    prot_clear();
+    prot_wait_state(StateRun, 100, "chained stage pin clear");
+    prot_expect_pulses(4, 2000, "chained stage pin");
+    expect_true(fault === 1'b0 && wvm_prot_events() == events + 1, $sformatf(
+                "chained stage pin: fault %b, %0d events", fault, wvm_prot_events() - events));
+    ticks(40 * 64);
+  end
+  prot_read_log();
+endtask
+
+// Limit cuts that reach a phase while its plan is On for the whole
+// subcycle. At N = 8, P = 256 and 40 ticks the newest phase is On for 32
+// ticks and chained for 8, and its sample near tick 20 is decided well
+// inside the On subcycle.
+bit cut_watch = 0;
+int cut_full_on;  // cuts of a high phase planned On
+int cut_end_worst;  // clocks from such a cut to the pin going low
+longint cut_cycle[NumPhases];
+
+always @(posedge clk) begin
+  for (int n = 0; n < NumPhases; n++) begin
+    if (cut_watch && dut.bal_dpwm_cut[n] === 1'b1 && pwm[n] === 1'b1 && pwm_oe[n] === 1'b1 &&
+        dut.dpwm_sense_active[n].state == PhOn && dut.tb_sub_start !== 1'b1) begin
+      cut_full_on++;
+      cut_cycle[n] = cycles;
+    end
+    if (cut_cycle[n] >= 0 && pwm[n] !== 1'b1) begin
+      if (int'(cycles - cut_cycle[n]) > cut_end_worst) cut_end_worst = int'(cycles - cut_cycle[n]);
+      cut_cycle[n] = -1;
+    end
+  end
+end
+
+task automatic prot_cut_full_on();
+  prot_start(8, 256);
+  force_command(40 * 512);
+  write_banks_and_apply();
+  ticks(20 * 256);
+  invariants_on();
+  cut_full_on = 0;
+  cut_end_worst = 0;
+  foreach (cut_cycle[n]) cut_cycle[n] = -1;
+  prot_raise(KindLimit, 1);
+  cut_watch = 1;
+  ticks(40 * 256);
+  cut_watch = 0;
+  prot_raise(KindLimit, 0);
+  ticks(8 * 256);
+  $display("INFO limit cuts on a phase planned On: %0d, pin low at most %0d clocks after the cut",
+           cut_full_on, cut_end_worst);
+  expect_true(cut_full_on > 0, "no limit cut reached a phase planned On");
+  expect_true(cut_end_worst <= 3, $sformatf(
+              "a cut phase planned On stayed high %0d clocks after its cut", cut_end_worst));
+  expect_true(fault === 1'b0, "a limit cut stopped switching with the limit fault off");
+  invariants_report("limit cut on a full subcycle");
+  inv.enable = 0;
+endtask
+
+// EVENTS ENDED BY THEIR RELEASE LEVEL
+// With MAX at its largest the undershoot of a 4 A to 60 A step and the
+// overshoot of the step back end on a sample inside the release level.
+int force_ends[2];  // force-on, force-off events ended
+int force_longest[2];
+int force_clocks;
+bit force_level_last[2];
+
+always @(posedge clk) begin
+  bit level[2];
+  level[0] = dut.nlt_force_on === 1'b1;
+  level[1] = dut.nlt_force_off === 1'b1;
+  for (int d = 0; d < 2; d++) begin
+    if (force_level_last[d] && !level[d]) begin
+      force_ends[d]++;
+      if (force_clocks > force_longest[d]) force_longest[d] = force_clocks;
+    end
+  end
+  force_clocks = (level[0] || level[1]) ? force_clocks + 1 : 0;
+  force_level_last = level;
+end
+
+task automatic prot_force_release();
+  localparam int MaxClocks = 4095;
+  logic [31:0] events_before[2];
+  logic [31:0] events_after[2];
+  prot_start(4, 64);
+  power.wvp_set_load(4.0);
+  ticks(20000);
+  nlt_config(40, 40, 10, MaxClocks, 4095);
+  invariants_on();
+  nlt_clear();
+  nlt_releases = 0;
+  nlt_release_step_max = 0;
+  nlt_event_step_max = 0;
+  force_ends = '{0, 0};
+  force_longest = '{0, 0};
+  nlt_watch = 1;
+  reg_read(AddrNltUnderEvents, events_before[0]);
+  reg_read(AddrNltOverEvents, events_before[1]);
+
+  power.wvp_ramp_load(60.0, 1.0);
+  ticks(8000);
+  power.wvp_ramp_load(4.0, 1.0);
+  ticks(8000);
+  nlt_watch = 0;
+
+  reg_read(AddrNltUnderEvents, events_after[0]);
+  reg_read(AddrNltOverEvents, events_after[1]);
+  $display("INFO release: %0d undershoot and %0d overshoot events, longest %0d and %0d clocks, u step at release %0d, in events %0d",
+           events_after[0][15:0] - events_before[0][15:0], events_after[1][15:0] - events_before[1][15:0], force_longest[0],
+           force_longest[1], nlt_release_step_max, nlt_event_step_max);
+  expect_true(force_ends[0] > 0 && force_ends[0] == int'(events_after[0][15:0] - events_before[0][15:0]),
+              $sformatf("%0d force-on ends for %0d undershoot events", force_ends[0],
+                        events_after[0][15:0] - events_before[0][15:0]));
+  expect_true(force_ends[1] > 0 && force_ends[1] == int'(events_after[1][15:0] - events_before[1][15:0]),
+              $sformatf("%0d force-off ends for %0d overshoot events", force_ends[1],
+                        events_after[1][15:0] - events_before[1][15:0]));
+  expect_true(force_longest[0] < MaxClocks && force_longest[1] < MaxClocks, $sformatf(
+              "an event ran %0d and %0d clocks, to its MAX", force_longest[0], force_longest[1]));
+  expect_true(fault === 1'b0, "switching stopped by the events");
+  expect_true(nlt_releases > 0, "no token released after an event");
+  measure("u_step_at_release_lsb", "n=4 released by level", real'(nlt_release_step_max),
+          real'(nlt_event_step_max), nlt_release_step_max <= nlt_event_step_max);
+  expect_true(nlt_rises_under_force_off == 0, $sformatf("%0d on edges under force-off",
+                                                        nlt_rises_under_force_off));
+  invariants_report("events ended by release");
+  inv.enable = 0;
+endtask
+
+task automatic prot_test_positions();
+  prot_chain_fault();
+  prot_cut_full_on();
+  prot_force_release();
   prot_summary();
 endtask
 
