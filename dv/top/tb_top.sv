@@ -2700,6 +2700,16 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_TELEM
+  initial begin
+    wait (started);
+    if (test_name == "top_telem_irq_sweep") begin
+      test_telem_irq_sweep();
+      finish_test();
+    end
+  end
+`endif
+
   initial begin
     string known[$];
     bit found;
@@ -2794,6 +2804,7 @@ module tb_top;
     known.push_back("top_telem_irq_clear");
     known.push_back("top_telem_power_good");
     known.push_back("top_telem_fault");
+    known.push_back("top_telem_irq_sweep");
 `endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

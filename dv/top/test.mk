@@ -237,7 +237,7 @@ $(BUILD)/top_telem/tb: $(TOP_DEPS)
 
 TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extremes:103 \
                    top_telem_energy:104 top_telem_irq:105 top_telem_irq_clear:106 \
-                   top_telem_power_good:107 top_telem_fault:108
+                   top_telem_power_good:107 top_telem_fault:108 top_telem_irq_sweep:109
 TESTS += $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_telem/tb
 	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))),telem)

@@ -718,6 +718,387 @@ task automatic test_telem_irq_clear();
   irq_clear_race(SourcePgFall, "TM_PG_FALL", 8);
 endtask
 
+// CLEAR RACE SWEEP
+// Each try raises the source once while a stream of clearing writes runs,
+// from before the stimulus until a tail after it has passed.
+// The stream starts 0 to 2 clocks after a period start, and the pin or
+// plant stimulus 0 to 2 clocks later again in a slower cycle, so events tied
+// to the sample grid and events tied to the stimulus both meet every phase
+// of the three-clock write. Tries stop once a set has landed on a clearing
+// edge, and every event must have given its own rise of irq.
+localparam int SweepTries = 9;
+localparam int IrqCalReject = 8;
+localparam int IrqCalRingStop = 9;
+localparam int IrqPhCount = 12;
+localparam int IrqPhDiode = 13;
+localparam int IrqResidueError = 3;
+localparam int IrqBalLimit = 14;
+localparam int IrqProtWarning = 17;
+localparam int IrqProtHold = 18;
+localparam int IrqProtHiccup = 19;
+localparam int IrqProtUvlo = 20;
+localparam int IrqProtUvloClear = 21;
+localparam int IrqProtLogOverflow = 22;
+localparam int IrqProtRetryLimit = 23;
+localparam real SweepAmpsPerCode = 128.0;  // trimmed current per ampere
+
+function automatic logic [31:0] stage_action_word(input int action);
+  return 32'(action << prot_action_shift(ProtKindStage));
+endfunction
+
+task automatic sweep_set_vin(input real volts);
+  vin_volts = volts;
+  power.wvp_set_vin(volts);
+endtask
+
+task automatic sweep_wait_period_start();
+  int waited;
+  waited = 0;
+  while (dut.tb_period_start !== 1'b1 && waited < 512) begin
+    ticks(1);
+    waited++;
+  end
+endtask
+
+// Settings that hold for every try of a source, and those of each try
+task automatic sweep_arm(input int source, input int try_index);
+  case (source)
+    SourceVoutHigh: reg_write(AddrVoutLevel, vout_level_word(.low(0), .high(0)));
+    SourceVoutLow: reg_write(AddrVoutLevel, vout_level_word(.low(16'hffff), .high(16'hffff)));
+    SourceIoutHigh: reg_write(AddrIoutLevel, 32'h4_0000);
+    SourcePoutHigh: reg_write(AddrPoutLevel, 32'h400_0000);
+    SourcePgRise: begin
+      reg_write(AddrPgDelay, 32'h1);
+      reg_write(AddrPgWindow, pg_window_word(.high(10), .low(10)));
+    end
+    IrqProtWarning: begin
+      if (try_index == 0) begin
+        reg_write(AddrProtOcPhase, prot_oc_phase_word(.warn(int'(20.0 * SweepAmpsPerCode)),
+                                                      .fault(15'h7fff)));
+        reg_write(AddrProtEnable, ProtEnableReset | (1 << ProtKindPhaseOc));
+      end
+    end
+    IrqBalLimit: begin
+      if (try_index == 0) begin
+        reg_write(AddrBalLimit, 32'(int'(30.0 * SweepAmpsPerCode)));
+        reg_write(AddrBalCtrl, bal_ctrl_word(.limit_enable(1)));
+        apply_and_wait();
+      end
+    end
+    IrqPhCount: begin
+      if (try_index == 0) begin
+        phase_thresholds();
+        reg_write(AddrPhTiming, ph_timing_word(.filter_shift(2), .dwell(4), .min_count(1)));
+        reg_write(AddrPhCtrl, ph_ctrl_word(.auto(1)));
+        ticks(20000);
+      end
+    end
+    IrqPhDiode: begin
+      if (try_index == 0) begin
+        reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(5 * 128), .enter(3 * 128)));
+        reg_write(AddrPhCtrl, ph_ctrl_word(.auto(1), .diode(1)));
+        ticks(2000);
+      end
+    end
+    IrqCalReject: begin
+      // blocks of about 9,000 clocks, every scale of the stretched ring rejected
+      if (try_index == 0) begin
+        reg_write(AddrCalWindow, cal_window_word(.window(8)));
+        power.ring_stretch = 2.5;
+      end
+    end
+    IrqProtHold, IrqProtLogOverflow:
+      reg_write(AddrProtAction, stage_action_word(source == IrqProtHold ? ProtActLatch : ProtActNone));
+    IrqProtHiccup, IrqProtRetryLimit: begin
+      reg_write(AddrProtAction, stage_action_word(ProtActHiccup));
+      reg_write(AddrProtHiccup, prot_hiccup_word(.wait_value(1),
+                                                 .retry(source == IrqProtHiccup ? 15 : 0)));
+    end
+    IrqProtUvlo, IrqProtUvloClear: begin
+      if (try_index == 0) begin
+        reg_write(AddrProtUvlo, prot_uvlo_word(.fall(2125), .rise(2250)));
+        reg_write(AddrProtEnable, ProtEnableReset | (1 << ProtKindUvlo));
+      end
+      // UVLO is up before each try of its fall
+      if (source == IrqProtUvloClear) begin
+        sweep_set_vin(8.0);
+        ticks(4000);
+      end
+    end
+    // Both are sticky until rst_n, so every try starts from a reset. A full
+    // open-loop command at N = 8 with the transient path on drives the
+    // residue to its bound, as in the protection tests.
+    SourceSenseFault, IrqResidueError: begin
+      start_case(source == IrqResidueError ? 8 : 4, 64, 12.0, 25600, 0);
+      sb.plan_model_checks = 0;
+      power.wvp_set_load(4.0);
+      ticks(2000);
+      reg_write(AddrIrqEnable, 32'h1 << source);
+      if (source == IrqResidueError) begin
+        force_command(40000);
+        write_banks_and_apply();
+        nlt_setup(1);
+      end
+    end
+    default: ;
+  endcase
+endtask
+
+// The event itself, apart from the clearing stream
+task automatic sweep_fire(input int source);
+  case (source)
+    SourcePgRise: begin
+      power.wvp_set_load(50.0);
+      ticks(2900);
+      power.wvp_set_load(4.0);
+      ticks(7000);
+    end
+    IrqProtWarning: begin
+      adc.i_extra_amps[1] = 25.0;
+      ticks(160);
+      adc.i_extra_amps[1] = 0.0;
+    end
+    IrqBalLimit: begin
+      adc.i_extra_amps[1] = 40.0;
+      ticks(64);
+      adc.i_extra_amps[1] = 0.0;
+    end
+    IrqPhCount: begin
+      power.wvp_set_load(20.0);
+      ticks(4000);
+      power.wvp_set_load(4.0);
+      ticks(6000);
+    end
+    // entry at 1 A and exit at 6 A, below the add level of N = 2
+    IrqPhDiode: begin
+      power.wvp_set_load(1.0);
+      ticks(8000);
+      power.wvp_set_load(6.0);
+      ticks(8000);
+      power.wvp_set_load(4.0);
+    end
+    IrqCalRingStop: begin
+      power.ring_stuck = 1;
+      ticks(320);
+      power.ring_stuck = 0;
+    end
+    IrqCalReject: ticks(10000);
+    IrqProtHold, IrqProtLogOverflow, IrqProtHiccup, IrqProtRetryLimit: stage_fault_pulse(3, 20);
+    IrqProtUvlo: sweep_set_vin(8.0);
+    IrqProtUvloClear: sweep_set_vin(12.0);
+    SourceSenseFault: begin
+      for (int k = 0; k <= int'(staged.v_miss_limit) + 2; k++) begin
+        int waited;
+        adc.fault_next = FaultMissing;
+        waited = 0;
+        while (vadc_req !== 1'b1 && waited < 1000) begin
+          ticks(1);
+          waited++;
+        end
+        ticks(2);
+      end
+      adc.fault_next = 0;
+    end
+    IrqResidueError: begin
+      int waited;
+      waited = 0;
+      while (dut.status.residue_error !== 1'b1 && waited < 60000) begin
+        ticks(1);
+        waited++;
+      end
+    end
+    default: ;
+  endcase
+endtask
+
+// Clocks that the stream runs on after the stimulus
+function automatic int sweep_tail(input int source);
+  case (source)
+    IrqProtHiccup: return 400;
+    IrqProtUvlo, IrqProtUvloClear: return 4500;
+    default: return 240;
+  endcase
+endfunction
+
+// Back to a quiet state, no event of the source left to come
+task automatic sweep_settle(input int source);
+  case (source)
+    SourceVoutHigh, SourceVoutLow: reg_write(AddrVoutLevel, VoutLevelReset);
+    SourceIoutHigh: reg_write(AddrIoutLevel, IoutLevelReset);
+    SourcePoutHigh: reg_write(AddrPoutLevel, PoutLevelReset);
+    SourcePgRise: reg_write(AddrPgWindow, PgWindowReset);
+    IrqProtWarning: ticks(200);
+    IrqBalLimit: ticks(200);
+    IrqProtHold, IrqProtRetryLimit: begin
+      ticks(20);
+      reg_write(AddrProtClear, prot_clear_word(.clear(1)));
+      ticks(20);
+    end
+    IrqProtHiccup: ticks(100);
+    IrqProtUvlo: begin
+      sweep_set_vin(12.0);
+      ticks(4000);
+    end
+    default: ticks(20);
+  endcase
+endtask
+
+// Events of the sources that the block counts, from their counters
+task automatic sweep_count(input int source, output int total);
+  logic [31:0] value;
+  total = 0;
+  case (source)
+    IrqBalLimit: begin
+      reg_read(addr_bal_limit_events(1), value);
+      total = int'(value[15:0]);
+    end
+    IrqPhCount: begin
+      reg_read(AddrPhAdds, value);
+      total += int'(value[15:0]);
+      reg_read(AddrPhSheds, value);
+      total += int'(value[15:0]);
+      reg_read(AddrPhRestarts, value);
+      total += int'(value[15:0]);
+    end
+    IrqCalReject, IrqCalRingStop: begin
+      reg_read(AddrCalRejected, value);
+      total = int'(value);
+    end
+    // every entry is left again in the same try
+    IrqPhDiode: begin
+      reg_read(AddrPhDiodeEntries, value);
+      total = 2 * int'(value[15:0]);
+    end
+    default: ;
+  endcase
+endtask
+
+task automatic irq_sweep(input int source, input string name);
+  logic [31:0] bit_mask;
+  int stream_errors;
+  int expected;
+  int tries;
+  int count_before;
+  int count_after;
+  bit fire_done;
+  logic [31:0] value;
+  bit_mask = 32'h1 << source;
+  stream_errors = 0;
+  expected = 0;
+  tries = 0;
+  reg_write(AddrIrqEnable, 32'h0);
+  irq_clear(32'hffff_ffff);
+  reg_write(AddrIrqEnable, bit_mask);
+  irq_watch_clear();
+  pin_watch_clear();
+  pin_watch = 1;
+  irq_watch = 1;
+  sweep_count(source, count_before);
+  while (tries < SweepTries && irq_rises_on_clear == 0) begin
+    sweep_arm(source, tries);
+    pg_rises = 0;
+    sweep_wait_period_start();
+    ticks(tries % 3);
+    fire_done = 0;
+    fork
+      begin
+        int errors_now;
+        if (source inside {SourceVoutHigh, SourceVoutLow, SourceIoutHigh, SourcePoutHigh})
+          reg_write(AddrTelemCmd, telem_cmd_word(.clear_peaks(1)));
+        do begin
+          apb.write_stream(AddrIrqStatus, bit_mask, 40, errors_now);
+          stream_errors += errors_now;
+        end while (!fire_done);
+        apb.write_stream(AddrIrqStatus, bit_mask, sweep_tail(source) / ApbTransferClocks,
+                         errors_now);
+        stream_errors += errors_now;
+      end
+      begin
+        ticks(12 + (tries / 3) % 3);
+        sweep_fire(source);
+        fire_done = 1;
+      end
+    join
+    ticks(4);
+    if (source == SourcePgRise) expected += pg_rises;
+    else if (source inside {SourceSenseFault, IrqResidueError}) begin
+      reg_read(AddrStatus, value);
+      if (value[source == SourceSenseFault ? StatusSenseFaultShift : StatusResidueErrorShift])
+        expected++;
+    end else if (!(source inside {IrqBalLimit, IrqPhCount, IrqPhDiode, IrqCalReject, IrqCalRingStop})) expected++;
+    sweep_settle(source);
+    tries++;
+  end
+  ticks(4);
+  sweep_count(source, count_after);
+  if (source inside {IrqBalLimit, IrqPhCount, IrqPhDiode, IrqCalReject, IrqCalRingStop})
+    expected = count_after - count_before;
+  irq_watch = 0;
+  pin_watch = 0;
+  $display("INFO irq clear sweep %s: %0d tries, %0d events, %0d rises of irq, %0d on a clearing edge",
+           name, tries, expected, irq_rises, irq_rises_on_clear);
+  expect_true(stream_errors == 0, $sformatf("%s: %0d clearing writes with PSLVERR", name,
+                                            stream_errors));
+  expect_true(expected > 0, {name, ": no event during the clear stream"});
+  expect_true(irq_rises == expected, $sformatf("%s: %0d events gave %0d rises of irq", name,
+                                               expected, irq_rises));
+  expect_true(irq_rises_on_clear > 0, $sformatf("%s: no event of %0d tries landed on a clearing edge",
+                                                name, tries));
+  reg_write(AddrIrqEnable, 32'h0);
+  irq_clear(32'hffff_ffff);
+endtask
+
+task automatic test_telem_irq_sweep();
+  logic [31:0] value;
+  start_case(4, 64, 12.0, 25600, 0);
+  sb.plan_model_checks = 0;
+  power.wvp_set_load(4.0);
+  ticks(20000);
+
+  // while switching
+  irq_sweep(SourceVoutHigh, "TM_VOUT_HIGH");
+  irq_sweep(SourceVoutLow, "TM_VOUT_LOW");
+  irq_sweep(SourceIoutHigh, "TM_IOUT_HIGH");
+  irq_sweep(SourcePoutHigh, "TM_POUT_HIGH");
+  irq_sweep(SourcePgRise, "TM_PG_RISE");
+  irq_sweep(IrqProtWarning, "PROT_WARNING");
+  irq_sweep(IrqBalLimit, "BAL_LIMIT");
+  irq_sweep(IrqCalRingStop, "CAL_RING_STOP");
+  irq_sweep(IrqCalReject, "CAL_REJECT");
+  power.ring_stretch = 1.0;
+  irq_sweep(IrqPhCount, "PH_COUNT");
+  irq_sweep(IrqPhDiode, "PH_DIODE");
+  reg_write(AddrPhCtrl, 32'h0);
+
+  // Protection sequence with switching off, where a stop is safe at once
+  // and Hold or Wait follow without a restart. The short Vin average for
+  // UVLO is applied while the periods still run.
+  reg_write(AddrSlowAvg, 32'h2);
+  staged.slow_avg_log2 = 4'd2;
+  apply_and_wait();
+  write_ctrl(1'b0, 1'b0);
+  ticks(2000);
+  irq_sweep(IrqProtHold, "PROT_HOLD");
+  irq_sweep(IrqProtHiccup, "PROT_HICCUP");
+  irq_sweep(IrqProtRetryLimit, "PROT_RETRY_LIMIT");
+  irq_sweep(IrqProtUvlo, "PROT_UVLO");
+  irq_sweep(IrqProtUvloClear, "PROT_UVLO_CLEAR");
+
+  // A full log, then one dropped entry per try
+  reg_write(AddrProtAction, stage_action_word(ProtActNone));
+  reg_write(AddrLogClear, log_clear_word(.clear(1)));
+  repeat (16) begin
+    stage_fault_pulse(3, 20);
+    ticks(20);
+  end
+  reg_read(AddrLogStatus, value);
+  expect_true(int'(value[4:0]) == 16, $sformatf("LOG_STATUS 0x%08h after 16 events", value));
+  irq_sweep(IrqProtLogOverflow, "PROT_LOG_OVERFLOW");
+
+  irq_sweep(SourceSenseFault, "SENSE_FAULT");
+  irq_sweep(IrqResidueError, "RESIDUE_ERROR");
+endtask
+
 // REGISTERS
 typedef struct {
   logic [11:0] address;

@@ -158,6 +158,26 @@ the way a listed failing test is. `make ci` builds its tests with
 built twice. COVERAGE_TESTS names the tests to merge when only some were
 run.
 
+Most cover points are reached on the way by the tests of their unit. A few
+have tests of their own:
+
+- `test-top_prot_none` raises phase and total overcurrent, UVP, OTP and
+  the sense fault with the action None, and checks that each is logged and
+  reported while switching goes on.
+- `test-top_prot_positions` lands a stage fault a few ticks into a subcycle
+  while a chained Mod pulse is high, cuts a phase by the current limit while
+  its plan is On for the whole subcycle, and ends an undershoot and an
+  overshoot event by their release level with MAX at its largest. An event
+  counts as released when it ends before max(MAX, 1) clocks with switching
+  on, no soft start and its direction still enabled.
+- `test-top_telem_irq_clear` and `test-top_telem_irq_sweep` set interrupt
+  sources in the clock of their W1C clear. The sweep raises one event per
+  try under a stream of clearing writes, moves the stream and the stimulus
+  by one clock from try to try, and stops at the first set that lands on a
+  clearing edge. Every event must give its own rise of `irq`, so a set
+  lost to the clear fails the test. The sweep does not pass yet, and the
+  three sources it leaves unreached are listed, in `dv/known_issues.txt`.
+
 The whole design is well above the 40,000 cells that one layout run is
 sized for, so `make pnr` takes it one unit at a time (`make pnr
 PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
