@@ -176,7 +176,7 @@ have tests of their own:
   by one clock from try to try, and stops at the first set that lands on a
   clearing edge. Every event must give its own rise of `irq`, so a set
   lost to the clear fails the test. The sweep does not pass yet, and the
-  three sources it leaves unreached are listed, in `dv/known_issues.txt`.
+  three sources it leaves unreached are listed in `dv/known_issues.txt`.
 
 The whole design is well above the 40,000 cells that one layout run is
 sized for, so `make pnr` takes it one unit at a time (`make pnr
