@@ -1654,6 +1654,7 @@ module tb_top;
   localparam int CaseBeyond = 1;
   localparam int CaseStale = 2;
   localparam int CaseClamped = 3;
+  localparam int CaseCorner = 4;
   int clamped_lead;  // V_LEAD of a clamped case
 
   task automatic strobe_latency_case(input int count, input int period, input int steps,
@@ -1666,17 +1667,23 @@ module tb_top;
     int spacing;
     int late_edge;
     int limit;
+    int repeats;
     logic [31:0] value;
     bit error;
     kinds = '{FaultMissing, FaultLate, FaultInvalid};
     names = '{"missed", "late", "invalid"};
-    if (mode == CaseStale) names[1] = "stale";
+    if (mode == CaseStale || mode == CaseCorner) names[1] = "stale";
 
     // shortest request spacing, taken at the bound for M of 2 or more
     spacing = (steps == 0) ? period / count : timeout + 4;
+    if (mode == CaseCorner) begin
+      spacing = period / count - ((period / count + (1 << steps) - 1) >> steps);
+      if (spacing < 5) spacing = 5;
+    end
     late_edge = latency + timeout;
     if (mode == CaseInBound && late_edge > spacing - 1) late_edge = spacing - 1;
-    if (mode == CaseStale) late_edge = spacing + 1;
+    if (mode == CaseStale || mode == CaseCorner) late_edge = spacing + 1;
+    repeats = (mode == CaseCorner) ? 8 : 4;
 
     setup_plant(12.0, 0.8);
     reset_block();
@@ -1701,7 +1708,7 @@ module tb_top;
 
     for (int k = 0; k < 3; k++) begin
       sb.clear_measurements();
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < repeats; r++) begin
         adc.fault_next = kinds[k];
         ticks(3 * (period / count) + 24);
       end
@@ -1770,6 +1777,19 @@ module tb_top;
     strobe_latency_case(8, 100, 0, 6, 7, CaseClamped);
     clamped_lead = 24;
     strobe_latency_case(8, 64, 0, 3, 4, CaseClamped);
+  endtask
+
+  // Settings where D_min lies below V_LATENCY + 2, so the time-out age stays
+  // at V_LATENCY, with the ADC latency at V_LATENCY and a late strobe in the
+  // clock after the next request.
+  task automatic test_strobe_corner();
+    strobe_latency_case(8, 64, 3, 6, 7, CaseCorner);
+    strobe_latency_case(8, 64, 2, 6, 7, CaseCorner);
+    strobe_latency_case(8, 64, 2, 5, 7, CaseCorner);
+    strobe_latency_case(8, 64, 1, 6, 7, CaseCorner);
+    strobe_latency_case(8, 64, 1, 4, 7, CaseCorner);
+    strobe_latency_case(8, 100, 1, 6, 7, CaseCorner);
+    strobe_latency_case(4, 64, 1, 6, 7, CaseCorner);
   endtask
 
   function automatic void compare_count(input string what, input logic [31:0] seen,
@@ -2255,6 +2275,16 @@ module tb_top;
   end
 `endif
 
+`ifdef TOP_GROUP_CONTROL
+  initial begin
+    wait (started);
+    if (test_name == "top_strobe_corner") begin
+      test_strobe_corner();
+      finish_test();
+    end
+  end
+`endif
+
 `ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
@@ -2713,6 +2743,7 @@ module tb_top;
     known.push_back("top_strobe_latency");
     known.push_back("top_strobe_stale");
     known.push_back("top_strobe_clamp");
+    known.push_back("top_strobe_corner");
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");

@@ -91,6 +91,10 @@ TESTS += test-top_strobe_clamp
 test-top_strobe_clamp: $(BUILD)/top_control/tb
 	$(call TOP_RUN,top_strobe_clamp,900,39,control)
 
+TESTS += test-top_strobe_corner
+test-top_strobe_corner: $(BUILD)/top_control/tb
+	$(call TOP_RUN,top_strobe_corner,900,92,control)
+
 TOP_REVIEWS_LOOP := 1 2 3
 TOP_REVIEWS_PLANT := 4 6 11
 TOP_REVIEWS_CONTROL := 5 7 8 9
