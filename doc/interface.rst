@@ -171,7 +171,7 @@ after a fixed latency of 1 to 6 clocks, which software writes to
 outstanding from the clock after it is issued.
 
 * A strobe in a clock where a request is outstanding pairs with it and
-  closes it, whatever its age.
+  closes it, whatever its age, except in the clocks given below.
 * A request issued at clock R that has no strobe by clock R + a closes as a
   miss in that clock. So does an outstanding request when the next one is
   issued, and a strobe with ``vadc_valid`` low. A miss leaves the previous
@@ -180,6 +180,10 @@ outstanding from the clock after it is issued.
   (``V_UNEXPECTED``). A strobe that comes after its request has closed is
   such a strobe, unless the next request is already outstanding, in which
   case it pairs with that one.
+* In the two clocks after a token starts (below), and while a token waits,
+  only the issue of the next request closes a request. A strobe in those
+  clocks is ignored and counted in ``V_UNEXPECTED``, and a time-out that
+  falls in them is taken in the first clock after them.
 * When the count of consecutive misses exceeds ``V_MISS_LIMIT``, the sense
   fault (``STATUS.SENSE_FAULT``) is set and stays set until rst_n. A good
   strobe clears the consecutive count.
@@ -199,33 +203,39 @@ comes after its time-out. A larger value only moves the time-out later, and
 its reset value of 6 suits every ADC.
 
 The loop latency is 11 clocks from a strobe, or from the time-out or early
-close of a miss, to the pending edge register. A token that closes less than
-4 clocks after the previous one waits for the difference, because of the
-residue recurrence. With S_min = floor(P/N) the shortest subcycle and
+close of a miss, to the pending edge register. A token starts in the clock
+of its close, or, when it closes less than 4 clocks after the previous
+token started, it waits for the difference, because of the residue
+recurrence. With S_min = floor(P/N) the shortest subcycle and
 M = 2^``RIPPLE_STEPS`` the number of sampling offsets, the shortest spacing
 of two requests D_min is S_min for M = 1, and max(5, S_min - ceil(S_min/M)
 - 1) for M of 2 or more. The one exception is the request after an apply
 that raises ``V_LEAD``, which comes earlier by the increase.
 
-Every token, including one paired with a strobe late past the time-out of
-the previous request, reaches the pending edge register within 12 clocks
-when a + 2 is at most D_min. We do not refuse or change a ``V_TIMEOUT`` or
-``V_LEAD`` past its bound. The time-out age is clamped to D_min - 2 instead,
-request by request, so the bound follows N when the phase manager changes
-it. This holds for every ``V_TIMEOUT`` and ``V_LEAD`` wherever D_min is at
-least ``V_LATENCY`` + 2, which includes M = 1 at every N and P. No token waits at all when, in
-addition, ``V_LATENCY`` equals the ADC's latency, a + 4 is at most
-D_min + ``V_LATENCY``, and no strobe comes late past its time-out. The
-second condition holds whenever ``V_TIMEOUT`` + 4 is at most D_min.
-Requests are never less than 5 ticks apart, so ``V_TIMEOUT`` of 0 or 1
-meets it at every setting.
+Every token reaches the pending edge register within 12 clocks at every
+setting, because the close rule above keeps every wait to one clock. We do
+not refuse or change a ``V_TIMEOUT`` or ``V_LEAD`` past its bound. The
+time-out age is clamped to D_min - 2 instead, request by request, so it
+follows N when the phase manager changes it. Where D_min is at least
+``V_LATENCY`` + 2, which includes M = 1 at every N and P, a + 2 is at most
+D_min, so no close falls in the clocks that the close rule guards and the
+rule changes nothing. Where D_min is below ``V_LATENCY`` + 2 (M of 2 or
+more with short subcycles, for example N = 8, P = 64, M = 8 and
+``V_LATENCY`` of 6), the age cannot go below ``V_LATENCY``. A strobe late
+past its time-out that comes in the clock after the next request is then
+dropped by the close rule, and that request waits for its own strobe.
 
-Where D_min is below ``V_LATENCY`` + 2 (M of 2 or more with short
-subcycles, for example N = 8, P = 64, M = 8 and ``V_LATENCY`` of 5 or 6),
-the clamp cannot go below ``V_LATENCY``. Pairing and counting are unchanged
-there and the residue recurrence stays safe, but after a strobe late past its
-time-out a token can wait up to 3 clocks, so its loop latency can reach
-14 clocks.
+No token waits at all when, in addition, ``V_LATENCY`` equals the ADC's
+latency, a + 4 is at most D_min + ``V_LATENCY``, and no strobe comes late
+past its time-out. The second condition holds whenever ``V_TIMEOUT`` + 4 is
+at most D_min. Requests are never less than 5 ticks apart, so
+``V_TIMEOUT`` of 0 or 1 meets it at every setting.
+
+With M = 2 and subcycles of 8 to 11 ticks, two requests can come 5 ticks
+apart. With an ADC latency of 6 the first is then still outstanding when the
+next is issued. It closes as a miss, and its strobe, which comes in the
+clock after, is dropped. Software should choose M = 4 or 8 there to avoid
+the lost samples.
 
 Current requests go out at each phase's on-time midpoint, tagged with the
 phase, at most one per clock. The ADC must sample on the rising edge of

@@ -277,9 +277,11 @@ most one request is outstanding, and a request is outstanding from the clock
 after it is issued.
 
 * A strobe in a clock where a request is outstanding pairs with it and
-  closes it. ``tag.sample_ok`` is ``vadc_valid``.
+  closes it, unless the close is held off (below). ``tag.sample_ok`` is
+  ``vadc_valid``.
 * A request issued at clock R times out at clock R + a if no strobe has
-  come by then, and closes as a miss in that clock. The age a is
+  come by then, and closes as a miss in that clock, or in the first clock
+  after a hold-off. The age a is
   ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 or D_min - 2 if either is
   smaller, but never below ``v_latency``. The ``v_lead`` is the one the
   request was placed with, which for the marked request is the value before
@@ -291,6 +293,10 @@ after it is issued.
   ``sense_v_unexpected``. A doubled strobe, or one late past its time-out,
   that comes before the next request is therefore ignored. One that comes
   after the next request cannot be told apart and pairs with that request.
+* Closes are held off in the two clocks after a token's clock 0 and while a
+  token waits in the hold. Only the issue of the next request closes a
+  request then. A strobe in those clocks is ignored and counted in
+  ``sense_v_unexpected``, even with a request outstanding.
 
 Every closed request produces one token, so every requested subcycle gets
 exactly one token. A miss (a time-out, an early close, or a strobe with
@@ -355,8 +361,16 @@ advanced request never brings its token nearer.
 The limit never takes the age below ``v_latency``. Where D_min is below
 ``v_latency`` + 2, which takes two or more sampling offsets and short
 subcycles (D_min is 6 at N = 8, P = 64 and M = 8), a late strobe taken by the
-next request can still wait. The hold is kept for that case. A wait is at
-most 3 clocks, because two closing events are at least 1 clock apart.
+next request could otherwise close 1 or 2 clocks after the previous token's
+clock 0 and wait 2 or 3 clocks. The hold-off drops it instead, so every
+close other than an early close by the next request comes 3 or more clocks
+after the previous token's clock 0 with the hold empty, and waits at most
+one clock. An early close needs no hold-off. The request before it closed
+by the request's own issue at the latest and its token started at most one
+clock later, so the early close, at least 5 ticks after that issue, comes 4
+or more clocks after that token's clock 0. Where a + 2 is at most D_min
+every wait is one clock or none without the hold-off, so it never acts
+there.
 
 V trim
 ------
@@ -605,7 +619,7 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
   ``v_latency`` clocks after its request, a request less than
   ``v_timeout`` + 4 clocks after the previous one, or a token that waited
   itself. The last check starts at the second request issued under new
-  values.
+  values. No token waits more than one clock.
 * Every request tag has N in 1 to 8, bank N - 1, a subcycle below N and the
   length from the start table.
 * Tokens at least 4 clocks apart, ``volt`` zero on a missed token, and while

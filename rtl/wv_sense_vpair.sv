@@ -75,6 +75,10 @@ module wv_sense_vpair
     end
   end
 
+  // TOKEN SPACING STATE
+  logic hold_valid_q;
+  logic [2:0] since_launch_q;
+
   // OUTSTANDING REQUEST
   logic outstanding_q;
   logic [3:0] age_q;
@@ -89,10 +93,16 @@ module wv_sense_vpair
   logic close;
   logic close_ok;
   logic outstanding_next;
+  logic close_open;
 
-  assign paired = vadc_strobe && outstanding_q;
-  assign unexpected = vadc_strobe && !outstanding_q;
-  assign timed_out = outstanding_q && !vadc_strobe && (age_q == close_age_q);
+  // No strobe or time-out closes a request in the two clocks after a token
+  // starts or while one waits, so that no token waits more than one clock.
+  // Where D_min is below v_latency + 2 the time-out age alone cannot ensure
+  // this. Such a strobe is ignored, and a time-out waits for the third clock.
+  assign close_open = !hold_valid_q && (since_launch_q >= 3'(TokenGap - 1));
+  assign paired = vadc_strobe && outstanding_q && close_open;
+  assign unexpected = vadc_strobe && !paired;
+  assign timed_out = outstanding_q && !vadc_strobe && close_open && (age_q >= close_age_q);
   assign cut_short = outstanding_q && !vadc_strobe && !timed_out && vadc_req;
   assign close = paired || timed_out || cut_short;
   assign close_ok = paired && vadc_valid;
@@ -125,15 +135,11 @@ module wv_sense_vpair
 
   // TOKEN SPACING
   // A closing event less than four clocks after the previous token waits in
-  // a one-entry hold. Within the bounds of the interface notes it waits at
-  // most one clock, which only a late strobe taken by the next request
-  // needs.
+  // a one-entry hold for one clock.
   tag_t event_tag;
   logic [VAdcW-1:0] event_data;
-  logic hold_valid_q;
   tag_t hold_tag_q;
   logic [VAdcW-1:0] hold_data_q;
-  logic [2:0] since_launch_q;
   logic gap_ok;
 
   always_comb begin

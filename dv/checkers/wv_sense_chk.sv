@@ -127,6 +127,7 @@ module wv_sense_chk
   logic [2:0] since_launch_q;
   logic expect_hold_q;
   logic waited_q;  // the latest closing event waited
+  logic close_open;
   logic strobe_paired;
   logic timed_out;
   logic cut_short;
@@ -134,9 +135,12 @@ module wv_sense_chk
   logic expect_launch;
   logic enter_hold;
 
-  assign strobe_paired = vadc_strobe && outstanding_q;
-  assign timed_out = outstanding_q && !vadc_strobe && (age_q == close_age_q);
-  assign cut_short = outstanding_q && !vadc_strobe && !timed_out && vadc_req;
+  // Nothing but the next request closes a request in the two clocks after a
+  // token starts or while one waits
+  assign close_open = !expect_hold_q && (since_launch_q >= 3'd3);
+  assign strobe_paired = vadc_strobe && outstanding_q && close_open;
+  assign timed_out = outstanding_q && !vadc_strobe && close_open && (age_q >= close_age_q);
+  assign cut_short = outstanding_q && !strobe_paired && !timed_out && vadc_req;
   assign close = strobe_paired || timed_out || cut_short;
   assign expect_launch = (since_launch_q >= 3'd4) && (expect_hold_q || close);
   assign enter_hold = close && (expect_hold_q || since_launch_q < 3'd4);
@@ -179,6 +183,9 @@ module wv_sense_chk
   // A token leaves in every clock where a request closes or one waits, once
   // the previous token is four clocks back
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) launch == expect_launch);
+
+  // No token waits more than one clock, at any setting
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) expect_hold_q |-> expect_launch);
 
   // With v_latency at the ADC latency and v_timeout + 4 within the request
   // spacing, a miss closes early enough that the next token never waits

@@ -601,24 +601,29 @@ module wv_tb_scoreboard
     outcomes.push_back(outcome);
   endfunction
 
+  // Only the next request closes one in the two clocks after a token's
+  // clock 0 or while a token waits. A strobe there is unexpected, and a
+  // time-out is taken in the third clock.
   function automatic void pair_v();
     outcome_t outcome;
+    bit open;
     outcome.freeze = learn_freeze;
     outcome.close_edge = edge_count;
-    if (outstanding && vadc_strobe) begin
+    open = edge_count >= token_start_last + 3;
+    if (outstanding && vadc_strobe && open) begin
       outstanding  = 0;
       outcome.ok   = vadc_valid;
       outcome.data = int'(vadc_data);
       if (!vadc_valid) misses_expected++;
       close_request(outcome);
-    end else if (outstanding &&
-                 edge_count == request_edge + longint'(close_age())) begin
+    end else if (outstanding && open && !vadc_strobe &&
+                 edge_count >= request_edge + longint'(close_age())) begin
       outstanding  = 0;
       outcome.ok   = 0;
       outcome.data = 0;
       misses_expected++;
       close_request(outcome);
-    end else if (!outstanding && vadc_strobe) begin
+    end else if (vadc_strobe) begin
       unexpected_expected++;
     end
     if (vadc_req) begin

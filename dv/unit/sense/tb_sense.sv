@@ -664,6 +664,8 @@ module tb_sense;
   int stat_waits_early;  // waits after a strobe before its v_latency
   int stat_after_miss;  // tokens after a miss that did not wait
   int stat_after_miss_short;  // the same at an ADC latency of 1 or 2
+  int stat_held_off;  // strobes dropped with a request outstanding
+  bit ref_floor_seen;  // a time-out age held at v_latency above D_min - 2 since run rose
   int ref_close_age;  // age at which the outstanding request closes as a miss
   int ref_request_lead;  // lead the latest request was placed with
   int ref_request_limit;  // latest close age of the latest request
@@ -1178,6 +1180,7 @@ module tb_sense;
   end
 
   task automatic monitor_v();
+    bit   close_open;
     bit   paired;
     bit   unexpected;
     bit   timed_out;
@@ -1214,6 +1217,7 @@ module tb_sense;
 
     // Lock and scheduling fields follow cfg while stopped
     if (!run || !ref_loaded) begin
+      if (!ref_out) ref_floor_seen = 1'b0;
       ref_loaded = 1'b1;
       sched_locked = 1'b0;
       sched_started = 1'b0;
@@ -1254,17 +1258,23 @@ module tb_sense;
       if (cyc >= arm_expected_at) arm_pending = 1'b0;
     end
 
-    // Pairing
-    paired = vadc_strobe && ref_out;
-    unexpected = vadc_strobe && !ref_out;
-    timed_out = ref_out && !vadc_strobe && (ref_age == ref_close_age);
-    cut_short = ref_out && !vadc_strobe && !timed_out && vadc_req;
+    // Pairing. Only the next request closes one in the two clocks after a
+    // token starts or while a token waits.
+    close_open = !ref_hold && (cyc - ref_last_launch >= 3);
+    paired = vadc_strobe && ref_out && close_open;
+    unexpected = vadc_strobe && !paired;
+    timed_out = ref_out && !vadc_strobe && close_open && (ref_age >= ref_close_age);
+    cut_short = ref_out && !paired && !timed_out && vadc_req;
     close = paired || timed_out || cut_short;
     close_ok = paired && vadc_valid;
     event_tag = ref_out_tag;
     event_tag.sample_ok = close_ok;
     event_data = close_ok ? int'(vadc_data) : 0;
     if (unexpected) ref_unexpected++;
+    if (vadc_strobe && ref_out && !close_open) stat_held_off++;
+    // Where every time-out age is within D_min - 2 no close is held off
+    if (ref_out && !close_open && (vadc_strobe || ref_age >= ref_close_age))
+      check(ref_floor_seen, "close held off with every time-out age within D_min - 2");
     if (close) begin
       ref_last_close = cyc;
       if (close_ok) ref_miss_run = 0;
@@ -1277,6 +1287,7 @@ module tb_sense;
     last_close_log[cyc%Ring] = ref_last_close;
 
     gap_ok = cyc - ref_last_launch >= 4;
+    if (ref_hold) check(gap_ok, "a token waits more than one clock");
     waits = close && (ref_hold || !gap_ok);
     if (waits && latency_check) begin
       check(paired && ref_age < ref_latency, $sformatf(
@@ -1322,6 +1333,7 @@ module tb_sense;
       if (ref_request_lead - 14 < ref_close_age) ref_close_age = ref_request_lead - 14;
       if (ref_request_limit < ref_close_age) ref_close_age = ref_request_limit;
       if (ref_close_age < ref_latency) ref_close_age = ref_latency;
+      if (ref_close_age > ref_request_limit) ref_floor_seen = 1'b1;
     end else begin
       if (close) ref_out = 1'b0;
       ref_age++;
@@ -1928,6 +1940,16 @@ module tb_sense;
       v_latency = 2;
       run_segment(8, 64, 19 + int'($urandom_range(0, 10)), round % 2 == 0 ? 0 : 3, 10);
     end
+    // D_min below v_latency + 2, with eight and with two sampling offsets. A
+    // late strobe soon after the previous token starts is dropped, and at
+    // M = 2 every first request is still outstanding at the next.
+    for (int round = 0; round < 4; round++) begin
+      cfg.v_timeout <= 3'd7;
+      cfg.v_latency <= 3'd6;
+      cfg.v_miss_limit <= 8'd200;
+      v_latency = 6;
+      run_segment(8, 64, 20, round % 2 == 0 ? 3 : 1, 10);
+    end
     // a dead ADC raises the fault
     fault_percent = 0;
     cfg.v_miss_limit <= 8'd4;
@@ -2275,6 +2297,7 @@ module tb_sense;
     stat_waits_early = 0;
     stat_after_miss = 0;
     stat_after_miss_short = 0;
+    stat_held_off = 0;
     latency_check = 1'b0;
     errors = 0;
     watchdog_limit = 3_000_000;
@@ -2352,6 +2375,7 @@ module tb_sense;
              stat_requests, stat_early, ref_unblanked, stat_tokens_ok);
     $display("%s: %0d missed, %0d unexpected, %0d held, %0d marks (%0d arms deferred)", test_name,
              ref_missed, ref_unexpected, stat_holds, stat_marks, stat_deferred_arms);
+    $display("%s: %0d strobes dropped after a token start", test_name, stat_held_off);
     $display(
         "%s: %0d tokens after a miss without a wait (%0d at latency 1 and 2), %0d waits after an early strobe",
         test_name, stat_after_miss, stat_after_miss_short, stat_waits_early);
@@ -2375,7 +2399,8 @@ module tb_sense;
       "sched": check(stat_requests > 1500, "too few V requests");
       "blank": check(stat_early > 50 && ref_unblanked > 5, "blanking not exercised");
       "faults":
-      check(ref_missed > 50 && ref_unexpected > 20 && stat_holds > 0, "faults not exercised");
+      check(ref_missed > 50 && ref_unexpected > 20 && stat_holds > 0 && stat_held_off > 10,
+            "faults not exercised");
       "latency":
       check(ref_missed > 200 && stat_after_miss_short > 100 && ref_unexpected > 20,
             "misses at short latencies not exercised");
