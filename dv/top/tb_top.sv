@@ -1643,13 +1643,12 @@ module tb_top;
   // The token after a missed, late and invalid strobe, with V_LATENCY equal
   // to the ADC latency. Within the V_TIMEOUT bound a late strobe comes at its
   // time-out or in the clock before the next request, whichever is first,
-  // and no token may wait. Beyond the bound it comes at its time-out, and a
-  // token waits at most 3 clocks, or 4 - L after a miss at an ADC latency L.
-  // A stale strobe comes in the clock after the next request and pairs with
-  // it, which the V_TIMEOUT bound does not cover. With a time-out and a lead
-  // past their bounds the time-out age is clamped to D_min - 2, so a late
-  // strobe at the programmed time-out pairs with the next request and no
-  // token may exceed 12 clocks.
+  // and no token may wait. Beyond the bound it comes at its time-out, and
+  // after a miss at an ADC latency of 4 or more no token may wait. A stale
+  // strobe comes in the clock after the next request. With a time-out and a
+  // lead past their bounds the time-out age is clamped to D_min - 2. Where
+  // D_min is below V_LATENCY + 2 a stale strobe that comes too soon after
+  // the previous token starts is dropped. No token may exceed 12 clocks.
   localparam int CaseInBound = 0;
   localparam int CaseBeyond = 1;
   localparam int CaseStale = 2;
@@ -1702,7 +1701,7 @@ module tb_top;
     staged.v_timeout = 3'(timeout);
     adc.v_latency = latency;
     adc.v_late_extra = late_edge - latency - timeout;
-    sb.latency_limit = (mode == CaseBeyond) ? 14 : 12;
+    sb.latency_limit = 12;
     bring_up(20000);
     ticks(20 * period);
 
@@ -1724,10 +1723,8 @@ module tb_top;
       );
       $display("INFO latency %s min=%0d max=%0d held=%0d", where, sb.latency_min, sb.latency_max,
                sb.latency_held);
-      if (mode != CaseBeyond) limit = 12;
-      else if (kinds[k] == FaultLate) limit = 14;
-      else if (latency >= 4) limit = 11;
-      else limit = 15 - latency;
+      limit = 12;
+      if (mode == CaseBeyond && kinds[k] != FaultLate && latency >= 4) limit = 11;
       measure("latency_clocks", where, real'(sb.latency_max), real'(limit),
               sb.latency_max <= limit && sb.latency_max > 0);
       if (mode == CaseInBound)
