@@ -117,10 +117,9 @@ The queue holds two plans, so the plan for k must be written no earlier than
 the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the
 edge at which ``tb_tick`` enters the start of k. The loop pipeline meets the
 late bound with two ticks to spare. A miss is closed at least 13 ticks
-before its subcycle, and the time-out clamp of the sense unit keeps every
-token within 12 clocks wherever D_min is at least ``V_LATENCY`` + 2 (sense
-notes), so no plan is late there. Only a token held behind a late strobe can
-be late. Neither a restart nor an N change makes one: a restart empties the
+before its subcycle, and the sense unit keeps every token within 12 clocks
+at every setting (sense notes), so no plan is late on that account. Only a
+token held behind a late strobe can be late. Neither a restart nor an N change makes one: a restart empties the
 queue and drops every plan of the old epoch, and the first token of a new
 grid or a new N is requested one lead ahead of its subcycle like any other.
 A write into a full queue replaces its second entry, and the checker flags

@@ -656,7 +656,10 @@ note. Every test runs with random initial state and a cycle watchdog.
    * - sense_faults
      - missing, invalid, late, doubled and unexpected strobes, early close
        with a 2-clock latency and ``v_latency`` of 6 or 2 (hold), ``v_latency``
-       above the ADC latency and at 0 and 7, miss limits and a dead ADC
+       above the ADC latency and at 0 and 7, miss limits and a dead ADC, and
+       late strobes at N = 8, P = 64, M = 8 and 2 with ``v_latency`` and the
+       ADC latency at 6, where closes are held off. A close may be held off
+       only after a time-out age that ``v_latency`` kept above D_min - 2.
    * - sense_latency
      - ADC latencies 1 to 6 with ``v_latency`` equal to it, missed, late and
        invalid strobes at N = 8 and P = 64 with every ripple step setting and

@@ -370,13 +370,14 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The V time-out age is clamped to D_min - 2 at every request, so a
   `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
   12 ticks keeps every token within 12 clocks (`test-top_strobe_clamp`).
-  The clamp cannot go below `V_LATENCY`, so where D_min is below `V_LATENCY` + 2 (two or more
-  sampling offsets with short subcycles, for example N = 8, P = 64 and
-  M = 8 at the reset `V_LATENCY` of 6) a late strobe taken by the next
-  request can still wait up to 3 clocks (14 clocks in all), and no test
-  covers that case. The top-level scoreboard models a miss with the staged
-  `V_LEAD`, not the lead its request was placed with, and takes D_min at the
-  N of the present period.
+  Where D_min is below `V_LATENCY` + 2 the clamp stops at `V_LATENCY`, and a
+  strobe or time-out in the two clocks after a token starts is held off
+  instead (`test-top_strobe_corner`). With M = 2, subcycles of 8 to 11 ticks
+  and an ADC latency of 6, two requests can come 5 ticks apart, so the first
+  is cut short, its strobe is dropped and one sample in two is lost. The
+  top-level scoreboard models a miss with the staged `V_LEAD`, not the lead
+  its request was placed with, and takes D_min at the N of the present
+  period.
 - The top-level scoreboard and pin invariants model the DPWM queue by
   period number and subcycle, drop a late plan on arrival and compare
   `LATE_PLANS` with their own count, but no top-level test makes a plan
