@@ -222,11 +222,12 @@ D_min, so no close falls in the clocks that the close rule guards and the
 rule changes nothing. Where D_min is below ``V_LATENCY`` + 2 (M of 2 or
 more with short subcycles, for example N = 8, P = 64, M = 8 and
 ``V_LATENCY`` of 6), the age cannot go below ``V_LATENCY``. A strobe late
-past its time-out that comes in the clock after the next request is then
-dropped by the close rule, and that request waits for its own strobe.
+past its time-out can then come in the two clocks after the previous token
+started. The close rule drops it, and the next request waits for its own
+strobe.
 
-No token waits at all when, in addition, ``V_LATENCY`` equals the ADC's
-latency, a + 4 is at most D_min + ``V_LATENCY``, and no strobe comes late
+No token waits at all when D_min is at least ``V_LATENCY`` + 2,
+``V_LATENCY`` equals the ADC's latency, a + 4 is at most D_min + ``V_LATENCY``, and no strobe comes late
 past its time-out. The second condition holds whenever ``V_TIMEOUT`` + 4 is
 at most D_min. Requests are never less than 5 ticks apart, so
 ``V_TIMEOUT`` of 0 or 1 meets it at every setting.
