@@ -1721,8 +1721,8 @@ module tb_top;
           timeout,
           (mode == CaseClamped) ? clamped_lead : 20
       );
-      $display("INFO latency %s min=%0d max=%0d held=%0d", where, sb.latency_min, sb.latency_max,
-               sb.latency_held);
+      $display("INFO latency %s min=%0d max=%0d held=%0d held_off=%0d", where, sb.latency_min,
+               sb.latency_max, sb.latency_held, sb.strobes_held_off);
       limit = 12;
       if (mode == CaseBeyond && kinds[k] != FaultLate && latency >= 4) limit = 11;
       measure("latency_clocks", where, real'(sb.latency_max), real'(limit),

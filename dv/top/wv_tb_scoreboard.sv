@@ -201,6 +201,7 @@ module wv_tb_scoreboard
   int latency_min;
   int latency_other;  // tokens whose latency was not 11
   int latency_held;  // tokens that waited in the hold
+  int strobes_held_off;  // strobes dropped with a request outstanding
   bit enable_checks;
   bit plan_model_checks;  // u, comb command, plan, pending edges and residue against the model
   int u_min;
@@ -372,6 +373,7 @@ module wv_tb_scoreboard
     latency_min = 1000;
     latency_other = 0;
     latency_held = 0;
+    strobes_held_off = 0;
     u_min = 1 << 30;
     u_max = -1;
     residue_abs_max = 0;
@@ -625,6 +627,7 @@ module wv_tb_scoreboard
       close_request(outcome);
     end else if (vadc_strobe) begin
       unexpected_expected++;
+      if (outstanding) strobes_held_off++;
     end
     if (vadc_req) begin
       if (outstanding) begin
