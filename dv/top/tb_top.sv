@@ -1643,17 +1643,17 @@ module tb_top;
   // The token after a missed, late and invalid strobe, with V_LATENCY equal
   // to the ADC latency. Within the V_TIMEOUT bound a late strobe comes at its
   // time-out or in the clock before the next request, whichever is first,
-  // and no token may wait. Beyond the bound it comes at its time-out, and a
-  // token waits at most 3 clocks, or 4 - L after a miss at an ADC latency L.
-  // A stale strobe comes in the clock after the next request and pairs with
-  // it, which the V_TIMEOUT bound does not cover. With a time-out and a lead
-  // past their bounds the time-out age is clamped to D_min - 2, so a late
-  // strobe at the programmed time-out pairs with the next request and no
-  // token may exceed 12 clocks.
+  // and no token may wait. Beyond the bound it comes at its time-out, and
+  // after a miss at an ADC latency of 4 or more no token may wait. A stale
+  // strobe comes in the clock after the next request. With a time-out and a
+  // lead past their bounds the time-out age is clamped to D_min - 2. Where
+  // D_min is below V_LATENCY + 2 a stale strobe that comes too soon after
+  // the previous token starts is dropped. No token may exceed 12 clocks.
   localparam int CaseInBound = 0;
   localparam int CaseBeyond = 1;
   localparam int CaseStale = 2;
   localparam int CaseClamped = 3;
+  localparam int CaseCorner = 4;
   int clamped_lead;  // V_LEAD of a clamped case
 
   task automatic strobe_latency_case(input int count, input int period, input int steps,
@@ -1666,17 +1666,23 @@ module tb_top;
     int spacing;
     int late_edge;
     int limit;
+    int repeats;
     logic [31:0] value;
     bit error;
     kinds = '{FaultMissing, FaultLate, FaultInvalid};
     names = '{"missed", "late", "invalid"};
-    if (mode == CaseStale) names[1] = "stale";
+    if (mode == CaseStale || mode == CaseCorner) names[1] = "stale";
 
     // shortest request spacing, taken at the bound for M of 2 or more
     spacing = (steps == 0) ? period / count : timeout + 4;
+    if (mode == CaseCorner) begin
+      spacing = period / count - ((period / count + (1 << steps) - 1) >> steps);
+      if (spacing < 5) spacing = 5;
+    end
     late_edge = latency + timeout;
     if (mode == CaseInBound && late_edge > spacing - 1) late_edge = spacing - 1;
-    if (mode == CaseStale) late_edge = spacing + 1;
+    if (mode == CaseStale || mode == CaseCorner) late_edge = spacing + 1;
+    repeats = (mode == CaseCorner) ? 8 : 4;
 
     setup_plant(12.0, 0.8);
     reset_block();
@@ -1695,13 +1701,13 @@ module tb_top;
     staged.v_timeout = 3'(timeout);
     adc.v_latency = latency;
     adc.v_late_extra = late_edge - latency - timeout;
-    sb.latency_limit = (mode == CaseBeyond) ? 14 : 12;
+    sb.latency_limit = 12;
     bring_up(20000);
     ticks(20 * period);
 
     for (int k = 0; k < 3; k++) begin
       sb.clear_measurements();
-      for (int r = 0; r < 4; r++) begin
+      for (int r = 0; r < repeats; r++) begin
         adc.fault_next = kinds[k];
         ticks(3 * (period / count) + 24);
       end
@@ -1715,12 +1721,10 @@ module tb_top;
           timeout,
           (mode == CaseClamped) ? clamped_lead : 20
       );
-      $display("INFO latency %s min=%0d max=%0d held=%0d", where, sb.latency_min, sb.latency_max,
-               sb.latency_held);
-      if (mode != CaseBeyond) limit = 12;
-      else if (kinds[k] == FaultLate) limit = 14;
-      else if (latency >= 4) limit = 11;
-      else limit = 15 - latency;
+      $display("INFO latency %s min=%0d max=%0d held=%0d held_off=%0d", where, sb.latency_min,
+               sb.latency_max, sb.latency_held, sb.strobes_held_off);
+      limit = 12;
+      if (mode == CaseBeyond && kinds[k] != FaultLate && latency >= 4) limit = 11;
       measure("latency_clocks", where, real'(sb.latency_max), real'(limit),
               sb.latency_max <= limit && sb.latency_max > 0);
       if (mode == CaseInBound)
@@ -1770,6 +1774,19 @@ module tb_top;
     strobe_latency_case(8, 100, 0, 6, 7, CaseClamped);
     clamped_lead = 24;
     strobe_latency_case(8, 64, 0, 3, 4, CaseClamped);
+  endtask
+
+  // Settings where D_min lies below V_LATENCY + 2, so the time-out age stays
+  // at V_LATENCY, with the ADC latency at V_LATENCY and a late strobe in the
+  // clock after the next request.
+  task automatic test_strobe_corner();
+    strobe_latency_case(8, 64, 3, 6, 7, CaseCorner);
+    strobe_latency_case(8, 64, 2, 6, 7, CaseCorner);
+    strobe_latency_case(8, 64, 2, 5, 7, CaseCorner);
+    strobe_latency_case(8, 64, 1, 6, 7, CaseCorner);
+    strobe_latency_case(8, 64, 1, 4, 7, CaseCorner);
+    strobe_latency_case(8, 100, 1, 6, 7, CaseCorner);
+    strobe_latency_case(4, 64, 1, 6, 7, CaseCorner);
   endtask
 
   function automatic void compare_count(input string what, input logic [31:0] seen,
@@ -2250,6 +2267,16 @@ module tb_top;
     wait (started);
     if (test_name == "top_strobe_clamp") begin
       test_strobe_clamp();
+      finish_test();
+    end
+  end
+`endif
+
+`ifdef TOP_GROUP_CONTROL
+  initial begin
+    wait (started);
+    if (test_name == "top_strobe_corner") begin
+      test_strobe_corner();
       finish_test();
     end
   end
@@ -2743,6 +2770,7 @@ module tb_top;
     known.push_back("top_strobe_latency");
     known.push_back("top_strobe_stale");
     known.push_back("top_strobe_clamp");
+    known.push_back("top_strobe_corner");
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");

@@ -201,6 +201,7 @@ module wv_tb_scoreboard
   int latency_min;
   int latency_other;  // tokens whose latency was not 11
   int latency_held;  // tokens that waited in the hold
+  int strobes_held_off;  // strobes dropped with a request outstanding
   bit enable_checks;
   bit plan_model_checks;  // u, comb command, plan, pending edges and residue against the model
   int u_min;
@@ -372,6 +373,7 @@ module wv_tb_scoreboard
     latency_min = 1000;
     latency_other = 0;
     latency_held = 0;
+    strobes_held_off = 0;
     u_min = 1 << 30;
     u_max = -1;
     residue_abs_max = 0;
@@ -601,25 +603,31 @@ module wv_tb_scoreboard
     outcomes.push_back(outcome);
   endfunction
 
+  // Only the next request closes one in the two clocks after a token's
+  // clock 0 or while a token waits. A strobe there is unexpected, and a
+  // time-out is taken in the third clock.
   function automatic void pair_v();
     outcome_t outcome;
+    bit open;
     outcome.freeze = learn_freeze;
     outcome.close_edge = edge_count;
-    if (outstanding && vadc_strobe) begin
+    open = edge_count >= token_start_last + 3;
+    if (outstanding && vadc_strobe && open) begin
       outstanding  = 0;
       outcome.ok   = vadc_valid;
       outcome.data = int'(vadc_data);
       if (!vadc_valid) misses_expected++;
       close_request(outcome);
-    end else if (outstanding &&
-                 edge_count == request_edge + longint'(close_age())) begin
+    end else if (outstanding && open && !vadc_strobe &&
+                 edge_count >= request_edge + longint'(close_age())) begin
       outstanding  = 0;
       outcome.ok   = 0;
       outcome.data = 0;
       misses_expected++;
       close_request(outcome);
-    end else if (!outstanding && vadc_strobe) begin
+    end else if (vadc_strobe) begin
       unexpected_expected++;
+      if (outstanding) strobes_held_off++;
     end
     if (vadc_req) begin
       if (outstanding) begin
