@@ -16,24 +16,28 @@ MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal n
         pnr-report gl gl-reset gl-regulation coverage
 all: lint test elab
 
-# What CI runs; every target runs, and the first failure fails the run. The
-# tests, whose top-level build is the longest path, start at once and are
-# built with coverage, which make coverage then merges. Beside
-# them run the proofs on one core, lint and elab, and the mutants on
-# CI_MUTANT_JOBS, and their output follows the tests'. The cores are slightly
-# oversubscribed, because the builds have long single-threaded stretches.
+# What CI runs. Every step runs, and the first failure fails the run. The
+# test run is the longest path: the top-level binary is built first and at
+# full width, and the top-level tests start the moment it exists, the
+# slowest first. The proofs, lint and elab, and the mutants on
+# CI_MUTANT_JOBS run beside them at a lower priority, so they take the
+# cores that the build and the tests leave free, and their output follows
+# the tests'.
 CI_MUTANT_JOBS ?= 3
 CI_TEST_JOBS   ?= $(shell expr $$(nproc) - $(CI_MUTANT_JOBS) \| 1)
+CI_TOP_VJOBS   ?= $(shell nproc)
+CI_NICE        ?= nice -n 10
 
 ci:
 	@mkdir -p $(BUILD)/ci; rc=0; \
-	$(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
-	( step_rc=0; $(MAKE) --no-print-directory lint || step_rc=1; \
-	  $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
+	$(CI_NICE) $(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
+	( step_rc=0; $(CI_NICE) $(MAKE) --no-print-directory lint || step_rc=1; \
+	  $(CI_NICE) $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
 	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
-	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) VJOBS=2 \
+	$(CI_NICE) $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) VJOBS=2 \
 	  >$(BUILD)/ci/mutants.out 2>&1 & mutants_pid=$$!; \
-	echo "=== make test"; $(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) COVERAGE=1 || rc=1; \
+	echo "=== make test"; \
+	$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) TOP_VJOBS=$(CI_TOP_VJOBS) COVERAGE=1 || rc=1; \
 	echo "=== make coverage"; $(MAKE) --no-print-directory coverage || rc=1; \
 	wait $$lint_pid || rc=1; echo "=== make lint elab"; cat $(BUILD)/ci/lint_elab.out; \
 	wait $$mutants_pid || rc=1; echo "=== make mutants"; cat $(BUILD)/ci/mutants.out; \

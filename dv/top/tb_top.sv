@@ -1067,7 +1067,6 @@ module tb_top;
     stage_diode_drop(1'b0);
   endtask
 
-`ifdef WV_TB_NLT
   // Immediate add from a real undershoot. A load step at a set point of
   // phase 0's period pulls Vout 20 mV below the reference by the next V
   // sample, the transient path starts an undershoot event, and the phase
@@ -1157,7 +1156,6 @@ module tb_top;
     phase_restart_case(4, 100, 20, 20, 0, 160.0);
   endtask
 
-`endif
 
   task automatic test_phase();
     phase_shedding(64, 30);
@@ -2016,9 +2014,7 @@ module tb_top;
 `include "wv_tb_bal_tests.svh"
 `include "wv_tb_nlt_tests.svh"
 `include "wv_tb_phase_tests.svh"
-`ifdef TOP_GROUP_PROT
   `include "wv_tb_prot_tests.svh"
-`endif
 
   task automatic finish_test();
     int total_errors;
@@ -2041,9 +2037,7 @@ module tb_top;
   endtask
 
   `include "wv_tb_loop_tests.svh"
-`ifdef TOP_GROUP_CAL
   `include "wv_tb_cal_tests.svh"
-`endif
   `include "wv_tb_telem_tests.svh"
 
   initial begin
@@ -2075,7 +2069,6 @@ module tb_top;
   // TEST PROCESSES
   // One process per test, because Verilator inlines every task call and the
   // timing code of one process grows faster than its size.
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p64") begin
@@ -2083,9 +2076,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p100") begin
@@ -2093,9 +2084,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p256") begin
@@ -2103,9 +2092,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_vin") begin
@@ -2113,9 +2100,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_latency") begin
@@ -2123,9 +2108,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_extremes") begin
@@ -2133,9 +2116,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_dvid") begin
@@ -2143,9 +2124,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_softstart") begin
@@ -2153,9 +2132,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_reset") begin
@@ -2163,9 +2140,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_apb") begin
@@ -2173,9 +2148,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_1") begin
@@ -2183,9 +2156,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_2") begin
@@ -2193,9 +2164,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_3") begin
@@ -2203,9 +2172,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_4") begin
@@ -2213,9 +2180,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_5") begin
@@ -2223,9 +2188,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_latency") begin
@@ -2233,9 +2196,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_stale") begin
@@ -2243,9 +2204,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_clamp") begin
@@ -2253,9 +2212,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_6") begin
@@ -2263,9 +2220,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_7") begin
@@ -2273,9 +2228,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_8") begin
@@ -2283,9 +2236,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_9") begin
@@ -2293,9 +2244,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_transient") begin
@@ -2303,9 +2252,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_restart") begin
@@ -2313,9 +2260,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase") begin
@@ -2323,9 +2268,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_11") begin
@@ -2333,9 +2276,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_loadline") begin
@@ -2343,9 +2284,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_midpoint") begin
@@ -2353,9 +2292,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_walk") begin
@@ -2364,9 +2301,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_strobe_timeout") begin
@@ -2374,9 +2309,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p64") begin
@@ -2384,9 +2317,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_RESET
   initial begin
     wait (started);
     if (test_name == "top_short_reset") begin
@@ -2394,9 +2325,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p100") begin
@@ -2404,9 +2333,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_RESET
   initial begin
     wait (started);
     if (test_name == "top_short_reset_powerup") begin
@@ -2414,9 +2341,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p256") begin
@@ -2424,9 +2349,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_linearity_p64") begin
@@ -2434,9 +2357,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_converge") begin
@@ -2444,9 +2365,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_linearity_p256") begin
@@ -2454,9 +2373,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_change") begin
@@ -2465,9 +2382,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_drift") begin
@@ -2475,9 +2390,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_limit_positions") begin
@@ -2485,9 +2398,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_start") begin
@@ -2495,9 +2406,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_limit_step") begin
@@ -2505,9 +2414,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_faults") begin
@@ -2515,9 +2422,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_chain_bias") begin
@@ -2525,9 +2430,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_steps") begin
@@ -2543,9 +2446,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_undershoot_n1") begin
@@ -2553,9 +2454,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_overshoot") begin
@@ -2563,9 +2462,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_step_p64") begin
@@ -2573,9 +2470,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_step_p256") begin
@@ -2583,9 +2478,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_every_count") begin
@@ -2594,9 +2487,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_dvid") begin
@@ -2604,9 +2495,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_restart_sweep") begin
@@ -2614,9 +2503,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_undershoot_n1") begin
@@ -2624,9 +2511,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_diode") begin
@@ -2634,9 +2519,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_skip") begin
@@ -2645,9 +2528,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_light_current") begin
@@ -2657,9 +2538,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_prebias") begin
@@ -2667,9 +2546,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_light_loop") begin
@@ -2678,14 +2555,12 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
   initial begin
     string known[$];
     bit found;
     wait (started);
     known = '{};
-`ifdef TOP_GROUP_LOOP
     known.push_back("top_regulation_p64");
     known.push_back("top_regulation_p100");
     known.push_back("top_regulation_p256");
@@ -2694,8 +2569,6 @@ module tb_top;
     known.push_back("top_review_1");
     known.push_back("top_review_2");
     known.push_back("top_review_3");
-`endif
-`ifdef TOP_GROUP_PLANT
     known.push_back("top_extremes");
     known.push_back("top_dvid");
     known.push_back("top_softstart");
@@ -2705,8 +2578,6 @@ module tb_top;
     known.push_back("top_transient");
     known.push_back("top_phase");
     known.push_back("top_phase_restart");
-`endif
-`ifdef TOP_GROUP_CONTROL
     known.push_back("top_reset");
     known.push_back("top_apb");
     known.push_back("top_review_5");
@@ -2716,27 +2587,17 @@ module tb_top;
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");
-`endif
-`ifdef TOP_GROUP_LOADLINE
     known.push_back("top_loadline");
     known.push_back("top_strobe_timeout");
     known.push_back("top_midpoint");
-`endif
-`ifdef TOP_GROUP_RESET
     known.push_back("top_short_reset");
     known.push_back("top_short_reset_powerup");
-`endif
-`ifdef TOP_GROUP_CAL
     known.push_back("top_cal_linearity_p64");
     known.push_back("top_cal_linearity_p256");
     known.push_back("top_cal_drift");
     known.push_back("top_cal_start");
     known.push_back("top_cal_faults");
-`endif
-`ifdef TOP_GROUP_PLANT
     known.push_back("top_phase_walk");
-`endif
-`ifdef TOP_GROUP_BAL
     known.push_back("top_bal_share_p64");
     known.push_back("top_bal_share_p100");
     known.push_back("top_bal_share_p256");
@@ -2745,14 +2606,10 @@ module tb_top;
     known.push_back("top_bal_limit_positions");
     known.push_back("top_bal_limit_step");
     known.push_back("top_bal_chain_bias");
-`endif
-`ifdef TOP_GROUP_NLT
     known.push_back("top_nlt_steps");
     known.push_back("top_nlt_steps_p256");
     known.push_back("top_nlt_undershoot_n1");
     known.push_back("top_nlt_overshoot");
-`endif
-`ifdef TOP_GROUP_PHASE
     known.push_back("top_phase_step_p64");
     known.push_back("top_phase_step_p256");
     known.push_back("top_phase_every_count");
@@ -2764,8 +2621,6 @@ module tb_top;
     known.push_back("top_phase_light_current");
     known.push_back("top_phase_prebias");
     known.push_back("top_phase_light_loop");
-`endif
-`ifdef TOP_GROUP_TELEM
     known.push_back("top_telem_registers");
     known.push_back("top_telem_accuracy");
     known.push_back("top_telem_extremes");
@@ -2774,12 +2629,9 @@ module tb_top;
     known.push_back("top_telem_irq_clear");
     known.push_back("top_telem_power_good");
     known.push_back("top_telem_fault");
-`endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;
-`ifdef TOP_GROUP_PROT
     if (prot_is_test(test_name)) found = 1;
-`endif
     if (!found) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();

@@ -1,36 +1,24 @@
 TOP_SV      := dv/top/wv_tb_regs_pkg.sv dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv \
                dv/top/wv_tb_apb.sv dv/top/wv_tb_scoreboard.sv dv/top/wv_tb_invariants.sv \
                dv/top/tb_top.sv
-TOP_C       := dv/plant/wv_plant.c $(MODEL_SOURCES)
+TOP_C       := dv/plant/wv_plant.c $(MODEL_SOURCES) dv/model/wv_model_prot.c
 TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checkers/*.sv) \
                $(wildcard dv/checkers/*.svh) $(shell cat $(RTL_F)) $(COVERAGE_FLAG)
 
-# The tests are split over several binaries so that each stays small enough
-# to compile in reasonable time.
-TOP_BUILD    = @mkdir -p $(BUILD)/top_$(1) && \
-               $(VERILATOR) $(VFLAGS) --timescale 1ps/1ps --top-module tb_top \
-               -Mdir $(BUILD)/top_$(1) -o tb -CFLAGS -I$(CURDIR)/dv/plant +define+$(2) +incdir+dv/top +incdir+dv/checkers \
-               -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
-TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(BUILD)/top_$(4)/tb +verilator+rand+reset+2 \
+# Every top-level test is in one binary and is chosen at run time with
+# +test. TOP_VJOBS sets the compile jobs of that build alone.
+TOP_TB      := $(BUILD)/top/tb
+TOP_VJOBS   ?= $(VJOBS)
+TOP_COPT    ?= -CFLAGS -O2
+TOP_VFLAGS  ?=
+TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(TOP_TB) +verilator+rand+reset+2 \
                +verilator+seed+$(3) +seed=$(3) +test=$(1)
 
-$(BUILD)/top_loop/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,loop,TOP_GROUP_LOOP)
-
-$(BUILD)/top_plant/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,plant,TOP_GROUP_PLANT+WV_TB_NLT)
-
-$(BUILD)/top_control/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,control,TOP_GROUP_CONTROL)
-
-$(BUILD)/top_loadline/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,loadline,TOP_GROUP_LOADLINE)
-
-$(BUILD)/top_reset/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,reset,TOP_GROUP_RESET)
-
-$(BUILD)/top_cal/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,cal,TOP_GROUP_CAL)
+$(TOP_TB): $(TOP_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(subst -CFLAGS -O2,$(TOP_COPT),$(VFLAGS)) -j $(TOP_VJOBS) $(TOP_VFLAGS) --timescale 1ps/1ps --top-module tb_top \
+	  -Mdir $(@D) -o tb -CFLAGS -I$(CURDIR)/dv/plant +incdir+dv/top +incdir+dv/checkers \
+	  -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
 
 TESTS += test-plant_selftest
 test-plant_selftest:
@@ -40,211 +28,196 @@ test-plant_selftest:
 	dv/scripts/run_test.sh plant_selftest 60 $(BUILD)/plant_selftest/selftest
 
 TESTS += test-top_regulation_p64
-test-top_regulation_p64: $(BUILD)/top_loop/tb
-	$(call TOP_RUN,top_regulation_p64,900,21,loop)
+test-top_regulation_p64: $(TOP_TB)
+	$(call TOP_RUN,top_regulation_p64,900,21)
 
 TESTS += test-top_regulation_p100
-test-top_regulation_p100: $(BUILD)/top_loop/tb
-	$(call TOP_RUN,top_regulation_p100,900,22,loop)
+test-top_regulation_p100: $(TOP_TB)
+	$(call TOP_RUN,top_regulation_p100,900,22)
 
 TESTS += test-top_regulation_p256
-test-top_regulation_p256: $(BUILD)/top_loop/tb
-	$(call TOP_RUN,top_regulation_p256,900,23,loop)
+test-top_regulation_p256: $(TOP_TB)
+	$(call TOP_RUN,top_regulation_p256,900,23)
 
 TESTS += test-top_regulation_vin
-test-top_regulation_vin: $(BUILD)/top_loop/tb
-	$(call TOP_RUN,top_regulation_vin,900,24,loop)
+test-top_regulation_vin: $(TOP_TB)
+	$(call TOP_RUN,top_regulation_vin,900,24)
 
 TESTS += test-top_latency
-test-top_latency: $(BUILD)/top_loop/tb
-	$(call TOP_RUN,top_latency,900,31,loop)
+test-top_latency: $(TOP_TB)
+	$(call TOP_RUN,top_latency,900,31)
 
 TESTS += test-top_extremes
-test-top_extremes: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_extremes,900,32,plant)
+test-top_extremes: $(TOP_TB)
+	$(call TOP_RUN,top_extremes,900,32)
 
 TESTS += test-top_dvid
-test-top_dvid: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_dvid,900,33,plant)
+test-top_dvid: $(TOP_TB)
+	$(call TOP_RUN,top_dvid,900,33)
 
 TESTS += test-top_softstart
-test-top_softstart: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_softstart,900,34,plant)
+test-top_softstart: $(TOP_TB)
+	$(call TOP_RUN,top_softstart,900,34)
 
 TESTS += test-top_reset
-test-top_reset: $(BUILD)/top_control/tb
-	$(call TOP_RUN,top_reset,900,35,control)
+test-top_reset: $(TOP_TB)
+	$(call TOP_RUN,top_reset,900,35)
 
 TESTS += test-top_apb
-test-top_apb: $(BUILD)/top_control/tb
-	$(call TOP_RUN,top_apb,900,36,control)
+test-top_apb: $(TOP_TB)
+	$(call TOP_RUN,top_apb,900,36)
 
 TESTS += test-top_strobe_latency
-test-top_strobe_latency: $(BUILD)/top_control/tb
-	$(call TOP_RUN,top_strobe_latency,900,37,control)
+test-top_strobe_latency: $(TOP_TB)
+	$(call TOP_RUN,top_strobe_latency,900,37)
 
 TESTS += test-top_strobe_stale
-test-top_strobe_stale: $(BUILD)/top_control/tb
-	$(call TOP_RUN,top_strobe_stale,900,38,control)
+test-top_strobe_stale: $(TOP_TB)
+	$(call TOP_RUN,top_strobe_stale,900,38)
 
 TESTS += test-top_strobe_clamp
-test-top_strobe_clamp: $(BUILD)/top_control/tb
-	$(call TOP_RUN,top_strobe_clamp,900,39,control)
+test-top_strobe_clamp: $(TOP_TB)
+	$(call TOP_RUN,top_strobe_clamp,900,39)
 
 TOP_REVIEWS_LOOP := 1 2 3
 TOP_REVIEWS_PLANT := 4 6 11
 TOP_REVIEWS_CONTROL := 5 7 8 9
 TESTS += $(foreach n,$(TOP_REVIEWS_LOOP) $(TOP_REVIEWS_PLANT) $(TOP_REVIEWS_CONTROL),test-top_review_$(n))
-$(foreach n,$(TOP_REVIEWS_LOOP),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_loop/tb
-	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),loop)
-$(foreach n,$(TOP_REVIEWS_PLANT),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),plant)
-$(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(BUILD)/top_control/tb
-	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*),control)
+$(foreach n,$(TOP_REVIEWS_LOOP),test-top_review_$(n)): test-top_review_%: $(TOP_TB)
+	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*))
+$(foreach n,$(TOP_REVIEWS_PLANT),test-top_review_$(n)): test-top_review_%: $(TOP_TB)
+	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*))
+$(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(TOP_TB)
+	$(call TOP_RUN,top_review_$*,900,$(shell expr 40 + $*))
 
 TESTS += test-top_loadline
-test-top_loadline: $(BUILD)/top_loadline/tb
-	$(call TOP_RUN,top_loadline,1800,51,loadline)
+test-top_loadline: $(TOP_TB)
+	$(call TOP_RUN,top_loadline,1800,51)
 
 TESTS += test-top_midpoint
-test-top_midpoint: $(BUILD)/top_loadline/tb
-	$(call TOP_RUN,top_midpoint,1800,55,loadline)
+test-top_midpoint: $(TOP_TB)
+	$(call TOP_RUN,top_midpoint,1800,55)
 
 TESTS += test-top_strobe_timeout
-test-top_strobe_timeout: $(BUILD)/top_loadline/tb
-	$(call TOP_RUN,top_strobe_timeout,900,52,loadline)
+test-top_strobe_timeout: $(TOP_TB)
+	$(call TOP_RUN,top_strobe_timeout,900,52)
 
 TESTS += test-top_short_reset
-test-top_short_reset: $(BUILD)/top_reset/tb
-	$(call TOP_RUN,top_short_reset,900,53,reset)
+test-top_short_reset: $(TOP_TB)
+	$(call TOP_RUN,top_short_reset,900,53)
 
 # The power-up reset is one rst_n pulse across a single clock edge
 TESTS += test-top_short_reset_powerup
-test-top_short_reset_powerup: $(BUILD)/top_reset/tb
-	$(call TOP_RUN,top_short_reset_powerup,900,54,reset) +powerup_low_edges=1
+test-top_short_reset_powerup: $(TOP_TB)
+	$(call TOP_RUN,top_short_reset_powerup,900,54) +powerup_low_edges=1
 
 # Calibrated-loop tests, each on its own seed
 TOP_CAL_SEEDS := top_cal_linearity_p64:61 top_cal_linearity_p256:62 top_cal_drift:63 \
                  top_cal_start:64 top_cal_faults:65
 TESTS += $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t))))
-$(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_cal/tb
-	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))),cal)
+$(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(TOP_TB)
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))))
 
 TESTS += test-top_transient
-test-top_transient: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_transient,900,51,plant)
+test-top_transient: $(TOP_TB)
+	$(call TOP_RUN,top_transient,900,51)
 
 TESTS += test-top_phase
-test-top_phase: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_phase,1500,51,plant)
+test-top_phase: $(TOP_TB)
+	$(call TOP_RUN,top_phase,1500,51)
 
 TESTS += test-top_phase_restart
-test-top_phase_restart: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_phase_restart,900,52,plant)
+test-top_phase_restart: $(TOP_TB)
+	$(call TOP_RUN,top_phase_restart,900,52)
 
 TESTS += test-top_phase_walk
-test-top_phase_walk: $(BUILD)/top_plant/tb
-	$(call TOP_RUN,top_phase_walk,900,61,plant)
+test-top_phase_walk: $(TOP_TB)
+	$(call TOP_RUN,top_phase_walk,900,61)
 
 # BALANCE, TRANSIENT PATH AND PHASE MANAGER
-# One binary per unit
-$(BUILD)/top_bal/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,bal,TOP_GROUP_BAL)
-
-$(BUILD)/top_nlt/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,nlt,TOP_GROUP_NLT)
-
-$(BUILD)/top_phase/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,phase,TOP_GROUP_PHASE+WV_TB_NLT)
-
 TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
 TOP_NLT_TESTS := top_nlt_steps top_nlt_steps_p256 top_nlt_undershoot_n1 top_nlt_overshoot
 TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart_sweep top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias top_phase_light_loop
 TESTS += $(addprefix test-,$(TOP_BAL_TESTS) $(TOP_NLT_TESTS) $(TOP_PHASE_TESTS))
 
-test-top_bal_share_p64: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_share_p64,1800,70,bal)
+test-top_bal_share_p64: $(TOP_TB)
+	$(call TOP_RUN,top_bal_share_p64,1800,70)
 
-test-top_bal_share_p100: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_share_p100,1800,71,bal)
+test-top_bal_share_p100: $(TOP_TB)
+	$(call TOP_RUN,top_bal_share_p100,1800,71)
 
-test-top_bal_share_p256: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_share_p256,1800,72,bal)
+test-top_bal_share_p256: $(TOP_TB)
+	$(call TOP_RUN,top_bal_share_p256,1800,72)
 
-test-top_bal_converge: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_converge,1800,73,bal)
+test-top_bal_converge: $(TOP_TB)
+	$(call TOP_RUN,top_bal_converge,1800,73)
 
-test-top_bal_change: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_change,1800,74,bal)
+test-top_bal_change: $(TOP_TB)
+	$(call TOP_RUN,top_bal_change,1800,74)
 
-test-top_bal_limit_positions: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_limit_positions,1800,75,bal)
+test-top_bal_limit_positions: $(TOP_TB)
+	$(call TOP_RUN,top_bal_limit_positions,1800,75)
 
-test-top_bal_limit_step: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_limit_step,1800,76,bal)
+test-top_bal_limit_step: $(TOP_TB)
+	$(call TOP_RUN,top_bal_limit_step,1800,76)
 
-test-top_bal_chain_bias: $(BUILD)/top_bal/tb
-	$(call TOP_RUN,top_bal_chain_bias,1800,77,bal)
+test-top_bal_chain_bias: $(TOP_TB)
+	$(call TOP_RUN,top_bal_chain_bias,1800,77)
 
-test-top_nlt_steps: $(BUILD)/top_nlt/tb
-	$(call TOP_RUN,top_nlt_steps,1800,78,nlt)
+test-top_nlt_steps: $(TOP_TB)
+	$(call TOP_RUN,top_nlt_steps,1800,78)
 
-test-top_nlt_steps_p256: $(BUILD)/top_nlt/tb
-	$(call TOP_RUN,top_nlt_steps_p256,1800,91,nlt)
+test-top_nlt_steps_p256: $(TOP_TB)
+	$(call TOP_RUN,top_nlt_steps_p256,1800,91)
 
-test-top_nlt_undershoot_n1: $(BUILD)/top_nlt/tb
-	$(call TOP_RUN,top_nlt_undershoot_n1,1800,79,nlt)
+test-top_nlt_undershoot_n1: $(TOP_TB)
+	$(call TOP_RUN,top_nlt_undershoot_n1,1800,79)
 
-test-top_nlt_overshoot: $(BUILD)/top_nlt/tb
-	$(call TOP_RUN,top_nlt_overshoot,1800,80,nlt)
+test-top_nlt_overshoot: $(TOP_TB)
+	$(call TOP_RUN,top_nlt_overshoot,1800,80)
 
-test-top_phase_step_p64: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_step_p64,1800,81,phase)
+test-top_phase_step_p64: $(TOP_TB)
+	$(call TOP_RUN,top_phase_step_p64,1800,81)
 
-test-top_phase_step_p256: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_step_p256,1800,82,phase)
+test-top_phase_step_p256: $(TOP_TB)
+	$(call TOP_RUN,top_phase_step_p256,1800,82)
 
-test-top_phase_every_count: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_every_count,1800,83,phase)
+test-top_phase_every_count: $(TOP_TB)
+	$(call TOP_RUN,top_phase_every_count,1800,83)
 
-test-top_phase_dvid: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_dvid,1800,84,phase)
+test-top_phase_dvid: $(TOP_TB)
+	$(call TOP_RUN,top_phase_dvid,1800,84)
 
-test-top_phase_restart_sweep: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_restart_sweep,1800,85,phase)
+test-top_phase_restart_sweep: $(TOP_TB)
+	$(call TOP_RUN,top_phase_restart_sweep,1800,85)
 
-test-top_phase_undershoot_n1: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_undershoot_n1,1800,86,phase)
+test-top_phase_undershoot_n1: $(TOP_TB)
+	$(call TOP_RUN,top_phase_undershoot_n1,1800,86)
 
-test-top_phase_diode: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_diode,1800,87,phase)
+test-top_phase_diode: $(TOP_TB)
+	$(call TOP_RUN,top_phase_diode,1800,87)
 
-test-top_phase_skip: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_skip,1800,88,phase)
+test-top_phase_skip: $(TOP_TB)
+	$(call TOP_RUN,top_phase_skip,1800,88)
 
-test-top_phase_light_current: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_light_current,1800,89,phase)
+test-top_phase_light_current: $(TOP_TB)
+	$(call TOP_RUN,top_phase_light_current,1800,89)
 
-test-top_phase_prebias: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_prebias,1800,90,phase)
+test-top_phase_prebias: $(TOP_TB)
+	$(call TOP_RUN,top_phase_prebias,1800,90)
 
-test-top_phase_light_loop: $(BUILD)/top_phase/tb
-	$(call TOP_RUN,top_phase_light_loop,3600,91,phase)
+test-top_phase_light_loop: $(TOP_TB)
+	$(call TOP_RUN,top_phase_light_loop,3600,91)
 
 # TELEMETRY, INTERRUPTS AND POWER GOOD
-$(BUILD)/top_telem/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,telem,TOP_GROUP_TELEM)
-
 TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extremes:103 \
                    top_telem_energy:104 top_telem_irq:105 top_telem_irq_clear:106 \
                    top_telem_power_good:107 top_telem_fault:108
 TESTS += $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))
-$(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(BUILD)/top_telem/tb
-	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))),telem)
+$(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(TOP_TB)
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))))
 
 # PROTECTION
-TOP_DEPS += dv/model/wv_model_prot.c
-TOP_C += dv/model/wv_model_prot.c
 
 TESTS += test-model_prot_selftest
 test-model_prot_selftest:
@@ -253,17 +226,14 @@ test-model_prot_selftest:
 	  dv/model/test_model_prot.c dv/model/wv_model_prot.c
 	dv/scripts/run_test.sh model_prot_selftest 60 $(BUILD)/model_prot_selftest/test_model_prot
 
-$(BUILD)/top_prot/tb: $(TOP_DEPS)
-	$(call TOP_BUILD,prot,TOP_GROUP_PROT+WV_TB_NLT)
-
 TOP_PROT_SEEDS := top_prot_regs:101 top_prot_actions:102 top_prot_oc_positions:103 \
                   top_prot_change:104 top_prot_hiccup:105 top_prot_ovp_priority:106 \
                   top_prot_uvlo_cut:107 top_prot_reset:108 top_prot_log:109 top_prot_warning:110 \
                   top_prot_residue:111 top_prot_cal:112 top_prot_limit:113
 TOP_PROT_TESTS := $(foreach t,$(TOP_PROT_SEEDS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(addprefix test-,$(TOP_PROT_TESTS))
-$(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(BUILD)/top_prot/tb
-	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))),prot)
+$(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(TOP_TB)
+	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))))
 
 # START ORDER
 # The longest tests start first, so that none of them is left to run alone at

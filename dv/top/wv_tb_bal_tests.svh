@@ -1,4 +1,3 @@
-`ifdef TOP_GROUP_BAL
 // BALANCE WINDOW
 localparam real AmpsPerCurrentLsb = 1.0 / 128.0;  // trimmed current, 1/16 I-ADC LSB
 
@@ -389,4 +388,3 @@ task automatic bal_chain_bias();
             share <= 2.0);
   end
 endtask
-`endif

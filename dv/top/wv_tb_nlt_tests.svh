@@ -1,7 +1,3 @@
-`ifdef TOP_GROUP_NLT
-`define WV_TB_NLT
-`endif
-
 // PIN EDGES AND STEP RESPONSE
 // Shared with the phase-manager tests.
 logic [NumPhases-1:0] nlt_pwm_seen;
@@ -40,7 +36,6 @@ task automatic step_response(input real from_amps, input real to_amps, input int
   recovery_ticks = real'(last_out);
 endtask
 
-`ifdef WV_TB_NLT
 // The window addresses of the transient path are declared in tb_top.
 
 // The pin monitors skip alignment and conservation while a force level is
@@ -392,7 +387,6 @@ endtask
 // within 0.5 mV with no further event, every forced plan must keep the
 // residue and have no Mod phase, and u must not step at a release by more
 // than it moves between the tokens of an event.
-`ifdef TOP_GROUP_PLANT
 task automatic transient_case(input int count, input real low_amps, input real high_amps);
   nlt_edge_t edge_result[2][2];  // [path][0 step, 1 release]
   nlt_setting_t setting;
@@ -524,7 +518,6 @@ task automatic test_transient();
   $display("INFO transient guard corrections in the last case %0d",
            dut.status.guard_corrections);
 endtask
-`endif
 
 // UNDERSHOOT AT N = 1 AND P = 256 JUST AFTER THE PULSE
 // The step lands on the tick after phase 0 turns off. Returns the ticks from
@@ -607,4 +600,3 @@ task automatic nlt_overshoot();
     inv.enable = 0;
   end
 endtask
-`endif

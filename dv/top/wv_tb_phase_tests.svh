@@ -68,7 +68,6 @@ task automatic phase_walk(input int period);
   inv.enable = 0;
 endtask
 
-`ifdef TOP_GROUP_PHASE
 // PHASE MANAGER WINDOW
 
 import "DPI-C" function void wvm_phase_reset();
@@ -318,7 +317,6 @@ task automatic phase_dvid();
   inv.enable = 0;
 endtask
 
-`ifdef WV_TB_NLT
 // RESTART AGAINST A RECENT ON EDGE
 // N = 2 of 8 at P = 64. The V lead moves the undershoot sample around
 // phase 0's on edge, so the restart lands at offsets from 7 to 17 ticks
@@ -429,17 +427,6 @@ task automatic phase_undershoot_n1();
   invariants_report("undershoot n=1 p=256 immediate add");
   inv.enable = 0;
 endtask
-
-`else
-// Both need undershoot events from the transient path
-task automatic phase_restart_offsets();
-  fail("the restart sweep needs the transient path in the build");
-endtask
-
-task automatic phase_undershoot_n1();
-  fail("the undershoot test needs the transient path in the build");
-endtask
-`endif
 
 // DIODE EMULATION ENTRY AND EXIT
 task automatic phase_diode_cycle();
@@ -724,4 +711,3 @@ task automatic phase_prebias();
                 ph_soft_diode_gaps));
   end
 endtask
-`endif

@@ -163,10 +163,18 @@ endfunction
 // defines them at the unit's inputs. The fault pin must follow the model's
 // state, and the pin invariants get the block, low and tri-state windows
 // from it.
-bit prot_model_on = 1;
+bit prot_model_on;
 bit prot_trace = 0;  // +prot_trace prints every change of the fault pin and the model state
 logic prot_fault_seen;
 initial prot_trace = $test$plusargs("prot_trace");
+
+// The model and the pin windows it sets run only in the protection tests, so
+// the other tests keep the pin checks they were written against.
+initial begin
+  string name;
+  prot_model_on = 0;
+  if ($value$plusargs("test=%s", name)) prot_model_on = prot_is_test(name);
+end
 int prot_state;  // model state in the present clock
 int prot_state_last;
 int prot_fault_mismatch;  // clocks in a row the fault pin disagrees
@@ -487,15 +495,6 @@ always @(posedge clk) begin
   end
 end
 
-// BALANCE LIMIT
-// The scoreboard plans with the balance trims and the integrator hold of
-// limit events, and a cut pulse is exempt from the conservation check.
-always_comb begin
-  for (int n = 0; n < NumPhases; n++) sb.trim_now[n] = int'(dut.bal_dist_trim[n]);
-  sb.hold_now = dut.bal_comp_hold;
-end
-
-always @(posedge clk) inv.cut_seen = |dut.bal_prot_limit;
 
 // STIMULUS
 task automatic prot_set_vin(input real volts);

@@ -1,4 +1,3 @@
-`ifdef TOP_GROUP_TELEM
 // PLANT OBSERVATION WINDOW
 import "DPI-C" function void wvp_window_clear();
 import "DPI-C" function real wvp_window_ticks();
@@ -98,6 +97,16 @@ task automatic telem_model_reset();
   telem_clear_met_sample = 0;
 endtask
 
+// The model runs only in the telemetry tests, because its DPI calls on every
+// clock would slow every other test.
+bit telem_model_on;
+
+initial begin
+  string name;
+  telem_model_on = 0;
+  if ($value$plusargs("test=%s", name)) telem_model_on = name.substr(0, 9) == "top_telem_";
+end
+
 always @(posedge clk) begin
   bit write_edge;
   logic [31:0] data;
@@ -109,7 +118,7 @@ always @(posedge clk) begin
   telem_edge++;
   if (dut.core_rst_n !== 1'b1) begin
     telem_model_reset();
-  end else begin
+  end else if (telem_model_on) begin
     write_edge = psel === 1'b1 && penable === 1'b1 && pwrite === 1'b1 && pready === 1'b1 &&
         pslverr !== 1'b1;
     data = pwdata;
@@ -1281,4 +1290,3 @@ initial begin
     finish_test();
   end
 end
-`endif

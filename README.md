@@ -164,18 +164,23 @@ PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
 whole design, or one unit with the same `PNR_TOP`.
 
-`make ci` runs the tests on all but three cores (`CI_TEST_JOBS`), the
-longest first, beside the mutants on three (`CI_MUTANT_JOBS`), lint and
-elab, and the proofs, and prints their output after the tests'. The
-top-level tests are built into one Verilator binary per group of tests,
-which compile in parallel. One binary for every test was tried and had
-compiled a quarter of its objects after 17 minutes on 8 cores, so the
-groups stay. Each result line gives the test's wall time, and the summary
-lists the ten slowest. From a clean build, the whole `make ci` took 69
-minutes on an 8-core, 23 GB machine, with
-a layout run and a whole-design synthesis beside it on three cores. Most
-of it was the eleven top-level builds with coverage, which left the tests
-waiting for 40 minutes, so the half-hour aim is not met.
+`make ci` runs the tests on all but three cores (`CI_TEST_JOBS`) and, at
+a lower priority, the mutants on three (`CI_MUTANT_JOBS`), lint and elab,
+and the proofs, and prints their output after the tests'. Every top-level
+test is in one Verilator binary, `build/top/tb`, and picks its test at run
+time (`+test=NAME`). The binary is built first, with `CI_TOP_VJOBS`
+compile jobs (all cores by default), and the top-level tests start as soon
+as it exists, the slowest first (`TESTS_FIRST` in `dv/top/test.mk`). Each
+result line gives the test's wall time, and the summary lists the ten
+slowest.
+
+A top-level test is one `initial` process in `dv/top/tb_top.sv` or one of
+its `.svh` files, which waits for `started` and runs only when `test_name`
+is its own, with the name added to the list of known tests at the end of
+`tb_top.sv`. Its target in `dv/top/test.mk` depends on `$(TOP_TB)` and runs
+`$(call TOP_RUN,NAME,TIMEOUT,SEED)`. A monitor that calls a C model on every
+clock is enabled only for the tests that need it, as the protection and
+telemetry models are, so that it does not slow the other tests.
 
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, gcc and
 Python with SciPy are needed. `.ci/run` installs the packages it can and fails if a tool is
