@@ -46,17 +46,19 @@ ci:
 # COVERAGE
 # COVERAGE=1 builds every Verilated test with line and cover-property counts,
 # and each test writes build/coverage/<test>.dat. The flag file is rewritten
-# only when the setting changes, so the binaries rebuild exactly then.
+# only when the setting changes, so the binaries rebuild exactly then. It is
+# brought up to date when the Makefile is read, for goals that build tests,
+# and not by a forced rule, because make -j holds every target behind a
+# forced prerequisite until it has started the jobs of all later goals, so
+# the top-level build would wait for the unit tests.
 COVERAGE      ?= 0
 COVERAGE_FLAG := $(BUILD)/coverage.flag
 ifeq ($(COVERAGE),1)
 VFLAGS        += --coverage-line --coverage-user dv/coverage/testbench.vlt
 endif
-
-$(COVERAGE_FLAG): FORCE
-	@mkdir -p $(@D); echo $(COVERAGE) | cmp -s - $@ || echo $(COVERAGE) >$@
-
-FORCE:
+ifneq ($(filter all test test-% $(BUILD)/%,$(or $(MAKECMDGOALS),all)),)
+$(shell mkdir -p $(BUILD); echo $(COVERAGE) | cmp -s - $(COVERAGE_FLAG) || echo $(COVERAGE) >$(COVERAGE_FLAG))
+endif
 
 # Every test that runs RTL must leave a coverage file. These run C or Python
 # models only.
