@@ -17,11 +17,12 @@ MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal n
 all: lint test elab
 
 # What CI runs. Every step runs, and the first failure fails the run. The
-# test run is the longest path: the top-level binary is built first and at
-# full width, and the top-level tests start the moment it exists, the
-# slowest first. The proofs, lint and elab, and the mutants on
-# CI_MUTANT_JOBS run beside them at a lower priority, so they take the
-# cores that the build and the tests leave free, and their output follows
+# test run is the longest path: the top-level binary is built first on
+# CI_TOP_VJOBS jobs, and the top-level tests start the moment it exists, the
+# slowest first. The mutants run beside them on CI_MUTANT_JOBS, and the
+# proofs, lint and elab at a lower priority, so they take the cores that the
+# rest leaves free. The mutants keep the normal priority, because each of
+# their runs has a wall-clock time-out. The output of the side steps follows
 # the tests'.
 CI_MUTANT_JOBS ?= 3
 CI_TEST_JOBS   ?= $(shell expr $$(nproc) - $(CI_MUTANT_JOBS) \| 1)
@@ -34,7 +35,7 @@ ci:
 	( step_rc=0; $(CI_NICE) $(MAKE) --no-print-directory lint || step_rc=1; \
 	  $(CI_NICE) $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
 	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
-	$(CI_NICE) $(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) VJOBS=2 \
+	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) VJOBS=2 \
 	  >$(BUILD)/ci/mutants.out 2>&1 & mutants_pid=$$!; \
 	echo "=== make test"; \
 	$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) TOP_VJOBS=$(CI_TOP_VJOBS) COVERAGE=1 || rc=1; \

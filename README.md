@@ -164,9 +164,9 @@ PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
 whole design, or one unit with the same `PNR_TOP`.
 
-`make ci` runs the tests on all but three cores (`CI_TEST_JOBS`) and, at
-a lower priority, the mutants on three (`CI_MUTANT_JOBS`), lint and elab,
-and the proofs, and prints their output after the tests'. Every top-level
+`make ci` runs the tests on all but three cores (`CI_TEST_JOBS`) beside
+the mutants on three (`CI_MUTANT_JOBS`) and, at a lower priority, lint and
+elab and the proofs, and prints their output after the tests'. Every top-level
 test is in one Verilator binary, `build/top/tb`, and picks its test at run
 time (`+test=NAME`). The binary is built first, with `CI_TOP_VJOBS`
 compile jobs (all cores by default), and the top-level tests start as soon
@@ -177,7 +177,7 @@ slowest.
 A top-level test is one `initial` process in `dv/top/tb_top.sv` or one of
 its `.svh` files, which waits for `started` and runs only when `test_name`
 is its own, with the name added to the list of known tests at the end of
-`tb_top.sv`. Its target in `dv/top/test.mk` depends on `$(TOP_TB)` and runs
+`tb_top.sv` (the protection tests keep theirs in `prot_is_test`). Its target in `dv/top/test.mk` depends on `$(TOP_TB)` and runs
 `$(call TOP_RUN,NAME,TIMEOUT,SEED)`. A monitor that calls a C model on every
 clock is enabled only for the tests that need it, as the protection and
 telemetry models are, so that it does not slow the other tests.
