@@ -16,24 +16,29 @@ MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal n
         pnr-report gl gl-reset gl-regulation coverage
 all: lint test elab
 
-# What CI runs; every target runs, and the first failure fails the run. The
-# tests, whose top-level build is the longest path, start at once and are
-# built with coverage, which make coverage then merges. Beside
-# them run the proofs on one core, lint and elab, and the mutants on
-# CI_MUTANT_JOBS, and their output follows the tests'. The cores are slightly
-# oversubscribed, because the builds have long single-threaded stretches.
+# What CI runs. Every step runs, and the first failure fails the run. The
+# test run is the longest path: the top-level binary is built first on
+# CI_TOP_VJOBS jobs, and the top-level tests start the moment it exists, the
+# slowest first. The mutants run beside them on CI_MUTANT_JOBS, and the
+# proofs, lint and elab at a lower priority, so they take the cores that the
+# rest leaves free. The mutants keep the normal priority, because each of
+# their runs has a wall-clock time-out. The output of the side steps follows
+# the tests'.
 CI_MUTANT_JOBS ?= 3
 CI_TEST_JOBS   ?= $(shell expr $$(nproc) - $(CI_MUTANT_JOBS) \| 1)
+CI_TOP_VJOBS   ?= $(shell nproc)
+CI_NICE        ?= nice -n 10
 
 ci:
 	@mkdir -p $(BUILD)/ci; rc=0; \
-	$(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
-	( step_rc=0; $(MAKE) --no-print-directory lint || step_rc=1; \
-	  $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
+	$(CI_NICE) $(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
+	( step_rc=0; $(CI_NICE) $(MAKE) --no-print-directory lint || step_rc=1; \
+	  $(CI_NICE) $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
 	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
 	$(MAKE) --no-print-directory mutants MUTANT_JOBS=$(CI_MUTANT_JOBS) VJOBS=2 \
 	  >$(BUILD)/ci/mutants.out 2>&1 & mutants_pid=$$!; \
-	echo "=== make test"; $(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) COVERAGE=1 || rc=1; \
+	echo "=== make test"; \
+	$(MAKE) --no-print-directory test JOBS=$(CI_TEST_JOBS) TOP_VJOBS=$(CI_TOP_VJOBS) COVERAGE=1 || rc=1; \
 	echo "=== make coverage"; $(MAKE) --no-print-directory coverage || rc=1; \
 	wait $$lint_pid || rc=1; echo "=== make lint elab"; cat $(BUILD)/ci/lint_elab.out; \
 	wait $$mutants_pid || rc=1; echo "=== make mutants"; cat $(BUILD)/ci/mutants.out; \
@@ -42,17 +47,19 @@ ci:
 # COVERAGE
 # COVERAGE=1 builds every Verilated test with line and cover-property counts,
 # and each test writes build/coverage/<test>.dat. The flag file is rewritten
-# only when the setting changes, so the binaries rebuild exactly then.
+# only when the setting changes, so the binaries rebuild exactly then. It is
+# brought up to date when the Makefile is read, for goals that build tests,
+# and not by a forced rule, because make -j holds every target behind a
+# forced prerequisite until it has started the jobs of all later goals, so
+# the top-level build would wait for the unit tests.
 COVERAGE      ?= 0
 COVERAGE_FLAG := $(BUILD)/coverage.flag
 ifeq ($(COVERAGE),1)
 VFLAGS        += --coverage-line --coverage-user dv/coverage/testbench.vlt
 endif
-
-$(COVERAGE_FLAG): FORCE
-	@mkdir -p $(@D); echo $(COVERAGE) | cmp -s - $@ || echo $(COVERAGE) >$@
-
-FORCE:
+ifneq ($(filter all test test-% $(BUILD)/%,$(or $(MAKECMDGOALS),all)),)
+$(shell mkdir -p $(BUILD); echo $(COVERAGE) | cmp -s - $(COVERAGE_FLAG) || echo $(COVERAGE) >$(COVERAGE_FLAG))
+endif
 
 # Every test that runs RTL must leave a coverage file. These run C or Python
 # models only.

@@ -1067,7 +1067,6 @@ module tb_top;
     stage_diode_drop(1'b0);
   endtask
 
-`ifdef WV_TB_NLT
   // Immediate add from a real undershoot. A load step at a set point of
   // phase 0's period pulls Vout 20 mV below the reference by the next V
   // sample, the transient path starts an undershoot event, and the phase
@@ -1157,7 +1156,6 @@ module tb_top;
     phase_restart_case(4, 100, 20, 20, 0, 160.0);
   endtask
 
-`endif
 
   task automatic test_phase();
     phase_shedding(64, 30);
@@ -2033,9 +2031,7 @@ module tb_top;
 `include "wv_tb_bal_tests.svh"
 `include "wv_tb_nlt_tests.svh"
 `include "wv_tb_phase_tests.svh"
-`ifdef TOP_GROUP_PROT
   `include "wv_tb_prot_tests.svh"
-`endif
 
   task automatic finish_test();
     int total_errors;
@@ -2058,9 +2054,7 @@ module tb_top;
   endtask
 
   `include "wv_tb_loop_tests.svh"
-`ifdef TOP_GROUP_CAL
   `include "wv_tb_cal_tests.svh"
-`endif
   `include "wv_tb_telem_tests.svh"
 
   initial begin
@@ -2092,7 +2086,6 @@ module tb_top;
   // TEST PROCESSES
   // One process per test, because Verilator inlines every task call and the
   // timing code of one process grows faster than its size.
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p64") begin
@@ -2100,9 +2093,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p100") begin
@@ -2110,9 +2101,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_p256") begin
@@ -2120,9 +2109,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_regulation_vin") begin
@@ -2130,9 +2117,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_latency") begin
@@ -2140,9 +2125,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_extremes") begin
@@ -2150,9 +2133,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_dvid") begin
@@ -2160,9 +2141,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_softstart") begin
@@ -2170,9 +2149,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_reset") begin
@@ -2180,9 +2157,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_apb") begin
@@ -2190,9 +2165,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_1") begin
@@ -2200,9 +2173,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_2") begin
@@ -2210,9 +2181,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOOP
   initial begin
     wait (started);
     if (test_name == "top_review_3") begin
@@ -2220,9 +2189,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_4") begin
@@ -2230,9 +2197,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_5") begin
@@ -2240,9 +2205,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_latency") begin
@@ -2250,9 +2213,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_stale") begin
@@ -2260,9 +2221,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_clamp") begin
@@ -2270,9 +2229,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_strobe_corner") begin
@@ -2280,9 +2237,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_6") begin
@@ -2290,9 +2245,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_7") begin
@@ -2300,9 +2253,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_8") begin
@@ -2310,9 +2261,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CONTROL
   initial begin
     wait (started);
     if (test_name == "top_review_9") begin
@@ -2320,9 +2269,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_transient") begin
@@ -2330,9 +2277,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_restart") begin
@@ -2340,9 +2285,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase") begin
@@ -2350,9 +2293,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_review_11") begin
@@ -2360,9 +2301,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_loadline") begin
@@ -2370,9 +2309,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_midpoint") begin
@@ -2380,9 +2317,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PLANT
   initial begin
     wait (started);
     if (test_name == "top_phase_walk") begin
@@ -2391,9 +2326,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_LOADLINE
   initial begin
     wait (started);
     if (test_name == "top_strobe_timeout") begin
@@ -2401,9 +2334,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p64") begin
@@ -2411,9 +2342,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_RESET
   initial begin
     wait (started);
     if (test_name == "top_short_reset") begin
@@ -2421,9 +2350,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p100") begin
@@ -2431,9 +2358,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_RESET
   initial begin
     wait (started);
     if (test_name == "top_short_reset_powerup") begin
@@ -2441,9 +2366,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_share_p256") begin
@@ -2451,9 +2374,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_linearity_p64") begin
@@ -2461,9 +2382,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_converge") begin
@@ -2471,9 +2390,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_linearity_p256") begin
@@ -2481,9 +2398,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_change") begin
@@ -2492,9 +2407,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_drift") begin
@@ -2502,9 +2415,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_limit_positions") begin
@@ -2512,9 +2423,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_start") begin
@@ -2522,9 +2431,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_limit_step") begin
@@ -2532,9 +2439,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_CAL
   initial begin
     wait (started);
     if (test_name == "top_cal_faults") begin
@@ -2542,9 +2447,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_BAL
   initial begin
     wait (started);
     if (test_name == "top_bal_chain_bias") begin
@@ -2552,9 +2455,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_steps") begin
@@ -2570,9 +2471,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_undershoot_n1") begin
@@ -2580,9 +2479,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_NLT
   initial begin
     wait (started);
     if (test_name == "top_nlt_overshoot") begin
@@ -2590,9 +2487,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_step_p64") begin
@@ -2600,9 +2495,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_step_p256") begin
@@ -2610,9 +2503,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_every_count") begin
@@ -2621,9 +2512,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_dvid") begin
@@ -2631,9 +2520,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_restart_sweep") begin
@@ -2641,9 +2528,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_undershoot_n1") begin
@@ -2651,9 +2536,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_diode") begin
@@ -2661,9 +2544,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_skip") begin
@@ -2672,9 +2553,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_light_current") begin
@@ -2684,9 +2563,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_prebias") begin
@@ -2694,9 +2571,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PHASE
   initial begin
     wait (started);
     if (test_name == "top_phase_light_loop") begin
@@ -2705,9 +2580,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PROT
   initial begin
     wait (started);
     if (test_name == "top_prot_none") begin
@@ -2715,9 +2588,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_PROT
   initial begin
     wait (started);
     if (test_name == "top_prot_positions") begin
@@ -2725,9 +2596,7 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
-`ifdef TOP_GROUP_TELEM
   initial begin
     wait (started);
     if (test_name == "top_telem_irq_sweep") begin
@@ -2735,14 +2604,12 @@ module tb_top;
       finish_test();
     end
   end
-`endif
 
   initial begin
     string known[$];
     bit found;
     wait (started);
     known = '{};
-`ifdef TOP_GROUP_LOOP
     known.push_back("top_regulation_p64");
     known.push_back("top_regulation_p100");
     known.push_back("top_regulation_p256");
@@ -2751,8 +2618,6 @@ module tb_top;
     known.push_back("top_review_1");
     known.push_back("top_review_2");
     known.push_back("top_review_3");
-`endif
-`ifdef TOP_GROUP_PLANT
     known.push_back("top_extremes");
     known.push_back("top_dvid");
     known.push_back("top_softstart");
@@ -2762,8 +2627,6 @@ module tb_top;
     known.push_back("top_transient");
     known.push_back("top_phase");
     known.push_back("top_phase_restart");
-`endif
-`ifdef TOP_GROUP_CONTROL
     known.push_back("top_reset");
     known.push_back("top_apb");
     known.push_back("top_review_5");
@@ -2774,27 +2637,17 @@ module tb_top;
     known.push_back("top_review_7");
     known.push_back("top_review_8");
     known.push_back("top_review_9");
-`endif
-`ifdef TOP_GROUP_LOADLINE
     known.push_back("top_loadline");
     known.push_back("top_strobe_timeout");
     known.push_back("top_midpoint");
-`endif
-`ifdef TOP_GROUP_RESET
     known.push_back("top_short_reset");
     known.push_back("top_short_reset_powerup");
-`endif
-`ifdef TOP_GROUP_CAL
     known.push_back("top_cal_linearity_p64");
     known.push_back("top_cal_linearity_p256");
     known.push_back("top_cal_drift");
     known.push_back("top_cal_start");
     known.push_back("top_cal_faults");
-`endif
-`ifdef TOP_GROUP_PLANT
     known.push_back("top_phase_walk");
-`endif
-`ifdef TOP_GROUP_BAL
     known.push_back("top_bal_share_p64");
     known.push_back("top_bal_share_p100");
     known.push_back("top_bal_share_p256");
@@ -2803,14 +2656,10 @@ module tb_top;
     known.push_back("top_bal_limit_positions");
     known.push_back("top_bal_limit_step");
     known.push_back("top_bal_chain_bias");
-`endif
-`ifdef TOP_GROUP_NLT
     known.push_back("top_nlt_steps");
     known.push_back("top_nlt_steps_p256");
     known.push_back("top_nlt_undershoot_n1");
     known.push_back("top_nlt_overshoot");
-`endif
-`ifdef TOP_GROUP_PHASE
     known.push_back("top_phase_step_p64");
     known.push_back("top_phase_step_p256");
     known.push_back("top_phase_every_count");
@@ -2822,8 +2671,6 @@ module tb_top;
     known.push_back("top_phase_light_current");
     known.push_back("top_phase_prebias");
     known.push_back("top_phase_light_loop");
-`endif
-`ifdef TOP_GROUP_TELEM
     known.push_back("top_telem_registers");
     known.push_back("top_telem_accuracy");
     known.push_back("top_telem_extremes");
@@ -2833,12 +2680,9 @@ module tb_top;
     known.push_back("top_telem_power_good");
     known.push_back("top_telem_fault");
     known.push_back("top_telem_irq_sweep");
-`endif
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;
-`ifdef TOP_GROUP_PROT
     if (prot_is_test(test_name)) found = 1;
-`endif
     if (!found) begin
       fail($sformatf("unknown test %s", test_name));
       finish_test();
