@@ -254,11 +254,14 @@ The bank b is the tag's bank. ``sh = 16 - min(shift, 16)``. For a token with
 a valid sample, with the reference R held at clock 2::
 
    e   = sat14((R - v + 8) >>> 4)
+   ef  = R - v                                  (14 bits, 1/16 LSB)
 
 The compensator is tracking or settled (state ``settled``, with the run
-counters ``run`` and ``rsum``). P and D see the error ``ep``, which is zero
-while the loop is settled and the error stays in the settled band; the
-integrator always sees ``e``::
+counters ``run`` and ``rsum``). A token is quiet while the loop is settled
+and the error stays in the settled band. D sees the error ``ep``, which is
+zero on a quiet token. On a quiet token the integrator sees the unrounded
+error ``ef`` instead of ``e``, and P sees zero, except in the light-load
+bank (``light``), where it sees ``efilt``, a low-pass filtered ``ef``::
 
    if b differs from the previous token's bank:       (bank switch)
      settled = 0   run = 0   rsum = 0   quiet = 0
@@ -271,11 +274,16 @@ integrator always sees ``e``::
      quiet   = |e| <= 1 and |rsum + e| <= 4
      settled = quiet   run = 0   rsum = 0
 
+   efilt = quiet ? efilt + ef - (efilt >>> 3) : ef << 3      (14 bits, 1/128 LSB)
+
    ep  = quiet ? 0 : e
+   pe  = quiet ? (light ? efilt : 0) : e
+   ie  = quiet ? ef : e
    de  = sat14(ep - e_prev)
-   P   = kp * ep       I = ki * e        D = kd * de
-   P16 = P << sh       D16 = D << sh
-   I16 = quiet ? (I << sh) >>> 6 : I << sh
+   P   = kp * pe       I = ki * ie       D = kd * de
+   P16 = quiet ? (P << sh) >>> 12 : P << sh
+   I16 = quiet ? (I << sh) >>> (light ? 13 : 10) : I << sh
+   D16 = D << sh
 
    bank switch:
      integ = clamp((u_prev << 16) - P16 - D16, int_min << 16, int_max << 16)
@@ -283,7 +291,7 @@ integrator always sees ``e``::
      integ = clamp(integ + I16, int_min << 16, int_max << 16)
 
    acc   = integ + P16 + D16
-   keep  = quiet and -2^15 <= integ - (u_prev << 16) < 3 * 2^15
+   keep  = quiet and -2^15 <= integ + P16 - (u_prev << 16) < 3 * 2^15
    u_raw = keep ? u_prev : acc >>> 16
    umax  = min(ontime_max, (P_period - min_off) << 9)
    u     = clamp(u_raw, 0, umax)
@@ -298,16 +306,18 @@ token sees ``ep = e`` against ``e_prev = 0``. ``run`` counts 0 to 31 and
 ``rsum`` is at most 31 in magnitude. The previous token's bank is the one of
 the integrator's bank switch (the last token with a valid sample, 0 after
 reset). The state is updated by every token with a valid sample, whatever
-its hold bit.
+its hold bit. ``ef`` and ``efilt`` keep their low 14 bits. They feed the
+products only on quiet tokens, where ``|ef| <= 40`` and ``|efilt| <= 320``,
+so nothing is lost there.
 
 The integrator is held when the tag's hold bit is set, when the distributor
 reports residue saturation or the balance unit a current limit
 (``bal_comp_hold``, ORed with the saturation flag on the same clock), when
-the previous token had sat_hi and I > 0, or when it had sat_lo and I < 0 (I
-is the product ``ki * e``). A token with an invalid sample outputs u_prev
+the previous token had sat_hi and I16 > 0, or when it had sat_lo and
+I16 < 0. A token with an invalid sample outputs u_prev
 and changes no state. A preset, accepted only while switching is stopped,
 sets integ to ``preset << 16``, u_prev to the preset, e_prev to zero, clears
-both saturation flags and sets settled, run and rsum to zero. Integrator
+both saturation flags and sets settled, run, rsum and efilt to zero. Integrator
 limits and umax are taken from the active
 copies, which the marked token updates. While the outputs are stopped the
 active copies follow the staging registers, because an apply then takes
@@ -330,18 +340,33 @@ removed from the plant by the comb but not from u.
 
 The settled state takes P and D out of the loop for errors of up to 2 LSB
 once the error has stayed within 1 LSB, with a mean within 1/8 LSB, for 32
-tokens. u then moves only with the integrator, at 1/64 of its tracking gain,
-and the integrator still sees the rounded error, so the mean sample is still
-driven into the bin. The band is left at 3 LSB, where P and D act on the full
+tokens. u then moves only with the integrator, at 1/64 of its tracking gain
+per LSB of error. The band is left at 3 LSB, where P and D act on the full
 error again, so the transient response is the tracking one.
+
+While settled, the integrator works on the unrounded error ``ef`` (1/16
+LSB). With the rounded error the integrator stops as soon as the sample
+enters the bin, so the loop can rest at the edge of the bin, a quarter of a
+millivolt from the reference, and that used up most of the DC budget. The
+unrounded error drives the mean trimmed sample to the reference itself.
 
 The rounding of u is itself a quantizer inside the loop. An integrator that
 rests on a rounding boundary moves u by one fine LSB each time the error
 changes sign, which at P = 64 is 0.73 LSB at the output, and those steps come
 a quarter of a cycle behind the output and feed the LC resonance. A quiet
-token therefore keeps u_prev while the integrator stays within half a fine
-LSB of the cell [u_prev, u_prev + 1), so u moves by one only after the
-integrator has travelled a whole fine LSB.
+token therefore keeps u_prev while the integrator (plus the light-load
+bank's settled P) stays within half a fine LSB of the cell
+[u_prev, u_prev + 1), so u moves by one only after the integrator has
+travelled a whole fine LSB.
+
+The light-load bank keeps a proportional term while settled. In diode
+emulation the output integrates the on-time (phase notes, Light-load loop),
+so an integrator alone makes a double integrator that rings slowly. P
+restores the damping. On the raw error it would move u by
+``kp / 32`` at every flicker of the code, so it works on ``efilt``, whose
+time constant of 8 tokens is short against the settled loop and cuts that
+flicker by 8. Quiet tokens of this bank see P at 1/32 and I at 1/512 of
+their tracking gain per LSB.
 
 No-limit-cycle conditions
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -357,8 +382,8 @@ when:
   f_sub is the subcycle rate, and must reach the sample at well below one LSB.
 * Integral gain while tracking. The integrator step for a one-LSB error is
   below one bin, ``G0 * ki * 2^-shift < 1``.
-* Integral gain while settled. With P and D out, the integrator alone must
-  not excite the output filter: ``G0 * ki * 2^-shift / 64 < w0 / (Q * f_s)``,
+* Integral gain while settled (banks other than the light-load bank). With P
+  and D out, the integrator alone must not excite the output filter: ``G0 * ki * 2^-shift / 64 < w0 / (Q * f_s)``,
   with w0 the LC resonance (rad/s), Q its quality factor and f_s the token
   rate. For the plant of the tests (w0 = 5.8e4 * sqrt(N) rad/s, Q near 12)
   this is ``G0 * ki * 2^-shift < 0.31 * (P_period / 64) / sqrt(N)``, met by

@@ -234,10 +234,27 @@ Across the range of diode emulation the poles stay inside a radius of 0.92:
 Because ``a`` grows with the square root of I * P, the same poles hold at
 another period when Kp and Ki are scaled by sqrt(256 / P), which gives
 105472 and 10548 at P = 64. Kd is zero, because there is no resonance to
-damp. The settled band of the
-compensator applies as in any bank. The integrator limits of the bank reset
-to 0 and 131071 (a whole period at P = 256), and the output clamp of the
-token's period applies as always.
+damp. The integrator limits of the bank reset to 0 and 131071 (a whole
+period at P = 256), and the output clamp of the token's period applies as
+always.
+
+The settled band of the compensator applies here too, but a quiet token of
+this bank keeps P, at 1/32 of its gain and on the error filtered over about
+8 tokens, and I at 1/512 (microarchitecture notes, Compensator). The reason
+is the plant. With P out, the integrator alone acts on an integrator, and
+that pair rings slowly. In diode emulation one fine LSB of u also moves the
+output by more than one ADC LSB at 1 A (about 1.4 LSB at P = 256 and 2.9
+LSB at P = 64), so u cannot rest on one value and the mean output depends
+on how u alternates between neighbouring values. The settled P damps that
+motion, and the filter keeps code flicker from reaching u. With
+``kp = 1`` at 5 A and P = 256 as above, the settled P moves u by Kp / 32
+fine LSB per LSB of filtered error, which is 6.4 at P = 256 and 12.9 at
+P = 64 for the banks of the tests.
+
+DC accuracy in diode emulation needs ripple learning. The output ripple at
+1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple
+table the loop holds the sample instant, which lies 20 ticks before the
+next pulse near the bottom of the ripple.
 
 Entry and exit
 ~~~~~~~~~~~~~~
@@ -351,7 +368,9 @@ every clock, and checks the reset values, widths and access of the
 light-load registers. The compensator's unit tests (``test-comp_random``
 and its two other seeds) switch the light-load flag at random and expect u
 to equal the entry on-time on the first light-load token and the last u
-before entry on the first token after it.
+before entry on the first token after it. They also settle, creep and
+leave the band in the light-load bank, so its quiet tokens are checked
+against the model with a nonzero filtered error.
 
 At the top level the immediate add is taken from real undershoot events,
 with the transient path's undershoot threshold at 40 LSB and a load step

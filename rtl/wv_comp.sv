@@ -133,9 +133,9 @@ module wv_comp
   tag_t s2_tag_q;
   logic s2_light_q;
   ontime_t s2_entry_q;
-  err_t s2_error_q;
-  err_t s2_error_pd_q;
+  err_t s2_error_p_q;
   logic s2_quiet_q;
+  err_t s2_error_i_q;
   err_t s2_delta_q;
   logic signed [CoefW-1:0] s2_kp_q;
   logic signed [CoefW-1:0] s2_ki_q;
@@ -205,8 +205,31 @@ module wv_comp
     end
   end
 
+  // FINE ERROR AND FILTER
+  // Both are read only on quiet tokens, and there they fit ErrW bits.
+  err_t error_sub;  // R - v, 1/16 LSB
+  err_t efilt_q;  // filtered error_sub, 1/128 LSB
+  err_t efilt_next;
+  err_t error_p;
+  err_t error_i;
+
+  assign error_sub  = err_t'(error_fine - (RefW + 5)'(8));
+  assign efilt_next = quiet ? efilt_q + error_sub - (efilt_q >>> 3) : error_sub <<< 3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      efilt_q <= '0;
+    end else if (preset_go) begin
+      efilt_q <= '0;
+    end else if (s1_ok) begin
+      efilt_q <= efilt_next;
+    end
+  end
+
   // Both differences are formed, so quiet only drives the select
   assign error_pd = quiet ? '0 : error;
+  assign error_p = quiet ? (token_light ? efilt_next : '0) : error;
+  assign error_i = quiet ? error_sub : error;
   assign delta_full = (ErrW + 1)'(error) - (ErrW + 1)'(e_prev_q);
   assign delta_quiet_full = -(ErrW + 1)'(e_prev_q);
   assign delta = quiet ? sat_err((RefW + 1)'(delta_quiet_full)) : sat_err((RefW + 1)'(delta_full));
@@ -256,9 +279,9 @@ module wv_comp
       s2_tag_q   <= '0;
       s2_light_q <= 1'b0;
       s2_entry_q <= '0;
-      s2_error_q <= '0;
-      s2_error_pd_q <= '0;
+      s2_error_p_q <= '0;
       s2_quiet_q <= 1'b0;
+      s2_error_i_q <= '0;
       s2_delta_q <= '0;
       s2_kp_q    <= '0;
       s2_ki_q    <= '0;
@@ -268,9 +291,9 @@ module wv_comp
       s2_tag_q   <= sense_comp_vtok.tag;
       s2_light_q <= token_light;
       s2_entry_q <= phase_comp_entry;
-      s2_error_q <= error;
-      s2_error_pd_q <= error_pd;
+      s2_error_p_q <= error_p;
       s2_quiet_q <= quiet;
+      s2_error_i_q <= error_i;
       s2_delta_q <= delta;
       s2_kp_q    <= entry_kp;
       s2_ki_q    <= entry_ki;
@@ -290,7 +313,11 @@ module wv_comp
   end
 
   // CLOCK 3: PRODUCTS
-  localparam int unsigned QuietIShift = 6;
+  // Quiet tokens scale P and I down. P works on the filtered error (1/128
+  // LSB) and I on the fine error (1/16 LSB), so the shifts include 7 and 4.
+  localparam int unsigned QuietPShift = 12;
+  localparam int unsigned QuietIShift = 10;
+  localparam int unsigned LightQuietIShift = 13;
   logic signed [ProdW-1:0] prod_p;
   logic signed [ProdW-1:0] prod_i;
   logic signed [ProdW-1:0] prod_d;
@@ -303,8 +330,8 @@ module wv_comp
   shifted_t s3_i_q;
   shifted_t s3_d_q;
 
-  assign prod_p = ProdW'(s2_kp_q) * ProdW'(s2_error_pd_q);
-  assign prod_i = ProdW'(s2_ki_q) * ProdW'(s2_error_q);
+  assign prod_p = ProdW'(s2_kp_q) * ProdW'(s2_error_p_q);
+  assign prod_i = ProdW'(s2_ki_q) * ProdW'(s2_error_i_q);
   assign prod_d = ProdW'(s2_kd_q) * ProdW'(s2_delta_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -329,9 +356,11 @@ module wv_comp
       s3_light_q <= s2_light_q;
       s3_entry_q <= s2_entry_q;
       s3_quiet_q <= s2_quiet_q;
-      s3_p_q <= ShiftedW'(prod_p) <<< s2_shift_q;
-      s3_i_q   <= s2_quiet_q ? (ShiftedW'(prod_i) <<< s2_shift_q) >>> QuietIShift
-                            : ShiftedW'(prod_i) <<< s2_shift_q;
+      s3_p_q <= s2_quiet_q ? (ShiftedW'(prod_p) <<< s2_shift_q) >>> QuietPShift
+                            : ShiftedW'(prod_p) <<< s2_shift_q;
+      s3_i_q <= !s2_quiet_q ? ShiftedW'(prod_i) <<< s2_shift_q
+              : s2_light_q ? (ShiftedW'(prod_i) <<< s2_shift_q) >>> LightQuietIShift
+              : (ShiftedW'(prod_i) <<< s2_shift_q) >>> QuietIShift;
       s3_d_q <= ShiftedW'(prod_d) <<< s2_shift_q;
     end
   end
@@ -352,6 +381,7 @@ module wv_comp
 
   tag_t s4_tag_q;
   logic s4_quiet_q;
+  shifted_t s4_p_q;
   logic signed [ShiftedW:0] s4_pd_q;
 
   assign int_lo = AccW'(s3_light_q ? cfg_light.int_min : bank_q[s3_tag_q.bank].int_min) <<< IntFracW;
@@ -386,10 +416,12 @@ module wv_comp
     if (!rst_n) begin
       s4_tag_q <= '0;
       s4_quiet_q <= 1'b0;
+      s4_p_q <= '0;
       s4_pd_q <= '0;
     end else if (s3_valid_q) begin
       s4_tag_q <= s3_tag_q;
       s4_quiet_q <= s3_quiet_q;
+      s4_p_q <= s3_p_q;
       s4_pd_q <= (ShiftedW + 1)'(s3_p_q) + (ShiftedW + 1)'(s3_d_q);
     end
   end
@@ -430,13 +462,14 @@ module wv_comp
 
   utok_t utok_q;
 
-  // A quiet token keeps u until the integrator has moved a whole fine LSB
-  // away from it. Otherwise an integrator resting on a rounding boundary
-  // steps u by one LSB in time with the error and pumps the LC resonance.
+  // A quiet token keeps u until the integrator (with P, which only the
+  // light-load bank keeps) has moved a whole fine LSB away from it. Otherwise
+  // an integrator resting on a rounding boundary steps u by one LSB in time
+  // with the error and pumps the LC resonance.
   acc_t keep_diff;
   logic keep;
 
-  assign keep_diff = AccW'(integ_q) - AccW'({u_prev_q, {IntFracW{1'b0}}});
+  assign keep_diff = AccW'(integ_q) + AccW'(s4_p_q) - AccW'({u_prev_q, {IntFracW{1'b0}}});
   assign keep = s4_quiet_q && (keep_diff >= -AccW'(KeepHalf)) && (keep_diff < AccW'(3 * KeepHalf));
 
   assign acc = AccW'(integ_q) + AccW'(s4_pd_q);

@@ -59,6 +59,7 @@ static int64_t u_continuous;
 static int settled;
 static int run;
 static int64_t rsum;
+static int64_t efilt;  // filtered fine error, 1/128 LSB
 
 // Open point: the bank before the first token. We take 0, the reset value,
 // so a first token on another bank is a bank switch.
@@ -81,6 +82,7 @@ void wvm_comp_reset(void) {
   settled = 0;
   run = 0;
   rsum = 0;
+  efilt = 0;
 }
 
 static void set_bank(bank_t *entry, int kp, int ki, int kd, int shift, int int_min, int int_max) {
@@ -122,6 +124,7 @@ void wvm_comp_preset(int ontime) {
   settled = 0;
   run = 0;
   rsum = 0;
+  efilt = 0;
   // a preset leaves diode emulation, and the tag's bank stays the previous one
   if (bank_prev == LIGHT_BANK) bank_prev = 0;
 }
@@ -165,16 +168,27 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
     rsum = 0;
   }
 
+  // fine error and its filter
+  // Both are used only on quiet tokens, where they fit their 14 bits.
+  int64_t ef = sext(zext(reference, 16) - sext(volt, 18), 14);
+  efilt = quiet ? sext(efilt + ef - asr(efilt, 3), 14) : sext(ef * 8, 14);
+
   // products
+  int light_bank = b == LIGHT_BANK;
   int64_t ep = quiet ? 0 : e;
+  int64_t pe = quiet ? (light_bank ? efilt : 0) : e;
+  int64_t ie = quiet ? ef : e;
   int64_t de = sat(ep - e_prev, 14);
-  int64_t p = k->kp * ep;
-  int64_t i = k->ki * e;
+  int64_t p = k->kp * pe;
+  int64_t i = k->ki * ie;
   int64_t d = k->kd * de;
   int64_t p16 = p * ((int64_t)1 << sh);
   int64_t i16 = i * ((int64_t)1 << sh);
   int64_t d16 = d * ((int64_t)1 << sh);
-  if (quiet) i16 = asr(i16, 6);
+  if (quiet) {
+    p16 = asr(p16, 12);
+    i16 = asr(i16, light_bank ? 13 : 10);
+  }
 
   // integrator
   if (b != bank_prev) {
@@ -187,13 +201,13 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
     }
     integ = clamp(target * 65536 - p16 - d16, low, high);
   } else {
-    int held = hold || dist_saturated || (sat_hi && i > 0) || (sat_lo && i < 0);
+    int held = hold || dist_saturated || (sat_hi && i16 > 0) || (sat_lo && i16 < 0);
     if (!held) integ = clamp(integ + i16, low, high);
   }
 
   // output clamp
-  // A quiet token keeps u until the integrator leaves the cell around u_prev
-  int64_t drift = integ - u_prev * 65536;
+  // A quiet token keeps u until integrator and P leave the cell around u_prev
+  int64_t drift = integ + (quiet ? p16 : 0) - u_prev * 65536;
   int keep = quiet && drift >= -((int64_t)1 << 15) && drift < 3 * ((int64_t)1 << 15);
   int64_t u_raw = keep ? u_prev : asr(integ + p16 + d16, 16);
   int64_t umax = (period - min_off) * 512;

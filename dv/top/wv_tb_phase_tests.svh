@@ -201,10 +201,10 @@ endtask
 
 task automatic phase_start(input int count, input int period, input real vin, input real vstart,
                            input bit auto_on, input bit undershoot_add, input bit diode,
-                           input int dwell);
+                           input int dwell, input int steps = 0);
   setup_plant(vin, vstart);
   reset_block();
-  stage_case(count, period, 25600, 0);
+  stage_case(count, period, 25600, steps);
   phase_manager(auto_on, undershoot_add, diode, dwell, 1);
   ph_counts_seen.delete();
   ph_bank_changes = 0;
@@ -638,12 +638,15 @@ endtask
 
 // One run at N = 1: settled at 4 A, a step to 1 A that enters diode
 // emulation, the steady state at 1 A, and a step to 8 A that leaves it.
+// Ripple learning stays at its reset value, as in the regulation tests.
+// Without it the loop holds the sample instant, which at P = 256 in diode
+// emulation lies about 1 mV below the mean.
 task automatic light_run(input int period, input bit diode, output real entry_mv,
                          output real exit_mv);
   logic [31:0] value;
   string where;
   where = $sformatf("p=%0d %s", period, diode ? "diode emulation" : "continuous");
-  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16);
+  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16, RippleAtReset);
   stage_diode_drop(1'b1);
   light_bank(period);
   power.wvp_set_load(4.0);

@@ -113,6 +113,8 @@ module tb_comp;
   int seen_settle;
   int seen_settle_refused;
   int seen_quiet_error;
+  int seen_quiet_sub;
+  int seen_quiet_light;
   int seen_leave;
   int seen_light_enter;
   int seen_light_leave;
@@ -200,7 +202,7 @@ module tb_comp;
     shadow_bank = 0;
   endfunction
 
-  function automatic void shadow_step(input int e, input int bank);
+  function automatic void shadow_step(input int e, input int fine, input int bank);
     int magnitude;
     magnitude = e < 0 ? -e : e;
     if (bank != shadow_bank) begin
@@ -210,6 +212,8 @@ module tb_comp;
     end else if (shadow_settled) begin
       if (magnitude <= 2) begin
         if (e != 0) seen_quiet_error++;
+        if (e == 0 && fine != 0) seen_quiet_sub++;
+        if (bank == 8 && fine != 0) seen_quiet_light++;
       end else begin
         shadow_settled = 1'b0;
         seen_leave++;
@@ -288,7 +292,7 @@ module tb_comp;
 
       // integrator clock of the token that entered two clocks ago
       if (entries.size() > 0 && entries[0].entry == cycle - 2) begin
-        entry_t  entry;
+        entry_t entry;
         expect_t want;
         int bank_used;
         int handover;
@@ -325,7 +329,7 @@ module tb_comp;
         if (entry.tag.sample_ok) begin
           last_bank = bank_used;
           last_u = want.ontime;
-          shadow_step(err_of(entry.reference, entry.volt), bank_used);
+          shadow_step(err_of(entry.reference, entry.volt), entry.reference - entry.volt, bank_used);
           if (entry.tag.hold) seen_hold++;
           if (dist_saturated) seen_saturated++;
           if (want.ontime == tb_umax) seen_at_umax++;
@@ -586,8 +590,14 @@ module tb_comp;
     dist_saturated = 1'b0;
     light = 1'b0;
     entry_ontime = '0;
-    cfg_light = '{kp: 18'sd52736, ki: 18'sd5274, kd: '0, shift: 5'd8, int_min: '0,
-                  int_max: 20'sd131071};
+    cfg_light = '{
+        kp: 18'sd52736,
+        ki: 18'sd5274,
+        kd: '0,
+        shift: 5'd8,
+        int_min: '0,
+        int_max: 20'sd131071
+    };
     apply_next = 1'b0;
     bank_now = 0;
     ref_now = 25600;
@@ -628,6 +638,26 @@ module tb_comp;
     p_preset = 5;
     tokens(100);
     p_preset = 0;
+
+    // LIGHT-LOAD SETTLED BAND
+    // The same band in the light-load bank, where quiet tokens keep a
+    // proportional term on the filtered error
+    bank_now = 0;
+    p_light  = 100;
+    for (int i = 0; i < 4; i++) begin
+      repeat (8) tick();
+      cfg_light = random_bank(1);
+      wvm_comp_light_bank(int'(cfg_light.kp), int'(cfg_light.ki), int'(cfg_light.kd),
+                          int'(cfg_light.shift), int'(cfg_light.int_min), int'(cfg_light.int_max));
+      err_mode = 6;
+      tokens(urange(33, 70));
+      err_mode = 7;
+      tokens(urange(20, 200));
+      err_mode = 8;
+      tokens(urange(1, 4));
+    end
+    p_light = 0;
+    tokens(10);
 
     // SATURATE HIGH, THEN LOW, ANTI-WINDUP
     apply_cfg(1);
@@ -677,10 +707,9 @@ module tb_comp;
       repeat (8) tick();
       cfg_light = random_bank(0);
       wvm_comp_light_bank(int'(cfg_light.kp), int'(cfg_light.ki), int'(cfg_light.kd),
-                          int'(cfg_light.shift), int'(cfg_light.int_min),
-                          int'(cfg_light.int_max));
+                          int'(cfg_light.shift), int'(cfg_light.int_min), int'(cfg_light.int_max));
       bank_now = 0;
-      p_light = 100;
+      p_light  = 100;
       tokens(urange(3, 20));
       p_light = 0;
       tokens(urange(3, 20));
@@ -777,6 +806,8 @@ module tb_comp;
     need("settling", seen_settle);
     need("settling refused on a biased run", seen_settle_refused);
     need("quiet token with a nonzero error", seen_quiet_error);
+    need("quiet token with a sub-LSB error only", seen_quiet_sub);
+    need("quiet light-load token with a nonzero fine error", seen_quiet_light);
     need("leaving the settled band", seen_leave);
     need("diode-emulation entry", seen_light_enter);
     need("diode-emulation exit", seen_light_leave);
@@ -784,8 +815,9 @@ module tb_comp;
              seen_tokens, seen_invalid, seen_hold, seen_saturated, seen_bank_switch, seen_apply);
     $display("presets %0d, deferred %0d, at umax %0d, at zero %0d, resets %0d", seen_preset,
              seen_preset_deferred, seen_at_umax, seen_at_zero, seen_reset);
-    $display("settled %0d, refused %0d, quiet errors %0d, left %0d", seen_settle,
-             seen_settle_refused, seen_quiet_error, seen_leave);
+    $display("settled %0d, refused %0d, quiet errors %0d, sub-LSB %0d, light %0d, left %0d",
+             seen_settle, seen_settle_refused, seen_quiet_error, seen_quiet_sub, seen_quiet_light,
+             seen_leave);
     $display("diode-emulation entries %0d, exits %0d", seen_light_enter, seen_light_leave);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
