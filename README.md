@@ -201,15 +201,15 @@ less and nothing at 0 V. Targets are the customer's.
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 12 and 12 clocks | `test-top_strobe_stale` |
 | token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_min - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
-| mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.46 mV worst of 21 points, N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
+| mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.39 mV worst of 21 points, N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
 | mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | +0.01 mV and -0.06 mV | `test-top_reset` |
 | mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.10 mV and +0.28 mV | `test-top_review_8` |
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.05 to 0.23 mV at five points, 0.51 mV at N = 1, 3 A (unmet) | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
-| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64 | within 0.5 mV, 2 LSB | +1.31 mV and 9 LSB at P = 256, -0.18 mV and 16.5 LSB at P = 64 (unmet) | `test-top_phase_light_loop` |
-| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 14.2 against 14.3 mV and 16.7 against 24.2 mV at P = 256, 5.2 against 5.3 mV and 16.3 against 12.1 mV at P = 64 (unmet at P = 64) | `test-top_phase_light_loop` |
+| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | +0.07 mV and 0.5 LSB at P = 256, -0.02 mV and 1.5 LSB at P = 64 | `test-top_phase_light_loop` |
+| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 12.8 against 13.1 mV and 19.4 against 32.1 mV at P = 256, 5.3 against 5.7 mV and 896 against 13.1 mV at P = 64 (unmet at P = 64) | `test-top_phase_light_loop` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
@@ -414,16 +414,14 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
-  for the filtered current. In steady diode emulation the loop does not yet
-  hold u within 2 LSB. The likely cause, not confirmed, is the settled
-  band, which takes P out, so that the integrator alone acts on the
-  integrating plant of diode emulation without damping. Over 64 periods at
-  1 A the mean was 1.31 mV high with u spread over 18 fine LSB at P = 256,
-  and u spread over 33 at P = 64, where the on-time lies near the minimum
-  on time. An earlier run of the same loop at P = 256, with two register
-  writes fewer before it, gave 0.91 mV and 5 fine LSB. A 1 to 8 A
-  step at P = 64 dips 16.3 mV in diode emulation against 12.1 mV without it
-  (`test-top_phase_light_loop`).
+  for the filtered current. A 1 to 8 A step in diode emulation at N = 1,
+  P = 64 is not recovered. With ripple learning at its reset value the
+  output deviated by 896 mV, against 13.1 mV with diode emulation off
+  (`test-top_phase_light_loop`). The likely cause, not confirmed, is the
+  light-load bank's tracking gains, which suit the integrating plant of
+  diode emulation but not the resonant one that the step creates before
+  the manager leaves diode emulation, together with the ripple table
+  learning the transient.
 - After OVP has held every phase low, a soft start waits until the output is
   at rest, because the current still circulating in the inductors would
   otherwise lift the output past the OVP level. Applied to every soft start,
