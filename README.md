@@ -205,7 +205,7 @@ less and nothing at 0 V. Targets are the customer's.
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
 | mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | +0.01 mV and -0.06 mV | `test-top_reset` |
 | mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.10 mV and +0.28 mV | `test-top_review_8` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.05 to 0.23 mV at five points, 0.51 mV at N = 1, 3 A (unmet) | `test-top_loadline` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.05 to 0.27 mV at five points, 0.49 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
 | mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | +0.07 mV and 0.5 LSB at P = 256, -0.02 mV and 1.5 LSB at P = 64 | `test-top_phase_light_loop` |
@@ -339,18 +339,16 @@ Failing tests stay in the suite and are listed, with their reasons, in
   off the loop regulates the output at the sample instant, so at N = 2,
   P = 64, where the ripple is about 1 mV, the mean settles up to 0.75 mV
   from the reference. With learning on the mean of the samples follows the
-  output mean closely, and what is left comes from the compensator. The
-  settled band is entered after a run of 32 tokens, which is short against
-  the LC period, so the loop can then sit for milliseconds with an error of
-  one LSB of one sign, which the quiet integrator works off at 1/64 of its
-  gain. That leaves N = 1 at 3 A in `test-top_loadline` high
-  (dv/known_issues.txt), and with another plant spread, from another order
-  of its cases, N = 2 at P = 64 and 1.2 V in `test-top_regulation_vin`
-  settled beyond the target too, so the regulation points pass with little
-  margin rather than by a bound. Integrating such a
-  persistent error at the tracking gain removed the offset but let the
-  settled loop leave the band and spread u at other points, so it is not
-  in. The ripple table's learning step is rounded, because a truncated step
+  output mean closely, and what is left comes from the compensator. While
+  settled, its integrator works on the unrounded error, so the loop does
+  not rest at the edge of the zero-error bin. It integrates at 1/64 of its
+  tracking gain, so an offset left when the band is entered goes
+  slowly. The worst regulation point is 0.39 mV (N = 2, P = 64, 1.0 V,
+  `test-top_regulation_vin`), and N = 1 after the step to 12 A in
+  `test-top_loadline` settles 0.49 mV high, inside the target by little.
+  Integrating a persistent error at the tracking gain removed the offset
+  but let the settled loop leave the band and spread u at other points, so
+  it is not in. The ripple table's learning step is rounded, because a truncated step
   left every entry up to 2^shift - 1 sixteenths of an LSB below its value.
 - Each phase current is moved to the midpoint of its pulse with `I_SLOPE`
   (sense notes). A pulse that starts with an On plan has no planned end and
