@@ -348,8 +348,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   `test-top_loadline` settles 0.49 mV high, inside the target by little.
   Integrating a persistent error at the tracking gain removed the offset
   but let the settled loop leave the band and spread u at other points, so
-  it is not in. The ripple table's learning step is rounded, because a truncated step
-  left every entry up to 2^shift - 1 sixteenths of an LSB below its value.
+  it is not in. The ripple table's learning step is rounded, because a
+  truncated step left every entry up to 2^shift - 1 sixteenths of an LSB
+  below its value.
 - Each phase current is moved to the midpoint of its pulse with `I_SLOPE`
   (sense notes). A pulse that starts with an On plan has no planned end and
   keeps its sample at half its previous on-time, uncorrected, and a phase
