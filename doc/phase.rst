@@ -246,10 +246,11 @@ that pair rings slowly. In diode emulation one fine LSB of u also moves the
 output by more than one ADC LSB at 1 A (about 1.4 LSB at P = 256 and 2.9
 LSB at P = 64), so u cannot rest on one value and the mean output depends
 on how u alternates between neighbouring values. The settled P damps that
-motion, and the filter keeps code flicker from reaching u. With
-``kp = 1`` at 5 A and P = 256 as above, the settled P moves u by Kp / 32
-fine LSB per LSB of filtered error, which is 6.4 at P = 256 and 12.9 at
-P = 64 for the banks of the tests.
+motion, and the filter keeps code flicker from reaching u. The settled P
+moves u by Kp / 32 fine LSB per LSB of filtered error, which is 6.4 at
+P = 256 and 12.9 at P = 64 with the banks above. Measured with
+``test-top_phase_light_loop`` at 1 A, the mean output was within 0.07 mV
+of the reference and u spread over at most 3 fine LSB at both periods.
 
 DC accuracy in diode emulation needs ripple learning. The output ripple at
 1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple
