@@ -248,9 +248,11 @@ LSB at P = 64), so u cannot rest on one value and the mean output depends
 on how u alternates between neighbouring values. The settled P damps that
 motion, and the filter keeps code flicker from reaching u. The settled P
 moves u by Kp / 32 fine LSB per LSB of filtered error, which is 6.4 at
-P = 256 and 12.9 at P = 64 with the banks above. Measured with
-``test-top_phase_light_loop`` at 1 A, the mean output was within 0.07 mV
-of the reference and u spread over at most 3 fine LSB at both periods.
+P = 256 and 12.9 at P = 64 with the banks above. In
+``test-top_phase_light_loop`` at 1 A and P = 256 the mean output is within
+0.07 mV of the reference with u spread over at most 1 fine LSB. At P = 64
+the loop can still leave the band during the measurement (README, known
+issues).
 
 DC accuracy in diode emulation needs ripple learning. The output ripple at
 1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple

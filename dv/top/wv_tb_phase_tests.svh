@@ -622,6 +622,8 @@ task automatic light_step(input real amps, input int periods, output real deviat
   deviation = (power.wvp_stats_max() - expected) * 1.0e3;
   if ((expected - power.wvp_stats_min()) * 1.0e3 > deviation)
     deviation = (expected - power.wvp_stats_min()) * 1.0e3;
+  $display("INFO step to %0.1f A: Vout from %0.2f to %0.2f mV against the reference", amps,
+           (power.wvp_stats_min() - expected) * 1.0e3, (power.wvp_stats_max() - expected) * 1.0e3);
 endtask
 
 // The loop gain in diode emulation grows with the square root of P, so the
@@ -644,6 +646,7 @@ endtask
 task automatic light_run(input int period, input bit diode, output real entry_mv,
                          output real exit_mv);
   logic [31:0] value;
+  int entries_before;
   string where;
   where = $sformatf("p=%0d %s", period, diode ? "diode emulation" : "continuous");
   phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16, RippleAtReset);
@@ -667,7 +670,12 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
     measure_regulation($sformatf("n=1 %s at 1 A", where), 40000, 64, 1.0);
     expect_true(dut.phase_diode === 1'b1, $sformatf("%s: diode emulation left at 1 A", where));
   end
+  reg_read(AddrPhDiodeEntries, value);
+  entries_before = value[15:0];
   light_step(8.0, 400, exit_mv);
+  reg_read(AddrPhDiodeEntries, value);
+  $display("INFO %s: %0d diode-emulation entries after 1 to 8 A", where,
+           int'(value[15:0]) - entries_before);
   expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation kept at 8 A", where));
   ph_loop_watch = 0;
   $display("INFO %s: deviation %0.2f mV after 4 to 1 A, %0.2f mV after 1 to 8 A", where,
