@@ -282,7 +282,7 @@ bank (``light``), where it sees ``efilt``, a low-pass filtered ``ef``::
    de  = sat14(ep - e_prev)
    P   = kp * pe       I = ki * ie       D = kd * de
    P16 = quiet ? (P << sh) >>> 12 : P << sh
-   I16 = quiet ? (I << sh) >>> (light ? 13 : 10) : I << sh
+   I16 = quiet ? (I << sh) >>> (light ? 13 : 9) : I << sh
    D16 = D << sh
 
    bank switch:
@@ -340,7 +340,7 @@ removed from the plant by the comb but not from u.
 
 The settled state takes P and D out of the loop for errors of up to 2 LSB
 once the error has stayed within 1 LSB, with a mean within 1/8 LSB, for 32
-tokens. u then moves only with the integrator, at 1/64 of its tracking gain
+tokens. u then moves only with the integrator, at 1/32 of its tracking gain
 per LSB of error. The band is left at 3 LSB, where P and D act on the full
 error again, so the transient response is the tracking one.
 
@@ -383,12 +383,16 @@ when:
 * Integral gain while tracking. The integrator step for a one-LSB error is
   below one bin, ``G0 * ki * 2^-shift < 1``.
 * Integral gain while settled (banks other than the light-load bank). With P
-  and D out, the integrator alone must not excite the output filter: ``G0 * ki * 2^-shift / 64 < w0 / (Q * f_s)``,
-  with w0 the LC resonance (rad/s), Q its quality factor and f_s the token
-  rate. For the plant of the tests (w0 = 5.8e4 * sqrt(N) rad/s, Q near 12)
-  this is ``G0 * ki * 2^-shift < 0.31 * (P_period / 64) / sqrt(N)``, met by
-  every bank of the tests (the closest is 0.1 against 0.22 at N = 5,
-  P_period = 100).
+  and D out, the integrator alone must not excite the output filter,
+  ``G0 * ki * 2^-shift / 32 < w0 / (Q * f_s)``, with w0 the LC resonance
+  (rad/s), Q its quality factor and f_s the token rate (N * 64 MHz /
+  P_period). For the plant of the tests (w0 = 5.8e4 * sqrt(N) rad/s, Q near
+  12) this is ``G0 * ki * 2^-shift < 0.155 * (P_period / 64) / sqrt(N)``.
+  Every bank of the tests meets it at the Vin it runs at. The closest is
+  N = 5, P_period = 100 at 12 V, with 0.100 against 0.108. The same bank
+  would reach 0.110 at 13.2 V and miss the condition, but no test runs it
+  there. The next closest are N = 7, P_period = 256 (0.200 against 0.234 at
+  12 V) and N = 1, P_period = 64 (0.100 against 0.155).
 * Band. The error content that u does not control (ripple pattern and dither
   content at the sample) must stay within plus or minus 2 LSB, so that it
   does not leave the settled band, and within 1 LSB with a mean near the bin

@@ -316,7 +316,7 @@ module wv_comp
   // Quiet tokens scale P and I down. P works on the filtered error (1/128
   // LSB) and I on the fine error (1/16 LSB), so the shifts include 7 and 4.
   localparam int unsigned QuietPShift = 12;
-  localparam int unsigned QuietIShift = 10;
+  localparam int unsigned QuietIShift = 9;
   localparam int unsigned LightQuietIShift = 13;
   logic signed [ProdW-1:0] prod_p;
   logic signed [ProdW-1:0] prod_i;

@@ -280,9 +280,9 @@ static void test_comp_settled(void) {
   wvm_comp_preset(1000);
   steps(31, 1600, 0);
   check("settle on token 32", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1000);
-  check("settled I at 1/64", wvm_comp_integrator(), (1000LL << 16) + 1024);
+  check("settled I at 1/32", wvm_comp_integrator(), (1000LL << 16) + 2048);
   check("settled e2 quiet", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 1000);
-  check("settled e2 integ", wvm_comp_integrator(), (1000LL << 16) + 3072);
+  check("settled e2 integ", wvm_comp_integrator(), (1000LL << 16) + 6144);
   check("e3 leaves against e_prev 0", wvm_comp_step(1600, 1552, 1, 0, 0, 0), 1018);
   check("tracking after leaving", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 994);
 
@@ -308,7 +308,7 @@ static void test_comp_settled(void) {
   check("not settled after preset", wvm_comp_step(1600, 1568, 1, 1, 0, 0), 2014);
 
   // a quiet token keeps u until the integrator has moved a whole LSB
-  comp_setup(0, 68, 0, 0, 0, 100000);
+  comp_setup(0, 34, 0, 0, 0, 100000);
   wvm_comp_preset(1000);
   steps(32, 1600, 0);
   check("keep inside the cell", wvm_comp_step(1600, 1584, 1, 0, 0, 0), 1000);

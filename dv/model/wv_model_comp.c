@@ -187,7 +187,7 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
   int64_t d16 = d * ((int64_t)1 << sh);
   if (quiet) {
     p16 = asr(p16, 12);
-    i16 = asr(i16, light_bank ? 13 : 10);
+    i16 = asr(i16, light_bank ? 13 : 9);
   }
 
   // integrator

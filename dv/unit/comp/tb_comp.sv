@@ -118,6 +118,7 @@ module tb_comp;
   int seen_leave;
   int seen_light_enter;
   int seen_light_leave;
+  int seen_settled_step;
 
   // MODEL SIDE
   // The model is stepped on the clock where the integrator is written,
@@ -147,6 +148,9 @@ module tb_comp;
   int preset_pending_value;
   bit check_integ;
   longint want_integ;
+  bit check_settled_step;
+  longint want_settled_integ;
+  bank_t active_bank[NumPhases];
   int last_bank;  // 8 for the light-load bank
   int last_u;
   int continuous_u;  // last u before diode emulation
@@ -155,6 +159,7 @@ module tb_comp;
 
   function automatic void model_load_cfg();
     for (int b = 0; b < NumPhases; b++) begin
+      active_bank[b] = cfg.bank[b];
       wvm_comp_bank(b, int'(cfg.bank[b].kp), int'(cfg.bank[b].ki), int'(cfg.bank[b].kd),
                     int'(cfg.bank[b].shift), int'(cfg.bank[b].int_min), int'(cfg.bank[b].int_max));
     end
@@ -171,6 +176,7 @@ module tb_comp;
     model_loaded = 1'b0;
     preset_pending = 1'b0;
     check_integ = 1'b0;
+    check_settled_step = 1'b0;
     last_bank = 0;
     last_u = 0;
     continuous_u = 0;
@@ -202,15 +208,18 @@ module tb_comp;
     shadow_bank = 0;
   endfunction
 
-  function automatic void shadow_step(input int e, input int fine, input int bank);
+  function automatic bit shadow_step(input int e, input int fine, input int bank);
     int magnitude;
+    bit quiet;
     magnitude = e < 0 ? -e : e;
+    quiet = 1'b0;
     if (bank != shadow_bank) begin
       shadow_settled = 1'b0;
       shadow_run = 0;
       shadow_sum = 0;
     end else if (shadow_settled) begin
       if (magnitude <= 2) begin
+        quiet = 1'b1;
         if (e != 0) seen_quiet_error++;
         if (e == 0 && fine != 0) seen_quiet_sub++;
         if (bank == 8 && fine != 0) seen_quiet_light++;
@@ -223,6 +232,7 @@ module tb_comp;
       shadow_sum += e;
     end else begin
       if (magnitude <= 1 && (shadow_sum + e) >= -4 && (shadow_sum + e) <= 4) begin
+        quiet = 1'b1;
         shadow_settled = 1'b1;
         seen_settle++;
       end else if (magnitude <= 1) begin
@@ -232,6 +242,34 @@ module tb_comp;
       shadow_sum = 0;
     end
     shadow_bank = bank;
+    return quiet;
+  endfunction
+
+  // SETTLED INTEGRATOR STEP
+  // A quiet token adds ki * (R - v) at 1/32 of the tracking gain per LSB, or
+  // 1/512 in the light-load bank. The fine error is in 1/16 LSB, hence 4 + 5
+  // and 4 + 9. Tokens that may be held or clamped are not checked here.
+  localparam int unsigned SettledIShift = 9;
+  localparam int unsigned LightSettledIShift = 13;
+
+  function automatic void settled_step(input entry_t entry, input int bank,
+                                       input longint integ_start, input int u_before);
+    bank_t k;
+    int sh;
+    longint step;
+    longint integ_end;
+    k = bank == 8 ? cfg_light : active_bank[bank];
+    sh = 16 - (int'(k.shift) < 16 ? int'(k.shift) : 16);
+    step = (longint'(k.ki) * longint'(entry.reference - entry.volt)) <<< sh;
+    step = step >>> (bank == 8 ? LightSettledIShift : SettledIShift);
+    integ_end = integ_start + step;
+    if (entry.tag.hold || entry.tag.apply || dist_saturated) return;
+    if (u_before <= 0 || u_before >= tb_umax) return;
+    if (integ_end < (longint'(k.int_min) <<< 16) || integ_end > (longint'(k.int_max) <<< 16))
+      return;
+    check_settled_step = 1'b1;
+    want_settled_integ = integ_end;
+    seen_settled_step++;
   endfunction
 
   function automatic int err_of(input int r, input int v);
@@ -264,6 +302,7 @@ module tb_comp;
           shadow_sum = 0;
           last_u = preset ? int'(preset_value) : preset_pending_value;
           if (last_bank == 8) last_bank = 0;
+          if (shadow_bank == 8) shadow_bank = 0;
           preset_pending = 1'b0;
           seen_preset++;
         end else begin
@@ -296,6 +335,8 @@ module tb_comp;
         expect_t want;
         int bank_used;
         int handover;
+        longint integ_before;
+        int u_before;
         entry = entries.pop_front();
         want.tag = entry.tag;
         want.due = cycle + 1;
@@ -318,6 +359,7 @@ module tb_comp;
           want.want_bumpless = handover < tb_umax ? handover : tb_umax;
         end
         wvm_comp_light(int'(entry.light), entry.entry_ontime);
+        integ_before = wvm_comp_integrator();
         want.ontime = wvm_comp_step(
           entry.reference,
           entry.volt,
@@ -327,9 +369,13 @@ module tb_comp;
           int'(dist_saturated)
         );
         if (entry.tag.sample_ok) begin
+          u_before = last_u;
           last_bank = bank_used;
           last_u = want.ontime;
-          shadow_step(err_of(entry.reference, entry.volt), entry.reference - entry.volt, bank_used);
+          if (shadow_step(
+                  err_of(entry.reference, entry.volt), entry.reference - entry.volt, bank_used
+              ))
+            settled_step(entry, bank_used, integ_before, u_before);
           if (entry.tag.hold) seen_hold++;
           if (dist_saturated) seen_saturated++;
           if (want.ontime == tb_umax) seen_at_umax++;
@@ -373,6 +419,10 @@ module tb_comp;
       if (check_integ) begin
         check_int("integrator", longint'(dut.integ_q), want_integ);
         check_integ = 1'b0;
+      end
+      if (check_settled_step) begin
+        check_int("settled integrator step", longint'(dut.integ_q), want_settled_integ);
+        check_settled_step = 1'b0;
       end
     end
   end
@@ -809,6 +859,7 @@ module tb_comp;
     need("quiet token with a sub-LSB error only", seen_quiet_sub);
     need("quiet light-load token with a nonzero fine error", seen_quiet_light);
     need("leaving the settled band", seen_leave);
+    need("settled integrator step", seen_settled_step);
     need("diode-emulation entry", seen_light_enter);
     need("diode-emulation exit", seen_light_leave);
     $display("tokens %0d, invalid %0d, hold %0d, saturated %0d, bank switches %0d, applies %0d",
@@ -818,7 +869,8 @@ module tb_comp;
     $display("settled %0d, refused %0d, quiet errors %0d, sub-LSB %0d, light %0d, left %0d",
              seen_settle, seen_settle_refused, seen_quiet_error, seen_quiet_sub, seen_quiet_light,
              seen_leave);
-    $display("diode-emulation entries %0d, exits %0d", seen_light_enter, seen_light_leave);
+    $display("diode-emulation entries %0d, exits %0d, settled steps %0d", seen_light_enter,
+             seen_light_leave, seen_settled_step);
     $display("checks %0d, errors %0d", checks, errors);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (errors == 0) $display("RESULT FAIL no checks ran");
