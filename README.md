@@ -201,11 +201,12 @@ less and nothing at 0 V. Targets are the customer's.
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 12, 12 and 12 clocks | `test-top_strobe_stale` |
 | token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_min - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
-| mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.39 mV worst of 21 points, N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
-| mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
+| mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.47 mV worst of 21 points (N = 1, P = 64), N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
+| mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.41 mV worst (N = 3) | `test-top_extremes` |
+| mean Vout after the transient events, path on, N = 2, 4, 8, P = 64 | within 0.5 mV | 0.30 mV worst (N = 2) | `test-top_transient` |
 | mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | +0.01 mV and -0.06 mV | `test-top_reset` |
 | mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.10 mV and +0.28 mV | `test-top_review_8` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.05 to 0.27 mV at five points, 0.49 mV at N = 1 after the step to 12 A | `test-top_loadline` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
 | mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | +0.03 mV and 0 LSB at P = 256, +0.005 mV and 906.5 LSB at P = 64 (unmet at P = 64, where another run gave -0.02 mV and 1.5 LSB) | `test-top_phase_light_loop` |
@@ -225,9 +226,9 @@ less and nothing at 0 V. Targets are the customer's.
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.01 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
-| deepest dip after a load step, path off and on (recommended settings), 1 A to 20 A per phase at N = 2 and 1 A to 15 A at N = 4 and 8, P = 64 | (none stated) | 62.2 to 24.7, 87.7 to 30.4, 163.4 to 42.7 mV | `test-top_transient` |
-| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 65.5 to 44.4, 87.2 to 47.8, 167.9 to 79.9 mV | `test-top_transient` |
-| step of u at event release against the largest step inside events | no step | 1550 against 4302 fine LSB | `test-top_transient` |
+| deepest dip after a load step, path off and on (recommended settings), 1 A to 20 A per phase at N = 2 and 1 A to 15 A at N = 4 and 8, P = 64 | (none stated) | 62.1 to 24.4, 87.7 to 30.4, 163.3 to 42.7 mV | `test-top_transient` |
+| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 65.2 to 44.2, 87.2 to 48.4, 167.5 to 79.8 mV | `test-top_transient` |
+| step of u at event release against the largest step inside events | no step | 1637 against 4214 fine LSB | `test-top_transient` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
@@ -235,7 +236,7 @@ less and nothing at 0 V. Targets are the customer's.
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.30 fine LSB worst | `test-cal_random` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.65 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
-| deepest deviation and recovery after a 2 A to 22 A per phase step and its release, path off and on with the recommended settings, N = 1 to 8, P = 64 and 256 | (none stated) | with the path on no worse at every point and smaller at N = 1, 4 and 8; at N = 1, P = 64 the step gives 36.9 mV and 7012 ticks off, 26.0 mV and 5440 ticks on (every point in doc/transient.rst) | `test-top_nlt_steps`, `_p256` |
+| deepest deviation and recovery after a 2 A to 22 A per phase step and its release, path off and on with the recommended settings, N = 1 to 8, P = 64 and 256 | (none stated) | with the path on smaller at every point; at N = 1, P = 64 the step gives 36.9 mV and 7017 ticks off, 26.2 mV and 5560 ticks on (doc/transient.rst gives every point for an earlier compensator setting) | `test-top_nlt_steps`, `_p256` |
 | grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | none; restart 7 to 17 ticks after phase 0's on edge | `test-top_phase_restart_sweep` |
 | telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
 | VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
@@ -341,11 +342,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   from the reference. With learning on the mean of the samples follows the
   output mean closely, and what is left comes from the compensator. While
   settled, its integrator works on the unrounded error, so the loop does
-  not rest at the edge of the zero-error bin. It integrates at 1/64 of its
-  tracking gain, so an offset left when the band is entered goes
-  slowly. The worst regulation point is 0.39 mV (N = 2, P = 64, 1.0 V,
-  `test-top_regulation_vin`), and N = 1 after the step to 12 A in
-  `test-top_loadline` settles 0.49 mV high, inside the target by little.
+  not rest at the edge of the zero-error bin. It integrates at 1/32 of its
+  tracking gain. The worst regulation point is N = 1, P = 64, which settles
+  0.47 mV low in `test-top_regulation_p64`, inside the target by little.
+  N = 1 after the step to 12 A in `test-top_loadline` settles 0.39 mV low,
+  and N = 2 after the transient events in `test-top_transient` 0.30 mV low.
   Integrating a persistent error at the tracking gain removed the offset
   but let the settled loop leave the band and spread u at other points, so
   it is not in. The ripple table's learning step is rounded, because a
@@ -362,9 +363,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   load step, 2 A to 22 A per phase and back at 12 V, by a few runs per point
   and not by a sweep. With them `test-top_nlt_steps`,
   `test-top_nlt_steps_p256` and `test-top_transient` pass, but at P = 256
-  the load step gains little: its recovery with the path on is 3 ticks
-  shorter than with it off at N = 6 and 16 to 23 ticks at N = 3 to 5, and
-  its deepest deviation is 3.5 to 13% smaller. Other Vin and load-line
+  the load step gains little: its recovery with the path on is 12 to 105
+  ticks shorter than with it off (0.3 to 1.9%), and its deepest deviation
+  is 3.7 to 14.5% smaller. Other Vin and load-line
   settings were not run with the path on.
 - The V time-out age is clamped to D_min - 2 at every request, so a
   `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
