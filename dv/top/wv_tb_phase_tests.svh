@@ -200,10 +200,10 @@ endtask
 
 task automatic phase_start(input int count, input int period, input real vin, input real vstart,
                            input bit auto_on, input bit undershoot_add, input bit diode,
-                           input int dwell);
+                           input int dwell, input int steps = 0);
   setup_plant(vin, vstart);
   reset_block();
-  stage_case(count, period, 25600, 0);
+  stage_case(count, period, 25600, steps);
   phase_manager(auto_on, undershoot_add, diode, dwell, 1);
   ph_counts_seen.delete();
   ph_bank_changes = 0;
@@ -609,6 +609,8 @@ task automatic light_step(input real amps, input int periods, output real deviat
   deviation = (power.wvp_stats_max() - expected) * 1.0e3;
   if ((expected - power.wvp_stats_min()) * 1.0e3 > deviation)
     deviation = (expected - power.wvp_stats_min()) * 1.0e3;
+  $display("INFO step to %0.1f A: Vout from %0.2f to %0.2f mV against the reference", amps,
+           (power.wvp_stats_min() - expected) * 1.0e3, (power.wvp_stats_max() - expected) * 1.0e3);
 endtask
 
 // The loop gain in diode emulation grows with the square root of P, so the
@@ -625,12 +627,16 @@ endtask
 
 // One run at N = 1: settled at 4 A, a step to 1 A that enters diode
 // emulation, the steady state at 1 A, and a step to 8 A that leaves it.
+// Ripple learning stays at its reset value, as in the regulation tests.
+// Without it the loop holds the sample instant, which at P = 256 in diode
+// emulation lies about 1 mV below the mean.
 task automatic light_run(input int period, input bit diode, output real entry_mv,
                          output real exit_mv);
   logic [31:0] value;
+  int entries_before;
   string where;
   where = $sformatf("p=%0d %s", period, diode ? "diode emulation" : "continuous");
-  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16);
+  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16, RippleAtReset);
   stage_diode_drop(1'b1);
   light_bank(period);
   power.wvp_set_load(4.0);
@@ -651,7 +657,12 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
     measure_regulation($sformatf("n=1 %s at 1 A", where), 40000, 64, 1.0);
     expect_true(dut.phase_diode === 1'b1, $sformatf("%s: diode emulation left at 1 A", where));
   end
+  reg_read(AddrPhDiodeEntries, value);
+  entries_before = value[15:0];
   light_step(8.0, 400, exit_mv);
+  reg_read(AddrPhDiodeEntries, value);
+  $display("INFO %s: %0d diode-emulation entries after 1 to 8 A", where,
+           int'(value[15:0]) - entries_before);
   expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation kept at 8 A", where));
   ph_loop_watch = 0;
   $display("INFO %s: deviation %0.2f mV after 4 to 1 A, %0.2f mV after 1 to 8 A", where,

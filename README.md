@@ -227,16 +227,17 @@ less and nothing at 0 V. Targets are the customer's.
 | token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_min - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
 | token after a missed, late or invalid strobe where D_min is below `V_LATENCY` + 2, with the late strobe in the clock after the next request and `V_TIMEOUT` of 7 (N = 8, P = 64 at M = 8, 4 and 2, `V_LATENCY` and ADC latency 6, 5 or 4, and M = 2 at 6 for N = 8, P = 100 and N = 4, P = 64) | 12 clocks or less | 11 clocks, 12 after the late strobe at N = 4 | `test-top_strobe_corner` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
-| mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.46 mV worst of 21 points, N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
-| mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.37 mV worst | `test-top_extremes` |
-| mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | +0.01 mV and -0.06 mV | `test-top_reset` |
-| mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.10 mV and +0.28 mV | `test-top_review_8` |
-| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.05 to 0.23 mV at five points, 0.51 mV at N = 1, 3 A (unmet) | `test-top_loadline` |
+| mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.47 mV worst of 21 points (N = 1, P = 64), N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
+| mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.41 mV worst (N = 3) | `test-top_extremes` |
+| mean Vout after the transient events, path on, N = 2, 4, 8, P = 64 | within 0.5 mV | 0.30 mV worst (N = 2) | `test-top_transient` |
+| mean Vout after a restart at N = 1, P = 256 and at N = 8 | within 0.5 mV | +0.03 mV and -0.06 mV | `test-top_reset` |
+| mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.07 mV and +0.01 mV | `test-top_review_8` |
+| mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
-| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64 | within 0.5 mV, 2 LSB | +1.31 mV and 9 LSB at P = 256, -0.18 mV and 16.5 LSB at P = 64 (unmet) | `test-top_phase_light_loop` |
-| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 14.2 against 14.3 mV and 16.7 against 24.2 mV at P = 256, 5.2 against 5.3 mV and 16.3 against 12.1 mV at P = 64 (unmet at P = 64) | `test-top_phase_light_loop` |
-| steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
+| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | +0.03 mV and 0 LSB at P = 256, +0.005 mV and 906.5 LSB at P = 64 (unmet at P = 64, where another run gave -0.02 mV and 1.5 LSB) | `test-top_phase_light_loop` |
+| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 12.8 against 13.1 mV and 19.3 against 32.1 mV at P = 256, 5.9 against 5.7 mV and 817 against 13.2 mV at P = 64 (unmet at P = 64) | `test-top_phase_light_loop` |
+| steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 42 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
 | the same at P = 256 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p256` |
@@ -251,9 +252,9 @@ less and nothing at 0 V. Targets are the customer's.
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.01 mV | `test-top_softstart` |
 | residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
-| deepest dip after a load step, path off and on (recommended settings), 1 A to 20 A per phase at N = 2 and 1 A to 15 A at N = 4 and 8, P = 64 | (none stated) | 62.2 to 24.7, 87.7 to 30.4, 163.4 to 42.7 mV | `test-top_transient` |
-| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 65.5 to 44.4, 87.2 to 47.8, 167.9 to 79.9 mV | `test-top_transient` |
-| step of u at event release against the largest step inside events | no step | 1550 against 4302 fine LSB | `test-top_transient` |
+| deepest dip after a load step, path off and on (recommended settings), 1 A to 20 A per phase at N = 2 and 1 A to 15 A at N = 4 and 8, P = 64 | (none stated) | 62.1 to 24.4, 87.7 to 30.4, 163.3 to 42.7 mV | `test-top_transient` |
+| highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 65.2 to 44.2, 87.2 to 48.4, 167.5 to 79.8 mV | `test-top_transient` |
+| step of u at event release against the largest step inside events | no step | 1637 against 4214 fine LSB | `test-top_transient` |
 | 1/N relative error, N = 1 to 8 | 2^-16 or less | 2.9e-6 | `test-comb_recip` |
 | fixed-point against floating-point response, compensator and comb | 0.1 dB, 0.5 degree | 6.0e-4 dB, 7.2e-3 dB | `test-freq_response` |
 | delay-line scale against the true tap delay, constant drift | within 1.5e-3 | 3.7e-4 worst | `test-cal_random` |
@@ -261,7 +262,7 @@ less and nothing at 0 V. Targets are the customer's.
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.30 fine LSB worst | `test-cal_random` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.65 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
-| deepest deviation and recovery after a 2 A to 22 A per phase step and its release, path off and on with the recommended settings, N = 1 to 8, P = 64 and 256 | (none stated) | with the path on no worse at every point and smaller at N = 1, 4 and 8; at N = 1, P = 64 the step gives 36.9 mV and 7012 ticks off, 26.0 mV and 5440 ticks on (every point in doc/transient.rst) | `test-top_nlt_steps`, `_p256` |
+| deepest deviation and recovery after a 2 A to 22 A per phase step and its release, path off and on with the recommended settings, N = 1 to 8, P = 64 and 256 | (none stated) | with the path on smaller at every point; at N = 1, P = 64 the step gives 36.9 mV and 7017 ticks off, 26.2 mV and 5560 ticks on (doc/transient.rst gives every point for an earlier compensator setting) | `test-top_nlt_steps`, `_p256` |
 | grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | none; restart 7 to 17 ticks after phase 0's on edge | `test-top_phase_restart_sweep` |
 | telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
 | VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
@@ -368,19 +369,18 @@ Failing tests stay in the suite and are listed, with their reasons, in
   off the loop regulates the output at the sample instant, so at N = 2,
   P = 64, where the ripple is about 1 mV, the mean settles up to 0.75 mV
   from the reference. With learning on the mean of the samples follows the
-  output mean closely, and what is left comes from the compensator. The
-  settled band is entered after a run of 32 tokens, which is short against
-  the LC period, so the loop can then sit for milliseconds with an error of
-  one LSB of one sign, which the quiet integrator works off at 1/64 of its
-  gain. That leaves N = 1 at 3 A in `test-top_loadline` high
-  (dv/known_issues.txt), and with another plant spread, from another order
-  of its cases, N = 2 at P = 64 and 1.2 V in `test-top_regulation_vin`
-  settled beyond the target too, so the regulation points pass with little
-  margin rather than by a bound. Integrating such a
-  persistent error at the tracking gain removed the offset but let the
-  settled loop leave the band and spread u at other points, so it is not
-  in. The ripple table's learning step is rounded, because a truncated step
-  left every entry up to 2^shift - 1 sixteenths of an LSB below its value.
+  output mean closely, and what is left comes from the compensator. While
+  settled, its integrator works on the unrounded error, so the loop does
+  not rest at the edge of the zero-error bin. It integrates at 1/32 of its
+  tracking gain. The worst regulation point is N = 1, P = 64, which settles
+  0.47 mV low in `test-top_regulation_p64`, inside the target by little.
+  N = 1 after the step to 12 A in `test-top_loadline` settles 0.39 mV low,
+  and N = 2 after the transient events in `test-top_transient` 0.30 mV low.
+  Integrating a persistent error at the tracking gain removed the offset
+  but let the settled loop leave the band and spread u at other points, so
+  it is not in. The ripple table's learning step is rounded, because a
+  truncated step left every entry up to 2^shift - 1 sixteenths of an LSB
+  below its value.
 - Each phase current is moved to the midpoint of its pulse with `I_SLOPE`
   (sense notes). A pulse that starts with an On plan has no planned end and
   keeps its sample at half its previous on-time, uncorrected, and a phase
@@ -392,9 +392,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   load step, 2 A to 22 A per phase and back at 12 V, by a few runs per point
   and not by a sweep. With them `test-top_nlt_steps`,
   `test-top_nlt_steps_p256` and `test-top_transient` pass, but at P = 256
-  the load step gains little: its recovery with the path on is 3 ticks
-  shorter than with it off at N = 6 and 16 to 23 ticks at N = 3 to 5, and
-  its deepest deviation is 3.5 to 13% smaller. Other Vin and load-line
+  the load step gains little: its recovery with the path on is 12 to 105
+  ticks shorter than with it off (0.3 to 1.9%), and its deepest deviation
+  is 3.7 to 14.5% smaller. Other Vin and load-line
   settings were not run with the path on.
 - The V time-out age is clamped to D_min - 2 at every request, so a
   `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
@@ -446,16 +446,20 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
-  for the filtered current. In steady diode emulation the loop does not yet
-  hold u within 2 LSB. The likely cause, not confirmed, is the settled
-  band, which takes P out, so that the integrator alone acts on the
-  integrating plant of diode emulation without damping. Over 64 periods at
-  1 A the mean was 1.31 mV high with u spread over 18 fine LSB at P = 256,
-  and u spread over 33 at P = 64, where the on-time lies near the minimum
-  on time. An earlier run of the same loop at P = 256, with two register
-  writes fewer before it, gave 0.91 mV and 5 fine LSB. A 1 to 8 A
-  step at P = 64 dips 16.3 mV in diode emulation against 12.1 mV without it
-  (`test-top_phase_light_loop`).
+  for the filtered current. A 1 to 8 A step in diode emulation at N = 1,
+  P = 64 is not recovered. With ripple learning at its reset value the
+  output swung by 817 mV, against 13.2 mV with diode emulation off, and
+  diode emulation was entered five more times during the recovery
+  (`test-top_phase_light_loop`). The likely cause, not confirmed, is the
+  light-load bank's tracking gains, which suit the integrating plant of
+  diode emulation but not the resonant one that the step creates before
+  the manager leaves diode emulation. The recovery is then slow enough for
+  the level to fall below `DIODE_ENTER` again, and the light-load bank
+  meets the remaining error with u at umax. At P = 64 the steady state at
+  1 A is not robust either. In one run the loop left the settled band
+  inside the measurement window (u spread 906.5 LSB), and in another,
+  which differed only by two register reads before the step, it met both
+  targets.
 - After OVP has held every phase low, a soft start waits until the output is
   at rest, because the current still circulating in the inductors would
   otherwise lift the output past the OVP level. Applied to every soft start,
