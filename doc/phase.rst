@@ -147,19 +147,25 @@ start:
 
 * enter when N is 1 and ``level < DIODE_ENTER`` at ``DWELL`` consecutive
   period starts;
-* leave when ``level > DIODE_EXIT`` at ``DWELL`` consecutive period starts,
-  or at once when N is above 1.
+* leave at the first period start with ``level > DIODE_EXIT``, or at once
+  when N is above 1.
 
-A ``DWELL`` of 0 acts as 1, so the change then comes at the first period
-start that sees the level past its threshold. ``DIODE_EXIT`` above
-``DIODE_ENTER`` is the hysteresis. The dwell is there because a mode change
-is a load step for the loop, and the recovery from it can carry the level
-back across the other threshold for a few periods. An N change or a
-restart to N above 1 therefore ends diode emulation at the boundary where it
-takes effect. While diode emulation is on, a phase drives low at its off
-edge as usual, with its fine code, and is tri-stated on the next tick. It
-leaves tri-state at its next on edge, which still waits for the minimum off
-time.
+A ``DWELL`` of 0 acts as 1, so entry then comes at the first period start
+that sees the level below ``DIODE_ENTER``. ``DIODE_EXIT`` above
+``DIODE_ENTER`` is the hysteresis. The entry dwell keeps a short dip in the
+load from changing the mode, because a mode change is itself a load step
+for the loop. An N change or a restart to N above 1 ends diode emulation at
+the boundary where it takes effect.
+
+Exit takes no dwell. A load step out of diode emulation makes the
+light-load bank raise the on-time past the boundary of continuous
+conduction, and on that plant the bank's gain makes the loop oscillate. With
+a dwell on exit the oscillation lasted the whole dwell, and a level that
+swung back below ``DIODE_EXIT`` started the count again.
+
+While diode emulation is on, a phase drives low at its off edge as usual,
+with its fine code, and is tri-stated on the next tick. It leaves tri-state
+at its next on edge, which still waits for the minimum off time.
 
 Pulse skipping needs no mode of its own. A newest pulse shorter than the
 minimum on time is not emitted, its on-time stays in the residue, and slot
@@ -358,8 +364,10 @@ The checker ``wv_phase_chk`` is bound to the manager. It checks that the
 target stays between ``lo`` and ``hi``, moves by one per decision and only
 after the dwell, that a restart is one clock after an undershoot pulse and
 only with UNDERSHOOT_ADD set, that diode emulation is never on at N
-above 1 outside soft start, and that the diode-emulation state taken at a
-period start is the one ``phase_comp_light`` gave in the clock before.
+above 1 outside soft start, that the diode-emulation state taken at a
+period start is the one ``phase_comp_light`` gave in the clock before, and
+that diode emulation ends at a period start that sees the level above
+``DIODE_EXIT``.
 
 The unit test (``test-phase_random``) runs the manager against a cycle model
 of these notes, including a ``MIN_COUNT`` raised above N in the clock an add
@@ -367,7 +375,9 @@ decision completes. It also steps the total current between full scale of either
 sign at filter shifts 0, 1, 2 and 4, and expects the level to move toward the
 new current every period without passing it and to settle within one LSB.
 It compares ``phase_comp_light`` and the entry on-time with the model in
-every clock, and checks the reset values, widths and access of the
+every clock, checks with a ``DWELL`` of 4 that exit comes at the first
+period start above ``DIODE_EXIT`` and entry at the fourth below
+``DIODE_ENTER``, and checks the reset values, widths and access of the
 light-load registers. The compensator's unit tests (``test-comp_random``
 and its two other seeds) switch the light-load flag at random and expect u
 to equal the entry on-time on the first light-load token and the last u

@@ -233,18 +233,20 @@ module wv_phase
   assign phase_restart_count = populated_q;
 
   // DIODE EMULATION
-  // Entry and exit wait for the level to stay past its threshold at the
-  // dwell's count of period starts, as N changes do. A mode change is itself
-  // a load step for the loop, and without the wait its recovery can swing
-  // the level back across the other threshold.
+  // Entry waits for the level to stay below its threshold at the dwell's
+  // count of period starts, as N changes do. Exit is taken at the first
+  // period start above DIODE_EXIT, because after a load step the light-load
+  // bank drives the plant into continuous conduction and oscillates there.
   logic light_q;
   logic light_next;
+  logic light_turn;
   logic [DwellW-1:0] light_dwell_q;
   logic [DwellW-1:0] light_dwell_next;
 
   assign light_next = light_q ? (compare_t'(phase_level) <= compare_t'({1'b0, cfg_phase.diode_exit}))
                               : (compare_t'(phase_level) < compare_t'({1'b0, cfg_phase.diode_enter}));
   assign light_dwell_next = light_dwell_q + DwellW'(1);
+  assign light_turn = (light_next != light_q) && (light_q || (light_dwell_next >= dwell_need));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,7 +258,7 @@ module wv_phase
     end else if (tb_period_start) begin
       if (light_next == light_q) begin
         light_dwell_q <= '0;
-      end else if (light_dwell_next >= dwell_need) begin
+      end else if (light_turn) begin
         light_q       <= light_next;
         light_dwell_q <= '0;
       end else begin
@@ -272,9 +274,6 @@ module wv_phase
   // dwell it reads do not move between period starts, so a token entering
   // the compensator after the first clock of a period learns the mode of the
   // period it plans. Soft start keeps the bank of its N.
-  logic light_turn;
-
-  assign light_turn = (light_next != light_q) && (light_dwell_next >= dwell_need);
   assign phase_comp_light = cfg_phase.diode && switching && !ref_soft_start
                             && (tb_count == count_t'(1)) && (light_turn ? light_next : light_q);
 

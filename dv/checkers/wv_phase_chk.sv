@@ -1,25 +1,28 @@
 // Assertions on the phase manager, bound to every wv_phase instance.
 module wv_phase_chk
   import wv_pkg::*;
+  import wv_phase_pkg::*;
 (
-    input logic   clk,
-    input logic   rst_n,
-    input logic   auto_count,
-    input logic   undershoot_add,
-    input logic   switching,
-    input logic   ref_soft_start,
-    input logic   evaluate,
-    input count_t limit_low,
-    input count_t limit_high,
-    input count_t target,
-    input count_t tb_count,
-    input logic   nlt_phase_undershoot,
-    input logic   phase_restart,
-    input logic   phase_diode,
-    input logic   tb_period_start,
-    input logic   light,
-    input logic   phase_comp_light,
-    input count_t phase_count
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   auto_count,
+    input logic                   undershoot_add,
+    input logic                   switching,
+    input logic                   ref_soft_start,
+    input logic                   evaluate,
+    input count_t                 limit_low,
+    input count_t                 limit_high,
+    input count_t                 target,
+    input count_t                 tb_count,
+    input logic                   nlt_phase_undershoot,
+    input logic                   phase_restart,
+    input logic                   phase_diode,
+    input logic                   tb_period_start,
+    input logic                   light,
+    input cur_total_t             level,
+    input logic [DiodeLevelW-1:0] diode_exit,
+    input logic                   phase_comp_light,
+    input count_t                 phase_count
 );
 
   // POWER-UP
@@ -74,6 +77,10 @@ module wv_phase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_period_start && !ref_soft_start |=> light == $past(phase_comp_light));
 
+  // Exit takes no dwell.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tb_period_start && light && (level > $signed({3'b000, diode_exit})) |=> !light);
+
 endmodule
 
 bind wv_phase wv_phase_chk u_phase_chk (
@@ -93,6 +100,8 @@ bind wv_phase wv_phase_chk u_phase_chk (
     .phase_diode         (phase_diode),
     .tb_period_start     (tb_period_start),
     .light               (light_q),
+    .level               (phase_level),
+    .diode_exit          (cfg_phase.diode_exit),
     .phase_comp_light    (phase_comp_light),
     .phase_count         (phase_count)
 );

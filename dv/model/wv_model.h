@@ -79,6 +79,10 @@ void wvm_phase_restart(void);
 int wvm_phase_period(int current, int count, int decide);
 int wvm_phase_level(void);
 int wvm_phase_target(void);
+// Diode-emulation decision at N = 1
+void wvm_phase_light_stop(void);
+int wvm_phase_light_state(void);
+int wvm_phase_light(int level, int enter, int exit, int dwell_periods, int commit);
 int wvm_light_entry(int level, int gain, int period);
 // Light-load average from the current sampled at ((off_tick + 1) >> 1) ticks
 int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,

@@ -17,6 +17,10 @@ static int populated;
 static int add_level[8];
 static int shed_level[8];
 
+// DIODE EMULATION STATE
+static int light;
+static int light_dwell;
+
 void wvm_phase_reset(void) {
   filter = 0;
   dwell_count = 0;
@@ -32,6 +36,7 @@ void wvm_phase_reset(void) {
     add_level[n] = 0x3FFFF;
     shed_level[n] = 0;
   }
+  wvm_phase_light_stop();
 }
 
 void wvm_phase_config(int automatic, int minimum, int dwell_periods, int shift, int stages) {
@@ -119,6 +124,37 @@ int wvm_phase_period(int current, int count, int decide) {
     }
   }
   return target;
+}
+
+// DIODE EMULATION
+// Cleared while diode emulation is off, switching is stopped or N is above 1
+void wvm_phase_light_stop(void) {
+  light = 0;
+  light_dwell = 0;
+}
+
+int wvm_phase_light_state(void) { return light; }
+
+// One period start at N = 1 with the level of the previous update. Entry
+// needs the level below enter at dwell consecutive starts, and exit is taken
+// at the first start above exit. Returns the state after this start, which
+// commit 0 only reads.
+int wvm_phase_light(int level, int enter, int exit, int dwell_periods, int commit) {
+  int need = dwell_periods < 1 ? 1 : dwell_periods;
+  int want = light ? level <= exit : level < enter;
+  int next = light;
+  int count = 0;
+  if (want != light) {
+    if (light || light_dwell + 1 >= need)
+      next = want;
+    else
+      count = light_dwell + 1;
+  }
+  if (commit) {
+    light = next;
+    light_dwell = count;
+  }
+  return next;
 }
 
 // Light-load average of one pulse, 1/16 I-ADC LSB. The on-time is counted in

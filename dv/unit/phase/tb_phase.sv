@@ -13,6 +13,15 @@ module tb_phase;
     input int gain,
     input int period
   );
+  import "DPI-C" function void wvm_phase_light_stop();
+  import "DPI-C" function int wvm_phase_light_state();
+  import "DPI-C" function int wvm_phase_light(
+    input int level,
+    input int enter,
+    input int exit_level,
+    input int dwell_periods,
+    input int commit
+  );
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -144,8 +153,6 @@ module tb_phase;
   int m_dwell;
   bit m_dwell_up;
   bit m_evaluate;
-  bit m_light;
-  int m_light_dwell;
   bit m_restart;
   int m_populated;
   int m_last_count;
@@ -175,21 +182,15 @@ module tb_phase;
   endfunction
 
   function automatic bit model_diode();
-    return cfg_phase.diode && switching && (soft_start || (m_light && tb_count == 1));
+    return cfg_phase.diode && switching
+           && (soft_start || (wvm_phase_light_state() != 0 && tb_count == 1));
   endfunction
 
   // Mode that the next period start gives, as the compensator reads it
   function automatic bit model_light_next();
-    bit want;
-    int need;
-    longint level;
     if (!cfg_phase.diode || !switching || soft_start || tb_count != 1) return 0;
-    need = cfg_phase.dwell == 0 ? 1 : int'(cfg_phase.dwell);
-    level = level_of(m_filter);
-    want = m_light ? (level <= longint'(cfg_phase.diode_exit))
-                   : (level < longint'(cfg_phase.diode_enter));
-    if (want != m_light && m_light_dwell + 1 >= need) return want;
-    return m_light;
+    return wvm_phase_light(int'(level_of(m_filter)), int'(cfg_phase.diode_enter),
+                           int'(cfg_phase.diode_exit), int'(cfg_phase.dwell), 0) != 0;
   endfunction
 
   task automatic model_root();
@@ -225,20 +226,11 @@ module tb_phase;
     take_down = decide && settled && !clamp && !up && down && next_dwell >= need;
     request = undershoot && switching && cfg_phase.undershoot_add && n < hi;
 
-    // diode emulation, before the filter moves, after the dwell
-    if (!cfg_phase.diode || !switching || n != 1) begin
-      m_light = 0;
-      m_light_dwell = 0;
-    end else if (period_start) begin
-      bit want;
-      want = m_light ? (level <= longint'(cfg_phase.diode_exit))
-                     : (level < longint'(cfg_phase.diode_enter));
-      if (want == m_light) m_light_dwell = 0;
-      else if (m_light_dwell + 1 >= need) begin
-        m_light = want;
-        m_light_dwell = 0;
-      end else m_light_dwell++;
-    end
+    // diode emulation, before the filter moves
+    if (!cfg_phase.diode || !switching || n != 1) wvm_phase_light_stop();
+    else if (period_start)
+      void'(wvm_phase_light(int'(level), int'(cfg_phase.diode_enter), int'(cfg_phase.diode_exit),
+                            int'(cfg_phase.dwell), 1));
 
     if (take_up) m_adds++;
     if (take_down) m_sheds++;
@@ -487,8 +479,7 @@ module tb_phase;
     m_dwell = 0;
     m_dwell_up = 0;
     m_evaluate = 0;
-    m_light = 0;
-    m_light_dwell = 0;
+    wvm_phase_light_stop();
     m_restart = 0;
     m_populated = 8;
     m_last_count = 1;
@@ -567,6 +558,30 @@ module tb_phase;
     ramp_current(350, 100, 20);
     ramp_current(100, 1500, 20);
     check(!phase_diode, "diode emulation left above the exit level");
+
+    // Exit at the first period start above the exit level, entry after the dwell
+    reg_write(AddrPhTiming, ph_timing_word(.filter_shift(0), .dwell(4), .min_count(1)));
+    current = 16'sd100;
+    wait_periods(8);
+    check(phase_diode, "diode emulation at light load with a dwell of 4");
+    @(posedge period_start);
+    @(negedge clk);
+    current = 16'sd1500;
+    @(posedge period_start);
+    @(negedge clk);
+    check(phase_diode, "diode emulation left before the level passed the exit level");
+    @(posedge period_start);
+    @(negedge clk);
+    check(!phase_diode, "diode emulation kept at the first period start above the exit level");
+    current = 16'sd100;
+    repeat (4) begin
+      @(posedge period_start);
+      @(negedge clk);
+      check(!phase_diode, "diode emulation entered inside the dwell");
+    end
+    @(posedge period_start);
+    @(negedge clk);
+    check(phase_diode, "diode emulation not entered after the dwell");
     switching = 1'b0;
     repeat (10) @(negedge clk);
     switching = 1'b1;
@@ -680,8 +695,7 @@ module tb_phase;
     m_target = 1;
     m_dwell = 0;
     m_evaluate = 0;
-    m_light = 0;
-    m_light_dwell = 0;
+    wvm_phase_light_stop();
     m_restart = 0;
     m_populated = 8;
     m_last_count = 1;
