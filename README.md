@@ -209,7 +209,7 @@ less and nothing at 0 V. Targets are the customer's.
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
 | mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | +0.03 mV and 0 LSB at P = 256, +0.005 mV and 906.5 LSB at P = 64 (unmet at P = 64, where another run gave -0.02 mV and 1.5 LSB) | `test-top_phase_light_loop` |
-| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 12.8 against 13.1 mV and 19.3 against 32.1 mV at P = 256, 5.9 against 5.7 mV and 817 against 13.2 mV at P = 64 (unmet at P = 64) | `test-top_phase_light_loop` |
+| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 12.8 against 13.1 mV and 19.3 against 32.1 mV at P = 256, 5.9 against 5.7 mV and 73.1 against 13.2 mV at P = 64 (unmet at P = 64) | `test-top_phase_light_loop` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 39 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
@@ -413,20 +413,20 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
-  for the filtered current. A 1 to 8 A step in diode emulation at N = 1,
-  P = 64 is not recovered. With ripple learning at its reset value the
-  output swung by 817 mV, against 13.2 mV with diode emulation off, and
-  diode emulation was entered five more times during the recovery
-  (`test-top_phase_light_loop`). The likely cause, not confirmed, is the
-  light-load bank's tracking gains, which suit the integrating plant of
-  diode emulation but not the resonant one that the step creates before
-  the manager leaves diode emulation. The recovery is then slow enough for
-  the level to fall below `DIODE_ENTER` again, and the light-load bank
-  meets the remaining error with u at umax. At P = 64 the steady state at
-  1 A is not robust either. In one run the loop left the settled band
-  inside the measurement window (u spread 906.5 LSB), and in another,
-  which differed only by two register reads before the step, it met both
-  targets.
+  for the filtered current, and it ends at the first period start with the
+  level above `DIODE_EXIT`. A 1 to 8 A step in diode emulation at N = 1,
+  P = 64, with ripple learning at its reset value, overshoots by 73.1 mV
+  against 13.2 mV with diode emulation off, with no later entry into diode
+  emulation (`test-top_phase_light_loop`). When the exit still waited for
+  the dwell, the same step swung the output by 817 mV and diode emulation
+  was entered five more times. In an offline model of the loop, the
+  light-load bank raises the on-time past the boundary of continuous
+  conduction in the periods before the filtered level passes `DIODE_EXIT`,
+  and the continuous-conduction bank then takes over with the inductor
+  current well above the load. At P = 64 the steady state at 1 A is not
+  robust either. In one run the loop left the settled band inside the
+  measurement window (u spread 906.5 LSB), and in another, which differed
+  only by two register reads before the step, it met both targets.
 - After OVP has held every phase low, a soft start waits until the output is
   at rest, because the current still circulating in the inductors would
   otherwise lift the output past the OVP level. Applied to every soft start,
