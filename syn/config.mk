@@ -19,6 +19,9 @@ export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT  = 100
 export USE_FILL = 1
 
+# Routing layer use, see the script
+export FASTROUTE_TCL = $(WV_ROOT)/syn/fastroute.tcl
+
 # Two constant tables of the balance unit (the 1/N shift table and the
 # remainder shares) are indexed by N, and Yosys maps them to read-only
 # memories of up to 10,240 bits. They become logic, as no RAM macro is used,
