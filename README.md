@@ -418,12 +418,13 @@ Failing tests stay in the suite and are listed, with their reasons, in
   and `test-top_nlt_steps_p256`, which lost pulses while the exception was
   missing. No checker asserts that such a pulse is not held back, so only
   the pin on-time windows of those tests would see it again.
-- A dropped late plan leaves its subcycle with every phase Off, and the
-  next plan can continue a chain whose phase then turns on mid-chain, less
-  than P after its last on edge. The DPWM keeps a phase low at a subcycle
-  start only when its previous plan for it was On, and a dropped plan is
-  not seen as such. A late plan only follows a strobe held past its bounds
-  (above), and no test makes one at the top level.
+- A dropped late plan leaves its subcycle with every phase Off, and no
+  phase then takes a planned on edge at a subcycle start until the next
+  period start, because the chains of the dropped plan are unknown (DPWM
+  notes). The phases whose slots fall in that time lose their pulses. The
+  case is tested only in the DPWM unit test (`test-dpwm_random`, a late
+  plan inside a chain at N = 8, P = 64), because no top-level test makes a
+  plan late.
 - The pin checker (`wv_pins_chk`) lets an on edge that the minimum off time
   held back keep its slot, so two on edges of a phase can be P - 1 ticks
   apart after a force-on release. The notes do not say whether that is
