@@ -28,6 +28,13 @@ import "DPI-C" function int wvm_telem_energy_clock(
   input int snapshot
 );
 import "DPI-C" function int wvm_telem_read(input int which);
+import "DPI-C" function void wvm_telem_levels(
+  input int vout_high,
+  input int vout_low,
+  input int iout,
+  input int pout
+);
+import "DPI-C" function int wvm_telem_latest();
 import "DPI-C" function int wvm_itrim(
   input int adc,
   input int i_offset,
@@ -66,6 +73,18 @@ int telem_stage2_current[TelemLags];
 int telem_events[TelemLags][5];  // model interrupt pulses by kind
 int telem_clear_met_sample;  // CLEAR_PEAKS writes that met a sample's third edge
 int telem_avg_log2 = 8;  // TELEM_CTRL.AVG_LOG2 as written
+logic [31:0] telem_vout_level = VoutLevelReset;
+logic [31:0] telem_iout_level = IoutLevelReset;
+logic [31:0] telem_pout_level = PoutLevelReset;
+
+// One level bit of IRQ_STATUS rebuilt from the model's pulses and the W1C
+// clears on the bus, a set winning over a clear on the same edge
+bit telem_level_watch = 0;
+int telem_level_kind;  // model pulse, 1 to 4
+int telem_level_source;  // IRQ_STATUS bit
+bit telem_level_bit;
+bit telem_level_pulse;  // pulse of the previous edge, which sets the bit on this edge
+int telem_level_rises;
 
 // Plant window aligned with the model's blocks and with the energy writes
 int telem_plant_arm = 0;  // 1: clear at the next publication, 2: record at the one after
@@ -96,7 +115,29 @@ task automatic telem_model_reset();
   telem_stage1_valid = 0;
   telem_stage2_valid = 0;
   telem_clear_met_sample = 0;
+  telem_vout_level = VoutLevelReset;
+  telem_iout_level = IoutLevelReset;
+  telem_pout_level = PoutLevelReset;
+  telem_level_bit = 0;
+  telem_level_pulse = 0;
 endtask
+
+function automatic logic [31:0] telem_merge(input logic [31:0] old, input logic [31:0] data,
+                                            input logic [3:0] strobe);
+  logic [31:0] merged;
+  merged = old;
+  for (int b = 0; b < 4; b++) if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
+  return merged;
+endfunction
+
+function automatic void telem_level_watch_start(input int source, input int kind);
+  telem_level_source = source;
+  telem_level_kind = kind;
+  telem_level_bit = 0;
+  telem_level_pulse = 0;
+  telem_level_rises = 0;
+  telem_level_watch = 1;
+endfunction
 
 always @(posedge clk) begin
   bit write_edge;
@@ -105,8 +146,11 @@ always @(posedge clk) begin
   bit clear_energy;
   bit snapshot;
   bit log2_change;
+  bit level_write;
   int total;
+  int model_events;
   telem_edge++;
+  model_events = 0;
   if (dut.core_rst_n !== 1'b1) begin
     telem_model_reset();
   end else begin
@@ -149,6 +193,7 @@ always @(posedge clk) begin
         events = wvm_telem_sample_sums(telem_stage2_volt, telem_stage2_current[k],
                                        int'(clear_peaks), int'(!log2_change));
         for (int e = 0; e < 5; e++) if (events[e]) telem_events[k][e]++;
+        if (k == 0) model_events = events;
       end
       if (events[0]) begin
         if (telem_plant_arm == 2) begin
@@ -169,6 +214,36 @@ always @(posedge clk) begin
         wvm_telem_clear_peaks();
       end
     end
+
+    // level writes, in force for the samples after this edge
+    level_write = 1'b1;
+    if (write_edge && paddr == AddrVoutLevel)
+      telem_vout_level = telem_merge(telem_vout_level, data, pstrb);
+    else if (write_edge && paddr == AddrIoutLevel)
+      telem_iout_level = telem_merge(telem_iout_level, data, pstrb);
+    else if (write_edge && paddr == AddrPoutLevel)
+      telem_pout_level = telem_merge(telem_pout_level, data, pstrb);
+    else level_write = 1'b0;
+    if (level_write) begin
+      for (int k = 0; k < TelemLags; k++) begin
+        wvm_telem_select(k);
+        wvm_telem_levels(int'(telem_vout_level[15:0]), int'(telem_vout_level[31:16]),
+                         telem_sign_extend(telem_iout_level, 19),
+                         telem_sign_extend(telem_pout_level, 27));
+      end
+    end
+
+    // rebuilt level bit
+    if (telem_level_watch) begin
+      if (telem_level_pulse) begin
+        if (!telem_level_bit) telem_level_rises++;
+        telem_level_bit = 1;
+      end else if (write_edge && paddr == AddrIrqStatus && pstrb[telem_level_source / 8] &&
+                   data[telem_level_source]) begin
+        telem_level_bit = 0;
+      end
+    end
+    telem_level_pulse = model_events[telem_level_kind];
 
     // sample pipeline, edge 1 and edge 2
     telem_stage2_valid = telem_stage1_valid;
@@ -733,6 +808,8 @@ localparam int IrqPhCount = 12;
 localparam int IrqPhDiode = 13;
 localparam int IrqResidueError = 3;
 localparam int IrqBalLimit = 14;
+localparam int IrqBalClip = 15;
+localparam int IrqTmEnergyWrap = 29;
 localparam int IrqProtWarning = 17;
 localparam int IrqProtHold = 18;
 localparam int IrqProtHiccup = 19;
@@ -741,6 +818,21 @@ localparam int IrqProtUvloClear = 21;
 localparam int IrqProtLogOverflow = 22;
 localparam int IrqProtRetryLimit = 23;
 localparam real SweepAmpsPerCode = 128.0;  // trimmed current per ampere
+localparam int SweepClipWrites = 128;  // six periods of 64 clocks
+localparam int SweepClipStart = 48;  // clocks from a period start, past the 40 of an update
+localparam int SweepEnergyClocks = 100;  // additions from the preset to the carry
+logic [63:0] sweep_energy_preset;
+
+// Model pulse of each telemetry level source
+function automatic int sweep_level_kind(input int source);
+  case (source)
+    SourceVoutHigh: return 1;
+    SourceVoutLow: return 2;
+    SourceIoutHigh: return 3;
+    SourcePoutHigh: return 4;
+    default: return 0;
+  endcase
+endfunction
 
 function automatic logic [31:0] stage_action_word(input int action);
   return 32'(action << prot_action_shift(ProtKindStage));
@@ -785,12 +877,18 @@ task automatic sweep_arm(input int source, input int try_index);
         apply_and_wait();
       end
     end
-    IrqPhCount: begin
+    // Every update clamps, because CLIP 0 holds each integrator at zero and
+    // the offset on phase 1 keeps its error away from zero.
+    IrqBalClip: begin
       if (try_index == 0) begin
-        phase_thresholds();
-        reg_write(AddrPhTiming, ph_timing_word(.filter_shift(2), .dwell(4), .min_count(1)));
-        reg_write(AddrPhCtrl, ph_ctrl_word(.auto(1)));
-        ticks(20000);
+        adc.i_extra_amps[1] = 10.0;
+        reg_write(AddrBalGain, 32'd699);
+        reg_write(AddrBalProp, 32'd0);
+        reg_write(AddrBalClip, 32'd0);
+        reg_write(AddrBalLimit, bal_limit_word(.slope(0), .limit(15'h7fff)));
+        reg_write(AddrBalCtrl, bal_ctrl_word(.enable(1)));
+        apply_and_wait();
+        ticks(640);
       end
     end
     IrqPhDiode: begin
@@ -886,6 +984,19 @@ task automatic sweep_fire(input int source);
     IrqProtHold, IrqProtLogOverflow, IrqProtHiccup, IrqProtRetryLimit: stage_fault_pulse(3, 20);
     IrqProtUvlo: sweep_set_vin(8.0);
     IrqProtUvloClear: sweep_set_vin(12.0);
+    // Preset of the accumulator, the one deposit the bench makes in the
+    // design, because no register presets it and a carry takes hours. The
+    // carry and the set then come from the design's own additions.
+    IrqTmEnergyWrap: begin
+      int power_now;
+      wvm_telem_select(0);
+      power_now = wvm_telem_latest();
+      if (power_now < 1) power_now = 1;
+      sweep_energy_preset = 64'hffff_ffff_ffff_ffff - 64'(power_now) * SweepEnergyClocks;
+      @(negedge clk);
+      force dut.u_telem.u_energy.energy_q = sweep_energy_preset;
+      #1 release dut.u_telem.u_energy.energy_q;
+    end
     SourceSenseFault: begin
       for (int k = 0; k <= int'(staged.v_miss_limit) + 2; k++) begin
         int waited;
@@ -939,6 +1050,8 @@ task automatic sweep_settle(input int source);
       sweep_set_vin(12.0);
       ticks(4000);
     end
+    IrqBalClip: ticks(128);
+    IrqTmEnergyWrap: reg_write(AddrTelemCmd, telem_cmd_word(.clear_energy(1)));
     default: ticks(20);
   endcase
 endtask
@@ -993,25 +1106,38 @@ task automatic irq_sweep(input int source, input string name);
   pin_watch_clear();
   pin_watch = 1;
   irq_watch = 1;
+  if (sweep_level_kind(source) > 0) telem_level_watch_start(source, sweep_level_kind(source));
   sweep_count(source, count_before);
   while (tries < SweepTries && irq_rises_on_clear == 0) begin
     sweep_arm(source, tries);
     pg_rises = 0;
-    sweep_wait_period_start();
+
+    // The fall of UVLO follows a Vin result of the slow channel, which runs
+    // free of the period grid, so its stream starts from a Vin strobe.
+    if (source == IrqProtUvloClear)
+      @(posedge clk iff (sadc_strobe === 1'b1 && sadc_valid === 1'b1 && sadc_channel === 1'b0));
+    else sweep_wait_period_start();
+    if (source == IrqBalClip) ticks(SweepClipStart);
     ticks(tries % 3);
+
     fire_done = 0;
     fork
       begin
         int errors_now;
-        if (source inside {SourceVoutHigh, SourceVoutLow, SourceIoutHigh, SourcePoutHigh})
+        if (sweep_level_kind(source) > 0)
           reg_write(AddrTelemCmd, telem_cmd_word(.clear_peaks(1)));
-        do begin
-          apb.write_stream(AddrIrqStatus, bit_mask, 40, errors_now);
+        if (source == IrqBalClip) begin
+          apb.write_stream(AddrIrqStatus, bit_mask, SweepClipWrites, errors_now);
           stream_errors += errors_now;
-        end while (!fire_done);
-        apb.write_stream(AddrIrqStatus, bit_mask, sweep_tail(source) / ApbTransferClocks,
-                         errors_now);
-        stream_errors += errors_now;
+        end else begin
+          do begin
+            apb.write_stream(AddrIrqStatus, bit_mask, 40, errors_now);
+            stream_errors += errors_now;
+          end while (!fire_done);
+          apb.write_stream(AddrIrqStatus, bit_mask, sweep_tail(source) / ApbTransferClocks,
+                           errors_now);
+          stream_errors += errors_now;
+        end
       end
       begin
         ticks(12 + (tries / 3) % 3);
@@ -1020,12 +1146,28 @@ task automatic irq_sweep(input int source, input string name);
       end
     join
     ticks(4);
+
+    // events of this try
     if (source == SourcePgRise) expected += pg_rises;
     else if (source inside {SourceSenseFault, IrqResidueError}) begin
       reg_read(AddrStatus, value);
       if (value[source == SourceSenseFault ? StatusSenseFaultShift : StatusResidueErrorShift])
         expected++;
-    end else if (!(source inside {IrqBalLimit, IrqPhCount, IrqPhDiode, IrqCalReject, IrqCalRingStop})) expected++;
+    end else if (source == IrqBalClip) begin
+      // The updates of the six periods whose sets fall inside the stream,
+      // and the first one after its last clear. The first of the sweep
+      // comes before the first stream.
+      expected += SweepClipWrites * ApbTransferClocks / 64 + 1;
+      if (tries == 0) expected++;
+    end else if (source == IrqTmEnergyWrap) begin
+      reg_read(AddrTelemStatus, value);
+      expect_true(value[TelemStatusEnergyWrapShift] === 1'b1,
+                  $sformatf("%s: ENERGY_WRAP clear after the preset, try %0d", name, tries));
+      expected++;
+    end else if (!(source inside {IrqBalLimit, IrqPhCount, IrqPhDiode, IrqCalReject,
+                                  IrqCalRingStop}) && sweep_level_kind(source) == 0) begin
+      expected++;
+    end
     sweep_settle(source);
     tries++;
   end
@@ -1033,6 +1175,8 @@ task automatic irq_sweep(input int source, input string name);
   sweep_count(source, count_after);
   if (source inside {IrqBalLimit, IrqPhCount, IrqPhDiode, IrqCalReject, IrqCalRingStop})
     expected = count_after - count_before;
+  if (sweep_level_kind(source) > 0) expected = telem_level_rises;
+  telem_level_watch = 0;
   irq_watch = 0;
   pin_watch = 0;
   $display("INFO irq clear sweep %s: %0d tries, %0d events, %0d rises of irq, %0d on a clearing edge",
@@ -1063,12 +1207,28 @@ task automatic test_telem_irq_sweep();
   irq_sweep(SourcePgRise, "TM_PG_RISE");
   irq_sweep(IrqProtWarning, "PROT_WARNING");
   irq_sweep(IrqBalLimit, "BAL_LIMIT");
+  irq_sweep(IrqBalClip, "BAL_CLIP");
+  adc.i_extra_amps[1] = 0.0;
+  reg_write(AddrBalCtrl, bal_ctrl_word(.enable(0)));
+  reg_write(AddrBalClip, 32'd1024);
+  apply_and_wait();
+  irq_sweep(IrqTmEnergyWrap, "TM_ENERGY_WRAP");
   irq_sweep(IrqCalRingStop, "CAL_RING_STOP");
   irq_sweep(IrqCalReject, "CAL_REJECT");
   power.ring_stretch = 1.0;
+
+  // The sheds of arming the automatic mode come before the count is read.
+  // The pin monitor's period check does not allow for N changes.
+  power.monitor_period = 0;
+  phase_thresholds();
+  reg_write(AddrPhTiming, ph_timing_word(.filter_shift(2), .dwell(4), .min_count(1)));
+  reg_write(AddrPhCtrl, ph_ctrl_word(.auto(1)));
+  ticks(20000);
   irq_sweep(IrqPhCount, "PH_COUNT");
   irq_sweep(IrqPhDiode, "PH_DIODE");
   reg_write(AddrPhCtrl, 32'h0);
+  ticks(2000);
+  power.monitor_period = 1;
 
   // Protection sequence with switching off, where a stop is safe at once
   // and Hold or Wait follow without a restart. The short Vin average for
