@@ -175,8 +175,10 @@ have tests of their own:
   try under a stream of clearing writes, moves the stream and the stimulus
   by one clock from try to try, and stops at the first set that lands on a
   clearing edge. Every event must give its own rise of `irq`, so a set
-  lost to the clear fails the test. The sweep does not pass yet, and the
-  three sources it leaves unreached are listed in `dv/known_issues.txt`.
+  lost to the clear fails the test. The energy wrap is reached by a
+  testbench preset of the energy accumulator about 100 clocks below its
+  carry, because a carry out of 64 bits at full power is far beyond a
+  simulated run. The design then produces the carry and the set.
 
 The whole design is well above the 40,000 cells that one layout run is
 sized for, so `make pnr` takes it one unit at a time (`make pnr
