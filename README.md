@@ -334,15 +334,20 @@ period, so the timebase strobes only select results on their way to the
 stage registers (`make sta PNR_TOP=wv_dpwm`: worst stage-register path
 +7.31 ns before, +7.64 ns after).
 
-Layout has run on the balance unit alone (`make pnr PNR_TOP=wv_bal`, the
-version before this one's merges, whose balance RTL is unchanged). After
-global routing it had 23,181 cells, 0.331 mm2 of cell area, no routing
-overflow and a worst setup slack of +1.30 ns, with hold repaired. Detailed
-routing did not converge: it left 19,151 violations after its first pass
-and 10,790 after its second, nearly all shorts on Metal2 and Metal3 while
-Metal4 and Metal5 carried about 1% of the demand, and the run was stopped
-in its third pass. No unit has been routed clean, so routed slack at the
-slow and fast corners is not measured for any unit.
+Layout has run on the balance unit alone (`make pnr PNR_TOP=wv_bal`, whose
+balance RTL, package and constraints are those of this version). Global
+routing keeps room on Metal2 and Metal3, which carry the cells' pin access,
+and pushes long nets up to Metal4 and Metal5 (syn/fastroute.tcl). Detailed
+routing then went from 11,582 violations after its first pass to none after
+its fifth. `make pnr-report` gives:
+
+| unit | routed | router DRC violations | setup slow | hold slow | setup fast | hold fast | cells | cell area |
+|---|---|---|---|---|---|---|---|---|
+| wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 |
+
+The fast-corner hold slack is the one figure missed. The flow repairs hold
+before routing, and the routed parasitics leave one path 0.04 ns short at
+the fast corner. The other units have not been laid out.
 
 `make pnr-report` reads every `make pnr` run under build/pnr into one table
 of routing, router DRC violations, worst setup and hold slack at the slow
@@ -437,9 +442,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
   after a step is not checked at the top level.
 - Setup timing at 64 MHz at the slow corner before placement is met after
   fanout repair with only 0.03 ns to spare, and fails as synthesized by
-  1.10 ns (Measured results). No unit has been routed without DRC violations, so
-  routed slack at both corners and hold slack are not measured, and
-  `make gl` has not run its regulation point.
+  1.10 ns (Measured results). Only the balance unit has been laid out. It
+  routes with no DRC violation and meets setup at both corners, but misses
+  hold at the fast corner by 0.04 ns. `make gl` has not run its regulation
+  point.
 - `make formal` proves the distributor and the timebase separately by
   induction, and checks them together with the DPWM at the pins only to 11
   clocks. Its cover run shows that this bound reaches no N change, no shed
