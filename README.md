@@ -346,7 +346,7 @@ its fifth. `make pnr-report` gives:
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 |
 
 The fast-corner hold slack is the one figure missed. The flow repairs hold
-before routing, and the routed parasitics leave one path 0.04 ns short at
+before routing, and with the routed parasitics the worst hold path is 0.04 ns short at
 the fast corner. The other units have not been laid out.
 
 `make pnr-report` reads every `make pnr` run under build/pnr into one table
