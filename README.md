@@ -196,6 +196,14 @@ as it exists, the slowest first (`TESTS_FIRST` in `dv/top/test.mk`). Each
 result line gives the test's wall time, and the summary lists the ten
 slowest.
 
+`make ci` from a clean clone on an 8-core machine with 23 GB, with nothing
+else running, spent 57 minutes building the top-level binary with coverage
+before the first top-level test started, so the whole run takes more than
+an hour against the half-hour aim. The Verilator front end took about 13
+minutes and 13 GB. One 16 MB file, the process of `top_telem_irq_sweep`,
+then compiled alone for about 30 minutes, because each of that test's calls
+of its sweep task is inlined into the process.
+
 A top-level test is one `initial` process in `dv/top/tb_top.sv` or one of
 its `.svh` files, which waits for `started` and runs only when `test_name`
 is its own, with the name added to the list of known tests at the end of
