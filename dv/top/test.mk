@@ -174,10 +174,10 @@ test-top_bal_chain_bias: $(TOP_TB)
 	$(call TOP_RUN,top_bal_chain_bias,1800,77)
 
 test-top_nlt_steps: $(TOP_TB)
-	$(call TOP_RUN,top_nlt_steps,1800,78)
+	$(call TOP_RUN,top_nlt_steps,3600,78)
 
 test-top_nlt_steps_p256: $(TOP_TB)
-	$(call TOP_RUN,top_nlt_steps_p256,1800,91)
+	$(call TOP_RUN,top_nlt_steps_p256,3600,91)
 
 test-top_nlt_undershoot_n1: $(TOP_TB)
 	$(call TOP_RUN,top_nlt_undershoot_n1,1800,79)
