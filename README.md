@@ -465,9 +465,10 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - Diode emulation has its own compensator bank and enters at the on-time
   for the filtered current, and it ends at the first period start with the
   level above `DIODE_EXIT`. A 1 to 8 A step in diode emulation at N = 1,
-  P = 64, with ripple learning at its reset value, overshoots by 73.1 mV
-  against 13.2 mV with diode emulation off, with no later entry into diode
-  emulation (`test-top_phase_light_loop`). When the exit still waited for
+  P = 64, with ripple learning at its reset value, overshoots by 87.1 mV
+  against 13.9 mV with diode emulation off, with no later entry into diode
+  emulation, and the entry at P = 256 deviates 13.24 against 13.09 mV
+  (`test-top_phase_light_loop`). When the exit still waited for
   the dwell, the same step swung the output by 817 mV and diode emulation
   was entered five more times. In an offline model of the loop, the
   light-load bank raises the on-time past the boundary of continuous
