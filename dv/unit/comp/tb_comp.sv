@@ -621,6 +621,16 @@ module tb_comp;
     end
   endtask
 
+
+  // A run that settles, a quiet stretch within 2 LSB, then a 3 LSB error
+  task automatic settle_and_leave();
+    err_mode = 6;
+    tokens(urange(33, 70));
+    err_mode = 7;
+    tokens(urange(20, 200));
+    err_mode = 8;
+    tokens(urange(1, 4));
+  endtask
   initial begin
     int scenario;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -671,12 +681,7 @@ module tb_comp;
     // creeps, leave at 3 LSB, and fail to settle on a run with a biased sum
     ref_now = 25600;
     for (int i = 0; i < 6; i++) begin
-      err_mode = 6;
-      tokens(urange(33, 70));
-      err_mode = 7;
-      tokens(urange(20, 200));
-      err_mode = 8;
-      tokens(urange(1, 4));
+      settle_and_leave();
     end
     err_mode = 9;
     tokens(200);
@@ -699,12 +704,7 @@ module tb_comp;
       cfg_light = random_bank(1);
       wvm_comp_light_bank(int'(cfg_light.kp), int'(cfg_light.ki), int'(cfg_light.kd),
                           int'(cfg_light.shift), int'(cfg_light.int_min), int'(cfg_light.int_max));
-      err_mode = 6;
-      tokens(urange(33, 70));
-      err_mode = 7;
-      tokens(urange(20, 200));
-      err_mode = 8;
-      tokens(urange(1, 4));
+      settle_and_leave();
     end
     p_light = 0;
     tokens(10);
