@@ -275,6 +275,18 @@ module tb_top;
     end
   end
 
+  // Rising edge of one pwm pin. The wait is on the whole bus, so that every
+  // call site shares one trigger whatever phase it names.
+  task automatic wait_pwm_rise(input int phase);
+    logic level_was;
+    level_was = pwm[phase];
+    forever begin
+      @(pwm);
+      if (level_was !== 1'b1 && pwm[phase] === 1'b1) break;
+      level_was = pwm[phase];
+    end
+  endtask
+
   task automatic ticks(input int count);
     repeat (count) @(posedge clk);
   endtask
@@ -558,7 +570,8 @@ module tb_top;
     bring_up_timeout = timeout_ticks;
     bring_up_requested++;
     ticket = bring_up_requested;
-    wait (bring_up_served >= ticket);
+    // a wait on the change alone shares one trigger among the call sites
+    while (bring_up_served < ticket) @(bring_up_served);
   endtask
 
   initial begin
@@ -657,7 +670,8 @@ module tb_top;
     case_steps = steps;
     case_requested++;
     ticket = case_requested;
-    wait (case_served >= ticket);
+    // a wait on the change alone shares one trigger among the call sites
+    while (case_served < ticket) @(case_served);
   endtask
 
   initial begin
@@ -1176,7 +1190,7 @@ module tb_top;
     if (after_on_edge >= 0) begin
       phase  = $urandom % count;
       waited = 0;
-      @(posedge pwm[phase]);
+      wait_pwm_rise(phase);
       ticks(after_on_edge);
     end
     rst_n  = 0;

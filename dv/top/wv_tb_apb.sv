@@ -35,7 +35,11 @@ module wv_tb_apb (
   // TRANSFER SERVICE
   // Transfers run in one process and callers wait for their turn. Verilator
   // inlines every task call, so a task with clock waits called from many
-  // places would multiply the timing code of the testbench.
+  // places would multiply the timing code of the testbench. A caller waits
+  // on a change of served and tests its ticket after it: a wait on an
+  // expression of the caller's own ticket would give every call site its
+  // own trigger, and the simulator evaluates each trigger in every pass of
+  // its scheduler.
   int requested;
   int served;
   bit request_write;
@@ -109,7 +113,7 @@ module wv_tb_apb (
     request_repeat = 1;
     requested++;
     ticket = requested;
-    wait (served >= ticket);
+    while (served < ticket) @(served);
     read_data = response_data;
     error = response_error;
   endtask
@@ -142,7 +146,7 @@ module wv_tb_apb (
     request_repeat = count;
     requested++;
     ticket = requested;
-    wait (served >= ticket);
+    while (served < ticket) @(served);
     error_count = stream_errors;
   endtask
 

@@ -377,7 +377,7 @@
     ticks(2000 + int'($urandom % 500));
     if (after_on_edge >= 0) begin
       phase = int'($urandom % count);
-      @(posedge pwm[phase]);
+      wait_pwm_rise(phase);
       ticks(after_on_edge);
     end
     @(negedge clk);

@@ -303,7 +303,11 @@ task automatic telem_compare(input logic [11:0] address, input int which, input 
   fork
     apb.read(address, value, error);
     begin
-      wait (psel === 1'b1 && penable === 1'b1 && pwrite !== 1'b1 && paddr == address);
+      // The access phase starts with penable; a wait on penable alone keeps
+      // one trigger for every call site (see the APB service)
+      while (!(psel === 1'b1 && penable === 1'b1 && pwrite !== 1'b1 && paddr == address)) begin
+        @(penable);
+      end
       for (int k = 0; k < TelemLags; k++) begin
         wvm_telem_select(k);
         expected[k] = wvm_telem_read(which);
@@ -1201,6 +1205,12 @@ task automatic irq_sweep(input int source, input string name);
   irq_clear(32'hffff_ffff);
 endtask
 
+// Each call site of a task is inlined into the test's process, so the
+// sweeps of a group share one call.
+task automatic irq_sweep_each(input int sources[$], input string names[$]);
+  foreach (sources[k]) irq_sweep(sources[k], names[k]);
+endtask
+
 task automatic test_telem_irq_sweep();
   logic [31:0] value;
   start_case(4, 64, 12.0, 25600, 0);
@@ -1209,21 +1219,16 @@ task automatic test_telem_irq_sweep();
   ticks(20000);
 
   // while switching
-  irq_sweep(SourceVoutHigh, "TM_VOUT_HIGH");
-  irq_sweep(SourceVoutLow, "TM_VOUT_LOW");
-  irq_sweep(SourceIoutHigh, "TM_IOUT_HIGH");
-  irq_sweep(SourcePoutHigh, "TM_POUT_HIGH");
-  irq_sweep(SourcePgRise, "TM_PG_RISE");
-  irq_sweep(IrqProtWarning, "PROT_WARNING");
-  irq_sweep(IrqBalLimit, "BAL_LIMIT");
-  irq_sweep(IrqBalClip, "BAL_CLIP");
+  irq_sweep_each('{SourceVoutHigh, SourceVoutLow, SourceIoutHigh, SourcePoutHigh, SourcePgRise,
+                   IrqProtWarning, IrqBalLimit, IrqBalClip},
+                 '{"TM_VOUT_HIGH", "TM_VOUT_LOW", "TM_IOUT_HIGH", "TM_POUT_HIGH", "TM_PG_RISE",
+                   "PROT_WARNING", "BAL_LIMIT", "BAL_CLIP"});
   adc.i_extra_amps[1] = 0.0;
   reg_write(AddrBalCtrl, bal_ctrl_word(.enable(0)));
   reg_write(AddrBalClip, 32'd1024);
   apply_and_wait();
-  irq_sweep(IrqTmEnergyWrap, "TM_ENERGY_WRAP");
-  irq_sweep(IrqCalRingStop, "CAL_RING_STOP");
-  irq_sweep(IrqCalReject, "CAL_REJECT");
+  irq_sweep_each('{IrqTmEnergyWrap, IrqCalRingStop, IrqCalReject},
+                 '{"TM_ENERGY_WRAP", "CAL_RING_STOP", "CAL_REJECT"});
   power.ring_stretch = 1.0;
 
   // The sheds of arming the automatic mode come before the count is read.
@@ -1233,8 +1238,8 @@ task automatic test_telem_irq_sweep();
   reg_write(AddrPhTiming, ph_timing_word(.filter_shift(2), .dwell(4), .min_count(1)));
   reg_write(AddrPhCtrl, ph_ctrl_word(.auto(1)));
   ticks(20000);
-  irq_sweep(IrqPhCount, "PH_COUNT");
-  irq_sweep(IrqPhDiode, "PH_DIODE");
+  irq_sweep_each('{IrqPhCount, IrqPhDiode},
+                 '{"PH_COUNT", "PH_DIODE"});
   reg_write(AddrPhCtrl, 32'h0);
   ticks(2000);
   power.monitor_period = 1;
@@ -1247,11 +1252,9 @@ task automatic test_telem_irq_sweep();
   apply_and_wait();
   write_ctrl(1'b0, 1'b0);
   ticks(2000);
-  irq_sweep(IrqProtHold, "PROT_HOLD");
-  irq_sweep(IrqProtHiccup, "PROT_HICCUP");
-  irq_sweep(IrqProtRetryLimit, "PROT_RETRY_LIMIT");
-  irq_sweep(IrqProtUvlo, "PROT_UVLO");
-  irq_sweep(IrqProtUvloClear, "PROT_UVLO_CLEAR");
+  irq_sweep_each('{IrqProtHold, IrqProtHiccup, IrqProtRetryLimit, IrqProtUvlo, IrqProtUvloClear},
+                 '{"PROT_HOLD", "PROT_HICCUP", "PROT_RETRY_LIMIT", "PROT_UVLO",
+                   "PROT_UVLO_CLEAR"});
 
   // A full log, then one dropped entry per try
   reg_write(AddrProtAction, stage_action_word(ProtActNone));
@@ -1264,8 +1267,8 @@ task automatic test_telem_irq_sweep();
   expect_true(int'(value[4:0]) == 16, $sformatf("LOG_STATUS 0x%08h after 16 events", value));
   irq_sweep(IrqProtLogOverflow, "PROT_LOG_OVERFLOW");
 
-  irq_sweep(SourceSenseFault, "SENSE_FAULT");
-  irq_sweep(IrqResidueError, "RESIDUE_ERROR");
+  irq_sweep_each('{SourceSenseFault, IrqResidueError},
+                 '{"SENSE_FAULT", "RESIDUE_ERROR"});
 endtask
 
 // REGISTERS
