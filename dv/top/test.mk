@@ -6,7 +6,8 @@ TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checker
                $(wildcard dv/checkers/*.svh) $(shell cat $(RTL_F)) $(COVERAGE_FLAG)
 
 # Every top-level test is in one binary and is chosen at run time with
-# +test. TOP_VJOBS sets the compile jobs of that build alone.
+# +test. TOP_VJOBS sets the compile jobs of that build alone (a second -j
+# would not override the first, --build-jobs does).
 TOP_TB      := $(BUILD)/top/tb
 TOP_VJOBS   ?= $(VJOBS)
 
@@ -20,7 +21,7 @@ TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(TOP_TB) +verilator+rand+reset+
 
 $(TOP_TB): $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(subst -CFLAGS -O2,$(TOP_COPT),$(VFLAGS)) -j $(TOP_VJOBS) $(TOP_VFLAGS) \
+	$(VERILATOR) $(subst -CFLAGS -O2,$(TOP_COPT),$(VFLAGS)) --build-jobs $(TOP_VJOBS) $(TOP_VFLAGS) \
 	  --timescale 1ps/1ps --top-module tb_top \
 	  -Mdir $(@D) -o tb -CFLAGS -I$(CURDIR)/dv/plant +incdir+dv/top +incdir+dv/checkers \
 	  -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
