@@ -21,7 +21,6 @@ module tb_gl_regulation;
   localparam logic [11:0] AddrPhase = 12'h040;
   localparam logic [11:0] AddrPeriod = 12'h044;
   localparam logic [11:0] AddrOntimeMax = 12'h04c;
-  localparam logic [11:0] AddrRipple = 12'h08c;
   localparam logic [11:0] AddrITrim = 12'h100;
   localparam logic [11:0] AddrTarget = 12'h140;
   localparam logic [11:0] AddrSoftStart = 12'h14c;
@@ -36,6 +35,7 @@ module tb_gl_regulation;
   longint cycles;
 
   initial begin
+    cycles = 0;
     clk = 1'b0;
     #(TickPs / 2.0);
     forever begin
@@ -260,20 +260,21 @@ module tb_gl_regulation;
     power.wvp_set_load(0.0);
     power.min_off = MinOff;
     power.period = Period;
-    power.plant_on = 1;
 
+    // The plant starts after the power-up reset, because the outputs start random
     rst_n = 1'b0;
     presetn = 1'b0;
     ticks(80);
     rst_n   = 1'b1;
     presetn = 1'b1;
     ticks(4);
+    power.plant_on   = 1;
     power.monitor_on = 1;
 
     reg_write(AddrPhase, 32'(Count << 8 | NumPhases));
     reg_write(AddrPeriod, 32'(Period));
     reg_write(AddrOntimeMax, 32'((Period - MinOff) * 512));
-    reg_write(AddrRipple, 32'h30);  // learning off, shift 3
+    // RIPPLE stays at its reset value, because DC accuracy needs ripple learning
     for (int n = 0; n < NumPhases; n++) begin
       reg_write(AddrITrim + 12'(4 * n), {16'd16384, 2'b0, 14'(adc.i_offset_codes * 16)});
     end
