@@ -365,14 +365,20 @@ the flow runs after its final report. `make gl` takes the whole-design
 synthesis netlist through a reset from X in Icarus with the IHP cell
 models, where every control output must be known for 512 clocks after
 reset, and through one regulation point in Verilator (N = 4, P = 64, 8 A,
-mean Vout within 0.5 mV), with the cells read from Liberty. The reset
-check passed on the whole-design netlist of the version before this one's
-merges, with `rst_n` held 80 clocks at power-up. With a 16-clock pulse it
-left 82 output bits X for all 512 clocks, because the reset request latch
-reads the core reset, which is X until the first core reset, and four-state
-gates never resolve it, where real flops take either value and reset. The
-short power-up pulse runs in RTL from random state
-(`test-top_short_reset_powerup`). The regulation point has not run.
+`RIPPLE` at reset, mean Vout within 0.5 mV), with the cells read from
+Liberty. On the whole-design netlist of this version `make gl-reset`
+passes in 86 s, with `rst_n` held 80 clocks at power-up.
+With a 16-clock pulse the netlist of an earlier version left 82 output
+bits X for all 512 clocks, because the reset request latch reads the core
+reset, which is X until the first core reset, and four-state gates never
+resolve it, where real flops take either value and reset. The short
+power-up pulse runs in RTL from random state
+(`test-top_short_reset_powerup`). `make gl-regulation` has not run to its
+end, so it gives no DC error yet. Yosys reads the cells from Liberty and
+flattens the netlist, and Verilator takes the result without an error, but
+its frontend grows to 7.7 GB in about 8 minutes and keeps that memory
+while the 97 C++ files of the model compile. The build was stopped early
+in that compile because the machine ran short of memory.
 
 ## Known issues
 
@@ -452,8 +458,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   fanout repair with only 0.03 ns to spare, and fails as synthesized by
   1.10 ns (Measured results). Only the balance unit has been laid out. It
   routes with no DRC violation and meets setup at both corners, but misses
-  hold at the fast corner by 0.04 ns. `make gl` has not run its regulation
-  point.
+  hold at the fast corner by 0.04 ns. `make gl-regulation` has not run
+  to its end on the whole-design netlist, because its Verilator build
+  needs more memory and time than the machine had free.
 - `make formal` proves the distributor and the timebase separately by
   induction, and checks them together with the DPWM at the pins only to 11
   clocks. Its cover run shows that this bound reaches no N change, no shed
