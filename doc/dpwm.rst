@@ -240,6 +240,10 @@ a pulse in flight.
 * An on edge whose Mod off edge is already due when it could launch is
   dropped.
 
+A delayed on edge still belongs to the period of the slot that asked for
+it, so the phase's next on edge, at its next slot, may follow it by P less
+the delay (P - 1 ticks after a delay of one tick).
+
 Every edge that is delayed or dropped this way adds one to
 ``dpwm_guard_corrections``, which saturates at 65535. Off edges held back by
 the reset hold or by switching low are not counted.
@@ -643,9 +647,12 @@ every testbench. The DPWM checker asserts at most one on edge per phase per
 period, on edges of one phase at least P apart (counted from the subcycle
 start that asked for each, or from the edge itself under force-on, and
 relaxed only across an N change without a grid restart in between), the
-minimum on and off times at the pins, a stable code around every
-coarse edge, no change on a tri-stated phase other than its first on edge, no
-``pwm`` high while ``pwm_oe`` is low, no pending plan overwritten before
+minimum on and off times at the pins, an on edge at N = 1 at the start
+after an On with its falling bit clear wherever the new plan asks for one,
+the phase is low and a period and the minimum off time have passed since
+its latest edges, a stable code around every coarse edge, no change on a
+tri-stated phase other than its first on edge, no ``pwm`` high while
+``pwm_oe`` is low, no pending plan overwritten before
 use, and, from its own count of the periods, that a subcycle start makes
 active only the queued plan named for that subcycle or none, that a late
 plan never enters the queue and that ``dpwm_late_plans`` counts every late

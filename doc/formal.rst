@@ -165,7 +165,8 @@ the clock, two clocks after the decisions of the output stage.
      - every on edge launches on a rising clock edge, and each phase has at
        most one in each period of the timebase
    * - one period per slot
-     - on edges of one phase are at least P ticks apart, except the first
+     - on edges of one phase are at least P ticks apart, counted from its
+       slot start for an edge that the guard delayed, except the first
        one after an N change at a period boundary or after switching was
        stopped, blocked or held low. A grid restart gets no exception.
    * - realignment

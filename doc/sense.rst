@@ -632,7 +632,10 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
   itself. The last check starts at the second request issued under new
   values. No token waits more than one clock.
 * Every request tag has N in 1 to 8, bank N - 1, a subcycle below N and the
-  length from the start table.
+  length of that subcycle on the grid floor(j*P/N).
+* The correction that the trim stage holds in the clock after a valid
+  strobe equals the one its phase keeps in that clock, so a correction
+  written in the strobe clock is passed straight through.
 * Tokens at least 4 clocks apart, ``volt`` zero on a missed token, and while
   ``run`` stays high each token for the subcycle after the previous one, with
   N changing only on a marked token.

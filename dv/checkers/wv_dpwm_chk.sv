@@ -10,7 +10,11 @@ module wv_dpwm_chk
     input count_t                                    tb_count,
     input tick_t                                     period_ticks,
     input logic                                      force_on,
+    input logic                                      force_off,
     input logic                                      switching,
+    input logic                                      prot_dpwm_stop,
+    input logic                                      prot_dpwm_block,
+    input count_t                                    populated,
     input logic                                      restart,
     input logic                                      plan_valid,
     input phase_t                                    plan_subcycle,
@@ -26,6 +30,7 @@ module wv_dpwm_chk
     input tick_t                                     min_off_ticks,
     input logic                                      dpwm_rst_safe,
     input logic       [         15:0]                late_plans,
+    input logic       [NumPhases-1:0]                high,
     input logic       [NumPhases-1:0]                pwm,
     input logic       [NumPhases-1:0]                pwm_oe,
     input logic       [NumPhases-1:0][     TapW-1:0] fine_code
@@ -284,6 +289,55 @@ module wv_dpwm_chk
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose |-> fine_code[n] == '0);
 
+    // N = 1 RELEASE
+    // At N = 1 an On is a forced one, and with its falling bit clear the
+    // loop had ended that pulse inside its subcycle. The next start is the
+    // phase's own slot, so a low phase whose new plan asks for an on edge
+    // turns on there once a period has passed since its latest on edge and
+    // its minimum off time is met. Both limits are read at the pins with two
+    // clocks of margin over the decision, so only the chain rule can stand
+    // in the way.
+    int unsigned since_rose;  // clocks since the latest on edge at the pin
+    edge_t start_plan;  // plan that this subcycle start makes active
+    logic start_asks_on;
+    logic single_release;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        since_rose <= 100000;
+      end else if (rose) begin
+        since_rose <= 1;
+      end else if (since_rose < 100000) begin
+        since_rose <= since_rose + 1;
+      end
+    end
+
+    always_comb begin
+      if (head_now) begin
+        start_plan = pending[0][n];
+      end else if (head_earlier && second_now) begin
+        start_plan = pending[1][n];
+      end else begin
+        start_plan = '0;
+      end
+      unique case (start_plan.state)
+        PhMod: start_asks_on = start_plan.off_tick != '0;
+        PhOn: start_asks_on = force_on || start_plan.falling || start_plan.off_tick != '0;
+        default: start_asks_on = 1'b0;
+      endcase
+    end
+
+    assign single_release = tb_sub_start && tb_count == count_t'(1)
+                            && count_delay[0] == count_t'(1) && active[n].state == PhOn
+                            && !active[n].falling;
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      single_release && start_asks_on && !high[n] && !pwm[n] && switching && !rst_req && !restart
+      && !prot_dpwm_stop && !prot_dpwm_block && !force_off && count_t'(n) < populated
+      && since_rose >= int'(period_ticks) && low_clocks >= int'(min_off_ticks) + 1
+      |-> ##PinDelay rose)
+    else $error("phase %0d held back at N = 1 after a released forced On", n);
+
     // tri-state
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !pwm_oe[n] |-> !pwm[n] && !pwm_mid[n]);
 
@@ -317,7 +371,11 @@ bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
     .tb_count        (tb_count),
     .period_ticks    (cfg_take ? cfg.period : period_q),
     .force_on        (nlt_dpwm_force_on),
+    .force_off       (nlt_dpwm_force_off),
     .switching       (switching),
+    .prot_dpwm_stop  (prot_dpwm_stop),
+    .prot_dpwm_block (prot_dpwm_block),
+    .populated       (cfg_take ? cfg.populated : populated_q),
     .restart         (phase_dpwm_restart),
     .plan_valid      (dist_dpwm_plan.valid),
     .plan_subcycle   (dist_dpwm_plan.tag.subcycle),
@@ -333,6 +391,7 @@ bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
     .min_off_ticks   (cfg_take ? min_off_cfg : min_off_kept),
     .dpwm_rst_safe   (dpwm_rst_safe),
     .late_plans      (dpwm_late_plans),
+    .high            (dpwm_dist_high),
     .pwm             (pwm),
     .pwm_oe          (pwm_oe),
     .fine_code       (fine_code)

@@ -1,30 +1,37 @@
 // Assertions on the sense front end, bound to every wv_sense instance.
 module wv_sense_chk
   import wv_pkg::*;
-(
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  run,
-    input tick_t                                 period,
-    input tick_t  [NumPhases-1:0][NumPhases-1:0] tb_starts,
-    input logic                                  vadc_req,
-    input logic                                  vadc_strobe,
-    input logic                                  cfg_copy,
-    input logic   [          2:0]                cfg_v_latency,
-    input logic   [          2:0]                cfg_v_timeout,
-    input tag_t                                  sched_tag,
-    input logic   [    LeadW-1:0]                sched_lead,
-    input logic   [RippleStepsW-1:0]             sched_steps,
-    input logic   [    LeadW-1:0]                cfg_v_lead,
-    input logic                                  launch,
-    input logic                                  hold_overrun,
-    input vtok_t                                 sense_comp_vtok,
-    input logic                                  sense_tb_apply_arm,
-    input count_t                                sense_tb_apply_count,
-    input logic                                  iadc_req,
-    input logic   [NumPhases-1:0]                request_due,
-    input logic   [NumPhases-1:0]                request_waiting
+#(
+    parameter int unsigned CorrectionW = 30
+) (
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       run,
+    input tick_t                                      period,
+    input logic                                       vadc_req,
+    input logic                                       vadc_strobe,
+    input logic                                       cfg_copy,
+    input logic   [             2:0]                  cfg_v_latency,
+    input logic   [             2:0]                  cfg_v_timeout,
+    input tag_t                                       sched_tag,
+    input logic   [       LeadW-1:0]                  sched_lead,
+    input logic   [RippleStepsW-1:0]                  sched_steps,
+    input logic   [       LeadW-1:0]                  cfg_v_lead,
+    input logic                                       launch,
+    input logic                                       hold_overrun,
+    input vtok_t                                      sense_comp_vtok,
+    input logic                                       sense_tb_apply_arm,
+    input count_t                                     sense_tb_apply_count,
+    input logic                                       iadc_req,
+    input logic   [   NumPhases-1:0]                  request_due,
+    input logic   [   NumPhases-1:0]                  request_waiting,
+    input logic                                       trim_valid,
+    input phase_t                                     trim_phase,
+    input logic   [ CorrectionW-1:0]                  trim_correction,
+    input logic   [   NumPhases-1:0][CorrectionW-1:0] phase_correction
 );
+
+  `include "wv_grid.svh"
 
   // POWER-UP
   // State is random until the first reset, so nothing is checked before it.
@@ -97,6 +104,7 @@ module wv_sense_chk
   // start of a request placed at its lead, or two clocks before the shortest
   // request spacing D_min of its N, whichever is sooner, never before
   // v_latency.
+  int unsigned tag_count;  // N of the request tag, 0 taken as 1
   int close_age;
   int shortest;
   int spacing;
@@ -106,9 +114,11 @@ module wv_sense_chk
 
   always_ff @(posedge clk) steps_delay <= {steps_delay[0], sched_steps};
 
+  assign tag_count = (sched_tag.count == '0) ? 1 : int'(sched_tag.count);
+
   always_comb begin
-    shortest = int'(period) / int'(sched_tag.count);
-    spacing = shortest;
+    shortest = int'(shortest_subcycle(32'(period), tag_count, tag_count));
+    spacing  = shortest;
     if (steps_delay[1] != '0)
       spacing = shortest - ((shortest + (1 << steps_delay[1]) - 1) >> steps_delay[1]) - 1;
     if (spacing < 5) spacing = 5;
@@ -195,25 +205,21 @@ module wv_sense_chk
       || request_gap_q < 5'(timeout_q) + 5'd4);
 
   // REQUEST TAG
-  tick_t  expected_sublen;
-  phase_t row;
+  tick_t expected_sublen;
 
-  assign row = sched_tag.bank;
-
-  always_comb begin
-    if (CountW'(sched_tag.subcycle) + CountW'(1) >= sched_tag.count) begin
-      expected_sublen = period - tb_starts[row][sched_tag.subcycle];
-    end else begin
-      expected_sublen = tb_starts[row][sched_tag.subcycle+phase_t'(1)]
-                      - tb_starts[row][sched_tag.subcycle];
-    end
-  end
+  assign expected_sublen = subcycle_length(32'(period), tag_count, 32'(sched_tag.subcycle));
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     vadc_req |-> sched_tag.count inside {[1 : NumPhases]}
                  && CountW'(sched_tag.bank) == sched_tag.count - count_t'(1)
                  && CountW'(sched_tag.subcycle) < sched_tag.count
                  && sched_tag.sublen == expected_sublen);
+
+  // TRIM STAGE
+  // A result is corrected with the value its phase keeps in the clock after
+  // the strobe, which a correction written in the strobe clock already is.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    trim_valid |-> trim_correction == phase_correction[trim_phase]);
 
   // TOKENS
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sense_comp_vtok.valid |-> !$past(
@@ -289,7 +295,6 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .rst_n               (rst_n),
     .run                 (run),
     .period              (tb_period),
-    .tb_starts           (tb_starts),
     .vadc_req            (vadc_req),
     .vadc_strobe         (vadc_strobe),
     .cfg_copy            (sched_copy),
@@ -306,5 +311,9 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .sense_tb_apply_count(sense_tb_apply_count),
     .iadc_req            (iadc_req),
     .request_due         (request_due),
-    .request_waiting     (request_waiting)
+    .request_waiting     (request_waiting),
+    .trim_valid          (u_isample.s1_valid_q),
+    .trim_phase          (u_isample.s1_phase_q),
+    .trim_correction     (u_isample.s1_corr_q),
+    .phase_correction    (u_isample.corr_q)
 );

@@ -4,9 +4,9 @@ SENSE_SOURCES := rtl/wv_pkg.sv rtl/wv_sense_edges.sv rtl/wv_sense_vsched.sv rtl/
                  rtl/wv_timebase.sv dv/checkers/wv_sense_chk.sv dv/unit/sense/tb_sense.sv \
                  dv/model/wv_model_trim.c dv/model/wv_model_phase.c
 
-$(BUILD)/sense/tb: $(SENSE_SOURCES) $(COVERAGE_FLAG)
+$(BUILD)/sense/tb: $(SENSE_SOURCES) dv/checkers/wv_grid.svh $(COVERAGE_FLAG)
 	@mkdir -p $(BUILD)/sense
-	$(VERILATOR) $(VFLAGS) --top-module tb_sense -Mdir $(BUILD)/sense -o tb $(SENSE_SOURCES)
+	$(VERILATOR) $(VFLAGS) +incdir+dv/checkers --top-module tb_sense -Mdir $(BUILD)/sense -o tb $(SENSE_SOURCES)
 
 SENSE_RUN = $(BUILD)/sense/tb +verilator+rand+reset+2
 
