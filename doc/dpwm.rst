@@ -689,7 +689,10 @@ limits, a sticky VALID, and counters that move only with their events.
        a second one 18 ticks into the new grid. In both a phase passes over
        its next slot and meets the plan that continues its chain a period
        after the forced edge, and every phase must turn on a period apart
-       and again in the period after next
+       and again in the period after next. Then at N = 1, P = 64 three
+       forced plans taken after their event, each a forced On with the
+       loop's Mod end at tick 20, and phase 0 must turn on at every period
+       start
      - pass (seeds 3 and 41), 34 late plans dropped, 18 of them at N = 1
        and 2
    * - cal_random

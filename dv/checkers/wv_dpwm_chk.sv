@@ -294,9 +294,9 @@ module wv_dpwm_chk
     // loop had ended that pulse inside its subcycle. The next start is the
     // phase's own slot, so a low phase whose new plan asks for an on edge
     // turns on there once a period has passed since its latest on edge and
-    // its minimum off time is met. Both limits are read at the pins with two
-    // clocks of margin over the decision, so only the chain rule can stand
-    // in the way.
+    // its minimum off time is met. Both are read at the pins, which follow
+    // the decisions by PinDelay clocks, and the off time takes the extra
+    // tick of a fine off edge in every case.
     int unsigned since_rose;  // clocks since the latest on edge at the pin
     edge_t start_plan;  // plan that this subcycle start makes active
     logic start_asks_on;
@@ -334,7 +334,8 @@ module wv_dpwm_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       single_release && start_asks_on && !high[n] && !pwm[n] && switching && !rst_req && !restart
       && !prot_dpwm_stop && !prot_dpwm_block && !force_off && count_t'(n) < populated
-      && since_rose >= int'(period_ticks) && low_clocks >= int'(min_off_ticks) + 1
+      && since_rose + PinDelay >= int'(period_ticks)
+      && low_clocks + PinDelay >= int'(min_off_ticks) + 1
       |-> ##PinDelay rose)
     else $error("phase %0d held back at N = 1 after a released forced On", n);
 

@@ -50,6 +50,7 @@ module tb_dpwm;
   plan_t plan = '0;
   logic force_on = 1'b0;
   logic grid_restart = 1'b0;
+  logic plan_forced = 1'b0;
 
   edge_t [NumPhases-1:0] dpwm_sense_pending;
   edge_t [NumPhases-1:0] dpwm_sense_active;
@@ -78,7 +79,7 @@ module tb_dpwm;
       .tb_count              (tb_count),
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (plan),
-      .dist_dpwm_forced      (1'b0),
+      .dist_dpwm_forced      (plan_forced),
       .bal_dpwm_cut          ('0),
       .nlt_dpwm_force_on     (force_on),
       .nlt_dpwm_force_off    (1'b0),
@@ -589,6 +590,22 @@ module tb_dpwm;
     return result;
   endfunction
 
+  // A forced token's plan with force-on already fallen at its start. Every
+  // Mod entry becomes a forced On that carries the loop's whole off tick
+  // with its falling bit clear.
+  bit forced_plans = 0;
+
+  function automatic plan_t forced_of(input plan_t loop_plan);
+    forced_of = loop_plan;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (loop_plan.phase[n].state == PhMod) begin
+        forced_of.phase[n].state   = PhOn;
+        forced_of.phase[n].falling = 1'b0;
+        forced_of.phase[n].taps    = '0;
+      end
+    end
+  endfunction
+
   // Next clock's timebase outputs and plan
   task automatic drive(input longint next);
     bit start;
@@ -676,8 +693,10 @@ module tb_dpwm;
       if (restart_wait && k != 0) plan_at = -1;
       if (k == 0) restart_wait = 0;
     end
+    plan_forced <= 1'b0;
     if (plan_at == next) begin
-      plan <= plan_next;
+      plan <= forced_plans ? forced_of(plan_next) : plan_next;
+      plan_forced <= forced_plans;
     end else if (late_at == next) begin
       plan <= late_plan;
     end else begin
@@ -1011,6 +1030,36 @@ module tb_dpwm;
     check_rises("late chain", origin, 2 * 64 + 2, 3 * 64 + 1);
   endtask
 
+  // N = 1, P = 64, a Mod plan of 20 ticks. Three forced plans taken after
+  // their event has ended each end the pulse at tick 20, and the phase must
+  // turn on at every period start, the starts after a forced On included.
+  task automatic released_single();
+    longint origin;
+    model_on = 0;
+    mode = PlanDist;
+    command_walk = 0;
+    command = 20 * 512;
+    restart(64, 1, 8, 3, 3);
+    periods(4);
+    wait_period_start();
+    origin = cycle;
+    foreach (rise_at[n]) rise_at[n].delete();
+    record_rises = 1;
+    forced_plans = 1;
+    periods(3);
+    forced_plans = 0;
+    periods(4);
+    record_rises = 0;
+    check(rise_at[0].size() >= 7, $sformatf(
+          "released forced On: phase 0 on %0d times in 7 periods", rise_at[0].size()));
+    for (int i = 1; i < rise_at[0].size(); i++) begin
+      check(rise_at[0][i] - rise_at[0][i-1] == 64, $sformatf(
+            "released forced On: phase 0 on again %0d clocks after its latest on edge",
+            rise_at[0][i] - rise_at[0][i-1]
+            ));
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1148,6 +1197,7 @@ module tb_dpwm;
     missed_chain_forced();
     missed_chain_restart();
     missed_chain_late();
+    released_single();
 
     check(seen_falling > 0, "no falling-edge launch seen");
     check(seen_fine_rising > 0, "no rising-edge launch with a code seen");
