@@ -427,12 +427,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   `LATE_PLANS` with their own count, but no top-level test makes a plan
   late. The drop is exercised in the DPWM unit test and its checker
   (`test-dpwm_random`, N = 1, 2, 5 and 8).
-- The DPWM keeps a low phase low at a subcycle start whose previous plan
-  for it was On, except at N = 1 after a forced On whose loop plan was a
-  Mod (DPWM notes). The N = 1 case came from `test-top_nlt_undershoot_n1`
-  and `test-top_nlt_steps_p256`, which lost pulses while the exception was
-  missing. No checker asserts that such a pulse is not held back, so only
-  the pin on-time windows of those tests would see it again.
 - A dropped late plan leaves its subcycle with every phase Off, and no
   phase then takes a planned on edge at a subcycle start until the next
   period start, because the chains of the dropped plan are unknown (DPWM
@@ -440,10 +434,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   case is tested only in the DPWM unit test (`test-dpwm_random`, a late
   plan inside a chain at N = 8, P = 64), because no top-level test makes a
   plan late.
-- The pin checker (`wv_pins_chk`) lets an on edge that the minimum off time
-  held back keep its slot, so two on edges of a phase can be P - 1 ticks
-  apart after a force-on release. The notes do not say whether that is
-  allowed.
 - A calibration block that spans a step of the macro delay keeps the
   previous high time, but `test-top_cal_drift` ends before a whole block has
   been measured at the new delay, so the high time of the first whole block
