@@ -1415,7 +1415,7 @@ phase manager and light load notes give the rules behind the fields.
      - RW
      - 0
      - direct
-     - Diode emulation ends above this level.
+     - Diode emulation ends above this level, or after an on-time that delivers more than it.
    * - 0x614
      - PH_LIGHT_CURRENT
      - [15:0]

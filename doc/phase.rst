@@ -147,8 +147,9 @@ start:
 
 * enter when N is 1 and ``level < DIODE_ENTER`` at ``DWELL`` consecutive
   period starts;
-* leave at the first period start with ``level > DIODE_EXIT``, or at once
-  when N is above 1.
+* leave at the first period start with ``level > DIODE_EXIT``, at the
+  period start after one whose token planned an on-time that delivers more
+  than ``DIODE_EXIT`` (Entry and exit, below), or at once when N is above 1.
 
 A ``DWELL`` of 0 acts as 1, so entry then comes at the first period start
 that sees the level below ``DIODE_ENTER``. ``DIODE_EXIT`` above
@@ -161,7 +162,9 @@ Exit takes no dwell. A load step out of diode emulation makes the
 light-load bank raise the on-time past the boundary of continuous
 conduction, and on that plant the bank's gain makes the loop oscillate. With
 a dwell on exit the oscillation lasted the whole dwell, and a level that
-swung back below ``DIODE_EXIT`` started the count again.
+swung back below ``DIODE_EXIT`` started the count again. The filtered level
+also trails the step by several periods, so the on-time exit, which follows
+the loop's own command, usually comes first.
 
 While diode emulation is on, a phase drives low at its off edge as usual,
 with its fine code, and is tri-stated on the next tick. It leaves tri-state
@@ -289,10 +292,30 @@ on the clock after the filter update, with two products and one bit of the
 root per clock, so ``PH_LIGHT_ONTIME`` holds the new value 22 clocks after
 the period start. The result saturates at 2^18 - 1.
 
-On the first token after diode emulation the integrator is rewritten so that
-u equals the last u before entry, which is the on-time of continuous
-conduction at the same Vin and output. A preset clears the light-load state,
-so soft start never leaves diode emulation through this path.
+The same formula gives the exit on-time, the on-time that delivers
+``DIODE_EXIT``. The manager compares squares, so it needs no second root::
+
+   u^2 > (DIODE_EXIT * P * PH_LIGHT_GAIN) >> 4
+
+It squares the u of the latest token (``comp_phase_ontime``) in every clock
+and takes the comparison at each period start at N = 1 outside soft start.
+At that clock the latest token is the one that planned the starting period.
+A comparison that passed ends diode emulation at the next period start, so
+the light-load bank plans at most one more period after the token that
+passed. The comparison is taken from registered products and changes only
+at period starts, so ``phase_comp_light`` still holds still between them.
+The radicand follows ``DIODE_EXIT``, ``PH_LIGHT_GAIN`` and P two clocks
+after a write.
+
+On the first token after diode emulation the integrator is set to the last
+u before entry, which is the on-time of continuous conduction at the same
+Vin and output, and P and D act on the present error at once. This is not a
+bumpless switch. After a load step the error and its difference are large at
+the exit, and solving for the integrator that keeps u would write the D term
+into the integrator, where Ki needs tens of periods to remove it. In an
+offline model of the loop that left the output rising for 25 periods after
+the exit. A preset clears the light-load state, so soft start never leaves
+diode emulation through this path.
 
 The compensator must know the mode of the period each token plans. The
 manager gives it ``phase_comp_light``, the value that the diode-emulation
@@ -302,7 +325,8 @@ entering the compensator at N = 1 plans the next period, so it sees exactly
 the mode of its own period, as long as it enters after the first clock of
 the period before its own. A ``V_LEAD`` of at most P at N = 1 guarantees
 this. A token whose tag carries N above 1 always uses the bank of its N, and
-an N change out of diode emulation hands over to the last u before entry.
+an N change out of diode emulation resumes the integrator at the last u
+before entry in the same way.
 During soft start the flag is low, so soft start runs on the bank of its N
 whatever the diode-emulation state, and a light load met at its end is
 handed over at the first token after it.
@@ -367,7 +391,7 @@ only with UNDERSHOOT_ADD set, that diode emulation is never on at N
 above 1 outside soft start, that the diode-emulation state taken at a
 period start is the one ``phase_comp_light`` gave in the clock before, and
 that diode emulation ends at a period start that sees the level above
-``DIODE_EXIT``.
+``DIODE_EXIT`` or a passed on-time comparison.
 
 The unit test (``test-phase_random``) runs the manager against a cycle model
 of these notes, including a ``MIN_COUNT`` raised above N in the clock an add
@@ -378,10 +402,15 @@ It compares ``phase_comp_light`` and the entry on-time with the model in
 every clock, checks with a ``DWELL`` of 4 that exit comes at the first
 period start above ``DIODE_EXIT`` and entry at the fourth below
 ``DIODE_ENTER``, and checks the reset values, widths and access of the
-light-load registers. The compensator's unit tests (``test-comp_random``
+light-load registers. With ``DIODE_EXIT`` at 300 it holds u at 2821 and
+2822 on either side of the exit on-time, and expects diode emulation to
+stay at 2821, to end at the third period start after u moved to 2822, and
+not to end on an on-time seen during soft start. The random traffic moves u
+between 0 and 3000. The compensator's unit tests (``test-comp_random``
 and its two other seeds) switch the light-load flag at random and expect u
-to equal the entry on-time on the first light-load token and the last u
-before entry on the first token after it. They also settle, creep and
+to equal the entry on-time on the first light-load token, and the
+integrator to equal the last u before entry, within the bank's limits, on
+the first token after it. They also settle, creep and
 leave the band in the light-load bank, so its quiet tokens are checked
 against the model with a nonzero filtered error.
 

@@ -388,8 +388,7 @@ module wv_comp
   assign int_hi = AccW'(s3_light_q ? cfg_light.int_max : bank_q[s3_tag_q.bank].int_max) <<< IntFracW;
 
   // Entering diode emulation hands over to the on-time for the present
-  // current, and leaving it to the last u before entry, in the same way as a
-  // bank switch keeps u.
+  // current, in the same way as a bank switch keeps u.
   assign light_enter = s3_light_q && !light_prev_q;
   assign light_leave = !s3_light_q && light_prev_q;
   assign bank_switch = (s3_tag_q.bank != bank_prev_q) || light_enter || light_leave;
@@ -397,9 +396,18 @@ module wv_comp
   assign int_hold = s3_tag_q.hold || dist_comp_saturated ||
       (sat_hi_q && !s3_i_q[ShiftedW-1] && (s3_i_q != '0)) || (sat_lo_q && s3_i_q[ShiftedW-1]);
 
-  // The bank switch solves for the integrator that keeps u unchanged
+  // The bank switch solves for the integrator that keeps u unchanged.
+  // Leaving diode emulation instead sets the integrator to the last u before
+  // entry and lets P and D act on the present error. Solving there would
+  // write the D term of a load step into an integrator that Ki takes many
+  // periods to drain.
+  acc_t handover_p;
+  acc_t handover_d;
+
+  assign handover_p = light_leave ? '0 : AccW'(s3_p_q);
+  assign handover_d = light_leave ? '0 : AccW'(s3_d_q);
   assign u_prev_wide = AccW'({u_target, {IntFracW{1'b0}}});
-  assign integ_bumpless = u_prev_wide - AccW'(s3_p_q) - AccW'(s3_d_q);
+  assign integ_bumpless = u_prev_wide - handover_p - handover_d;
   assign integ_sum = AccW'(integ_q) + AccW'(s3_i_q);
   assign integ_raw = bank_switch ? integ_bumpless : integ_sum;
   assign integ_next = IntW'(clamp_acc(integ_raw, int_lo, int_hi));

@@ -20,6 +20,7 @@ module wv_phase
     input  cur_total_t        sense_total_current,
     input  logic              nlt_phase_undershoot,
     input  logic              nlt_force_on,
+    input  ontime_t           comp_phase_ontime,     // u of the latest token
     output count_t            phase_count,           // N for the timebase and V scheduler
     output logic              phase_follow,          // N follows phase_count without an apply
     output logic              phase_restart,
@@ -232,11 +233,44 @@ module wv_phase
 
   assign phase_restart_count = populated_q;
 
+  // EXIT ON-TIME
+  // The on-time that delivers DIODE_EXIT in diode emulation is compared in
+  // squares, u^2 > DIODE_EXIT * P * PH_LIGHT_GAIN / 16, so no root is needed.
+  // The radicand follows the configuration, and the square is taken at each
+  // period start from the token that planned the period.
+  localparam int unsigned ExitGainW = DiodeLevelW + LightGainW;
+  localparam int unsigned ExitRadicandW = ExitGainW + TickW - 4;
+  localparam int unsigned SquareW = 2 * OnTimeW;
+
+  logic [ExitGainW-1:0] exit_gain_q;
+  logic [ExitGainW+TickW-1:0] exit_product;
+  logic [ExitRadicandW-1:0] exit_radicand_q;
+  logic [SquareW-1:0] ontime_square_q;
+  logic ontime_over;
+  logic light_ontime_q;  // the token of this period passed the exit on-time
+
+  assign exit_product = exit_gain_q * cfg_period;
+  assign ontime_over  = ExitRadicandW'(ontime_square_q) > exit_radicand_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exit_gain_q     <= '0;
+      exit_radicand_q <= '0;
+      ontime_square_q <= '0;
+    end else begin
+      exit_gain_q     <= cfg_phase.diode_exit * cfg_phase.light_gain;
+      exit_radicand_q <= ExitRadicandW'(exit_product >> 4);
+      ontime_square_q <= comp_phase_ontime * comp_phase_ontime;
+    end
+  end
+
   // DIODE EMULATION
   // Entry waits for the level to stay below its threshold at the dwell's
   // count of period starts, as N changes do. Exit is taken at the first
-  // period start above DIODE_EXIT, because after a load step the light-load
-  // bank drives the plant into continuous conduction and oscillates there.
+  // period start that sees the level above DIODE_EXIT or a light-load token
+  // past the exit on-time. The on-time is the earlier sign, because the
+  // filtered level trails a load step by several periods while the
+  // light-load bank drives the plant into continuous conduction.
   logic light_q;
   logic light_next;
   logic light_turn;
@@ -244,6 +278,7 @@ module wv_phase
   logic [DwellW-1:0] light_dwell_next;
 
   assign light_next = light_q ? (compare_t'(phase_level) <= compare_t'({1'b0, cfg_phase.diode_exit}))
+                                && !light_ontime_q
                               : (compare_t'(phase_level) < compare_t'({1'b0, cfg_phase.diode_enter}));
   assign light_dwell_next = light_dwell_q + DwellW'(1);
   assign light_turn = (light_next != light_q) && (light_q || (light_dwell_next >= dwell_need));
@@ -264,6 +299,17 @@ module wv_phase
       end else begin
         light_dwell_q <= light_dwell_next;
       end
+    end
+  end
+
+  // Soft start runs on the bank of its N, so its on-time says nothing here
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      light_ontime_q <= 1'b0;
+    end else if (!cfg_phase.diode || !switching || (tb_count != count_t'(1))) begin
+      light_ontime_q <= 1'b0;
+    end else if (tb_period_start) begin
+      light_ontime_q <= ontime_over && !ref_soft_start;
     end
   end
 

@@ -171,6 +171,7 @@ module wv_top
   logic phase_diode;
   logic phase_comp_light;
   ontime_t phase_comp_entry;
+  ontime_t comp_phase_ontime;
   cur_total_t phase_level;
   logic phase_irq_count;
   logic phase_irq_diode;
@@ -214,6 +215,7 @@ module wv_top
       .sense_total_current (sense_total_current),
       .nlt_phase_undershoot(nlt_phase_undershoot),
       .nlt_force_on        (nlt_force_on),
+      .comp_phase_ontime   (comp_phase_ontime),
       .phase_count         (phase_count),
       .phase_follow        (phase_follow),
       .phase_restart       (phase_restart),
@@ -461,6 +463,8 @@ module wv_top
   utok_t comp_comb_utok;
   logic  dist_comp_saturated;
   logic  bal_comp_hold;
+
+  assign comp_phase_ontime = comp_comb_utok.ontime;
 
   wv_comp u_comp (
       .clk                  (clk),

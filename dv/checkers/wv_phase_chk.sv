@@ -21,6 +21,7 @@ module wv_phase_chk
     input logic                   light,
     input cur_total_t             level,
     input logic [DiodeLevelW-1:0] diode_exit,
+    input logic                   light_ontime,
     input logic                   phase_comp_light,
     input count_t                 phase_count
 );
@@ -81,6 +82,9 @@ module wv_phase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_period_start && light && (level > $signed({3'b000, diode_exit})) |=> !light);
 
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tb_period_start && light && light_ontime |=> !light);
+
 endmodule
 
 bind wv_phase wv_phase_chk u_phase_chk (
@@ -102,6 +106,7 @@ bind wv_phase wv_phase_chk u_phase_chk (
     .light               (light_q),
     .level               (phase_level),
     .diode_exit          (cfg_phase.diode_exit),
+    .light_ontime        (light_ontime_q),
     .phase_comp_light    (phase_comp_light),
     .phase_count         (phase_count)
 );

@@ -83,6 +83,8 @@ int wvm_phase_target(void);
 void wvm_phase_light_stop(void);
 int wvm_phase_light_state(void);
 int wvm_phase_light(int level, int enter, int exit, int dwell_periods, int commit);
+int wvm_light_over(int ontime, int exit, int gain, int period);
+void wvm_phase_light_ontime(int over);
 int wvm_light_entry(int level, int gain, int period);
 // Light-load average from the current sampled at ((off_tick + 1) >> 1) ticks
 int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,

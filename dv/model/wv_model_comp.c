@@ -193,13 +193,16 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
   // integrator
   if (b != bank_prev) {
     int64_t target = u_prev;
+    int64_t handover = p16 + d16;
     if (b == LIGHT_BANK) {
       u_continuous = u_prev;
       target = entry_ontime;
     } else if (bank_prev == LIGHT_BANK) {
+      // leaving diode emulation resumes the integrator, so P and D act at once
       target = u_continuous;
+      handover = 0;
     }
-    integ = clamp(target * 65536 - p16 - d16, low, high);
+    integ = clamp(target * 65536 - handover, low, high);
   } else {
     int held = hold || dist_saturated || (sat_hi && i16 > 0) || (sat_lo && i16 < 0);
     if (!held) integ = clamp(integ + i16, low, high);

@@ -20,6 +20,7 @@ static int shed_level[8];
 // DIODE EMULATION STATE
 static int light;
 static int light_dwell;
+static int light_over;  // the token of this period passed the exit on-time
 
 void wvm_phase_reset(void) {
   filter = 0;
@@ -131,17 +132,31 @@ int wvm_phase_period(int current, int count, int decide) {
 void wvm_phase_light_stop(void) {
   light = 0;
   light_dwell = 0;
+  light_over = 0;
 }
+
+// Whether an on-time delivers more than the exit level in diode emulation,
+// u^2 > exit * gain * P / 16 with the product rounded down
+int wvm_light_over(int ontime, int exit, int gain, int period) {
+  uint64_t u = (uint64_t)(ontime & 0x3FFFF);
+  uint64_t radicand = (uint64_t)(exit & 0xFFFF) * (uint64_t)(gain & 0xFFFF);
+  radicand = (radicand * (uint64_t)(period & 0x1FF)) >> 4;
+  return u * u > radicand;
+}
+
+// The on-time test taken at a period start, after wvm_phase_light of that
+// start, and read by the next one
+void wvm_phase_light_ontime(int over) { light_over = over != 0; }
 
 int wvm_phase_light_state(void) { return light; }
 
 // One period start at N = 1 with the level of the previous update. Entry
 // needs the level below enter at dwell consecutive starts, and exit is taken
-// at the first start above exit. Returns the state after this start, which
-// commit 0 only reads.
+// at the first start above exit or after an on-time test that passed.
+// Returns the state after this start, which commit 0 only reads.
 int wvm_phase_light(int level, int enter, int exit, int dwell_periods, int commit) {
   int need = dwell_periods < 1 ? 1 : dwell_periods;
-  int want = light ? level <= exit : level < enter;
+  int want = light ? level <= exit && !light_over : level < enter;
   int next = light;
   int count = 0;
   if (want != light) {

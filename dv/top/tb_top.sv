@@ -514,17 +514,22 @@ module tb_top;
   endfunction
 
   // PLANT SETUP
-  // L and DCR of every phase are spread by up to 10% on the test seed.
+  // L and DCR of every phase are spread by up to 10% on the test seed. With
+  // plant_repeat set the spread of the previous setup is kept.
+  real plant_skew_l[NumPhases];
+  real plant_skew_r[NumPhases];
+  bit  plant_repeat = 0;
+
   task automatic setup_plant(input real vin, input real vstart);
-    real skew_l;
-    real skew_r;
     vin_volts = vin;
     power.plant_on = 0;
     wvp_config_wrap(vin, vstart);
     for (int n = 0; n < NumPhases; n++) begin
-      skew_l = (real'($urandom % 2001) - 1000.0) / 10000.0;
-      skew_r = (real'($urandom % 2001) - 1000.0) / 10000.0;
-      power.wvp_phase(n, 150e-9 * (1.0 + skew_l), 0.5e-3 * (1.0 + skew_r));
+      if (!plant_repeat) begin
+        plant_skew_l[n] = (real'($urandom % 2001) - 1000.0) / 10000.0;
+        plant_skew_r[n] = (real'($urandom % 2001) - 1000.0) / 10000.0;
+      end
+      power.wvp_phase(n, 150e-9 * (1.0 + plant_skew_l[n]), 0.5e-3 * (1.0 + plant_skew_r[n]));
     end
     power.wvp_set_load(0.0);
     power.plant_on = 1;

@@ -629,14 +629,18 @@ endtask
 // emulation, the steady state at 1 A, and a step to 8 A that leaves it.
 // Ripple learning stays at its reset value, as in the regulation tests.
 // Without it the loop holds the sample instant, which at P = 256 in diode
-// emulation lies about 1 mV below the mean.
+// emulation lies about 1 mV below the mean. The run in diode emulation keeps
+// the plant of the continuous run before it, because the 10% spread of L
+// alone moves the deviation of the same step by about 0.2 mV.
 task automatic light_run(input int period, input bit diode, output real entry_mv,
                          output real exit_mv);
   logic [31:0] value;
   int entries_before;
   string where;
   where = $sformatf("p=%0d %s", period, diode ? "diode emulation" : "continuous");
+  plant_repeat = diode;
   phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16, RippleAtReset);
+  plant_repeat = 0;
   stage_diode_drop(1'b1);
   light_bank(period);
   power.wvp_set_load(4.0);

@@ -118,6 +118,7 @@ module tb_comp;
   int seen_leave;
   int seen_light_enter;
   int seen_light_leave;
+  int seen_resume;
   int seen_settled_step;
 
   // MODEL SIDE
@@ -337,12 +338,14 @@ module tb_comp;
         int handover;
         longint integ_before;
         int u_before;
+        bit leaving;
         entry = entries.pop_front();
         want.tag = entry.tag;
         want.due = cycle + 1;
         want.bumpless = 1'b0;
         want.want_bumpless = 0;
         bank_used = (entry.light && entry.tag.bank == 0) ? 8 : int'(entry.tag.bank);
+        leaving = 1'b0;
         if (entry.tag.sample_ok && bank_used != last_bank) begin
           handover = last_u;
           if (bank_used == 8) begin
@@ -351,11 +354,11 @@ module tb_comp;
             handover = entry.entry_ontime;
           end else if (last_bank == 8) begin
             seen_light_leave++;
-            handover = continuous_u;
+            leaving = 1'b1;
           end else begin
             seen_bank_switch++;
           end
-          want.bumpless = bumpless_checks_on;
+          want.bumpless = bumpless_checks_on && !leaving;
           want.want_bumpless = handover < tb_umax ? handover : tb_umax;
         end
         wvm_comp_light(int'(entry.light), entry.entry_ontime);
@@ -368,6 +371,19 @@ module tb_comp;
           int'(entry.tag.hold),
           int'(dist_saturated)
         );
+        // Leaving diode emulation resumes the integrator at the last u before
+        // entry, within the limits of the bank taken.
+        if (leaving && bumpless_checks_on) begin
+          longint resumed;
+          longint low;
+          longint high;
+          resumed = longint'(continuous_u) <<< 16;
+          low = longint'(active_bank[bank_used].int_min) <<< 16;
+          high = longint'(active_bank[bank_used].int_max) <<< 16;
+          resumed = resumed > high ? high : resumed < low ? low : resumed;
+          check_int("integrator after diode emulation", wvm_comp_integrator(), resumed);
+          seen_resume++;
+        end
         if (entry.tag.sample_ok) begin
           u_before = last_u;
           last_bank = bank_used;
@@ -862,6 +878,7 @@ module tb_comp;
     need("settled integrator step", seen_settled_step);
     need("diode-emulation entry", seen_light_enter);
     need("diode-emulation exit", seen_light_leave);
+    need("integrator resumed after diode emulation", seen_resume);
     $display("tokens %0d, invalid %0d, hold %0d, saturated %0d, bank switches %0d, applies %0d",
              seen_tokens, seen_invalid, seen_hold, seen_saturated, seen_bank_switch, seen_apply);
     $display("presets %0d, deferred %0d, at umax %0d, at zero %0d, resets %0d", seen_preset,

@@ -22,6 +22,13 @@ module tb_phase;
     input int dwell_periods,
     input int commit
   );
+  import "DPI-C" function int wvm_light_over(
+    input int ontime,
+    input int exit_level,
+    input int gain,
+    input int period
+  );
+  import "DPI-C" function void wvm_phase_light_ontime(input int over);
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -42,6 +49,7 @@ module tb_phase;
   count_t tb_count;
   cur_total_t current;
   logic undershoot;
+  ontime_t ontime;
 
   count_t phase_count;
   logic phase_follow;
@@ -79,6 +87,7 @@ module tb_phase;
       .sense_total_current (current),
       .nlt_phase_undershoot(undershoot),
       .nlt_force_on        (1'b0),
+      .comp_phase_ontime   (ontime),
       .phase_count         (phase_count),
       .phase_follow        (phase_follow),
       .phase_restart       (phase_restart),
@@ -173,6 +182,12 @@ module tb_phase;
   int m_entry;
   longint m_clock;
 
+  // Exit on-time: the square is taken a clock after the on-time, and the
+  // radicand two clocks after the configuration
+  int m_ontime_before;
+  int m_exit_before[2];
+  int m_gain_before[2];
+
   function automatic int legal(input int value);
     return value < 1 ? 1 : value > NumPhases ? NumPhases : value;
   endfunction
@@ -228,9 +243,17 @@ module tb_phase;
 
     // diode emulation, before the filter moves
     if (!cfg_phase.diode || !switching || n != 1) wvm_phase_light_stop();
-    else if (period_start)
+    else if (period_start) begin
       void'(wvm_phase_light(int'(level), int'(cfg_phase.diode_enter), int'(cfg_phase.diode_exit),
                             int'(cfg_phase.dwell), 1));
+      wvm_phase_light_ontime(int'(!soft_start) & wvm_light_over(
+                             m_ontime_before, m_exit_before[1], m_gain_before[1], Period));
+    end
+    m_ontime_before = int'(ontime);
+    m_exit_before[1] = m_exit_before[0];
+    m_gain_before[1] = m_gain_before[0];
+    m_exit_before[0] = int'(cfg_phase.diode_exit);
+    m_gain_before[0] = int'(cfg_phase.light_gain);
 
     if (take_up) m_adds++;
     if (take_down) m_sheds++;
@@ -474,6 +497,10 @@ module tb_phase;
     apply_done = 1'b0;
     current = '0;
     undershoot = 1'b0;
+    ontime = '0;
+    m_ontime_before = 0;
+    m_exit_before = '{0, 0};
+    m_gain_before = '{0, 0};
     m_filter = 0;
     m_target = 1;
     m_dwell = 0;
@@ -582,6 +609,36 @@ module tb_phase;
     @(posedge period_start);
     @(negedge clk);
     check(phase_diode, "diode emulation not entered after the dwell");
+
+    // Exit on the on-time. An exit level of 300 puts the exit on-time between
+    // 2821 and 2822 at the reset gain and P = 64. The first start after the
+    // on-time squares it, the next takes the test, and the one after leaves.
+    ontime = ontime_t'(2821);
+    wait_periods(3);
+    check(phase_diode, "diode emulation left below the exit on-time");
+    @(posedge period_start);
+    @(negedge clk);
+    ontime = ontime_t'(2822);
+    repeat (2) begin
+      @(posedge period_start);
+      @(negedge clk);
+      check(phase_diode, "diode emulation left before a start took the on-time test");
+    end
+    @(posedge period_start);
+    @(negedge clk);
+    check(!phase_diode, "diode emulation kept after the exit on-time");
+    ontime = '0;
+    wait_periods(6);
+    check(phase_diode, "diode emulation not entered again below the exit on-time");
+    soft_start = 1'b1;
+    ontime = '1;
+    wait_periods(3);
+    ontime = '0;
+    @(negedge clk);
+    soft_start = 1'b0;
+    @(posedge period_start);
+    @(negedge clk);
+    check(phase_diode, "diode emulation left on an on-time of soft start");
     switching = 1'b0;
     repeat (10) @(negedge clk);
     switching = 1'b1;
@@ -681,6 +738,7 @@ module tb_phase;
         switching = 1'b1;
       end
       current = cur_total_t'($urandom_range(0, 1000 * 16));
+      ontime = ontime_t'($urandom_range(0, 3000));
       repeat ($urandom_range(1, 3 * Period)) @(negedge clk);
     end
     check(int'(status.adds) > adds_before, "random traffic added phases");
@@ -706,6 +764,9 @@ module tb_phase;
     m_diode_prev = 0;
     m_roots.delete();
     m_entry = 0;
+    m_ontime_before = 0;
+    m_exit_before = '{0, 0};
+    m_gain_before = '{0, 0};
     switching = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
