@@ -258,10 +258,10 @@ on how u alternates between neighbouring values. The settled P damps that
 motion, and the filter keeps code flicker from reaching u. The settled P
 moves u by Kp / 32 fine LSB per LSB of filtered error, which is 6.4 at
 P = 256 and 12.9 at P = 64 with the banks above. In
-``test-top_phase_light_loop`` at 1 A and P = 256 the mean output is within
-0.07 mV of the reference with u spread over at most 1 fine LSB. At P = 64
-the loop can still leave the band during the measurement (README, known
-issues).
+``test-top_phase_light_loop`` at 1 A the mean output is within 0.13 mV of
+the reference at P = 256 and 0.08 mV at P = 64, with u within 1 LSB at both.
+An earlier run at P = 64 left the band during the measurement, so that
+steady state has not been shown to be robust.
 
 DC accuracy in diode emulation needs ripple learning. The output ripple at
 1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple
@@ -316,6 +316,38 @@ into the integrator, where Ki needs tens of periods to remove it. In an
 offline model of the loop that left the output rising for 25 periods after
 the exit. A preset clears the light-load state, so soft start never leaves
 diode emulation through this path.
+
+``test-top_phase_light_loop`` compares each step in diode emulation with
+the same step with diode emulation off, on the same plant, at N = 1 with
+ripple learning at its reset value:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - step
+     - diode emulation
+     - off
+   * - 64
+     - 4 to 1 A (entry)
+     - 6.12 mV
+     - 6.12 mV
+   * - 64
+     - 1 to 8 A (exit)
+     - 9.88 mV
+     - 13.48 mV
+   * - 256
+     - 4 to 1 A (entry)
+     - 13.0897 mV
+     - 13.0891 mV
+   * - 256
+     - 1 to 8 A (exit)
+     - 18.77 mV
+     - 32.14 mV
+
+The entry at P = 256 misses by 0.6 uV. Its peak comes before the entry, and
+the two runs differ there only in their soft start, which the run with
+diode emulation holds in diode emulation.
 
 The compensator must know the mode of the period each token plans. The
 manager gives it ``phase_comp_light``, the value that the diode-emulation

@@ -245,8 +245,8 @@ less and nothing at 0 V. Targets are the customer's.
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
-| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.02 mV and 0 LSB at P = 256, -0.03 mV and 0.5 LSB at P = 64 (another run at P = 64 left the settled band, 906.5 LSB) | `test-top_phase_light_loop` |
-| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off | no deeper | 13.24 against 13.09 mV and 19.5 against 32.1 mV at P = 256, 5.8 against 6.2 mV and 87.1 against 13.9 mV at P = 64 (unmet at P = 256 entry and P = 64 exit) | `test-top_phase_light_loop` |
+| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.13 mV and 1 LSB at P = 256, 0.08 mV and 1 LSB at P = 64 | `test-top_phase_light_loop` |
+| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off on the same plant | no deeper | 13.0897 against 13.0891 mV and 18.8 against 32.1 mV at P = 256, 6.12 against 6.12 mV and 9.9 against 13.5 mV at P = 64 (unmet at the P = 256 entry) | `test-top_phase_light_loop` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 42 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
@@ -463,21 +463,19 @@ Failing tests stay in the suite and are listed, with their reasons, in
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
-  for the filtered current, and it ends at the first period start with the
-  level above `DIODE_EXIT`. A 1 to 8 A step in diode emulation at N = 1,
-  P = 64, with ripple learning at its reset value, overshoots by 87.1 mV
-  against 13.9 mV with diode emulation off, with no later entry into diode
-  emulation, and the entry at P = 256 deviates 13.24 against 13.09 mV
-  (`test-top_phase_light_loop`). When the exit still waited for
-  the dwell, the same step swung the output by 817 mV and diode emulation
-  was entered five more times. In an offline model of the loop, the
-  light-load bank raises the on-time past the boundary of continuous
-  conduction in the periods before the filtered level passes `DIODE_EXIT`,
-  and the continuous-conduction bank then takes over with the inductor
-  current well above the load. At P = 64 the steady state at 1 A is not
-  robust either. In one run the loop left the settled band inside the
-  measurement window (u spread 906.5 LSB), and in another, which differed
-  only by two register reads before the step, it met both targets.
+  for the filtered current. It ends at the first period start with the
+  level above `DIODE_EXIT`, or one period after a light-load token whose
+  on-time delivers more than `DIODE_EXIT`, and the continuous-conduction
+  bank then resumes its integrator at the last u before entry, with P and
+  D on the present error. A 1 to 8 A step in diode emulation at N = 1,
+  with ripple learning at its reset value, deviates 9.9 mV at P = 64 and
+  18.8 mV at P = 256, against 13.5 and 32.1 mV with diode emulation off on
+  the same plant (`test-top_phase_light_loop`). When the exit waited for
+  the filtered level and handed back to the u before entry without a step,
+  the same step at P = 64 overshot by 87.1 mV. The entry at P = 256 still
+  deviates 13.0897 against 13.0891 mV. Its peak comes before the entry, and
+  the two runs differ there only in their soft start, which in the run
+  with diode emulation is held in diode emulation.
 - After OVP has held every phase low, a soft start waits until the output is
   at rest, because the current still circulating in the inductors would
   otherwise lift the output past the OVP level. Applied to every soft start,
