@@ -236,8 +236,8 @@ module wv_phase
   // EXIT ON-TIME
   // The on-time that delivers DIODE_EXIT in diode emulation is compared in
   // squares, u^2 > DIODE_EXIT * P * PH_LIGHT_GAIN / 16, so no root is needed.
-  // The radicand follows the configuration, and the square is taken at each
-  // period start from the token that planned the period.
+  // The comparison is taken at each period start, where the latest token is
+  // the one that planned the starting period.
   localparam int unsigned ExitGainW = DiodeLevelW + LightGainW;
   localparam int unsigned ExitRadicandW = ExitGainW + TickW - 4;
   localparam int unsigned SquareW = 2 * OnTimeW;
