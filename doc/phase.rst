@@ -312,9 +312,8 @@ u before entry, which is the on-time of continuous conduction at the same
 Vin and output, and P and D act on the present error at once. This is not a
 bumpless switch. After a load step the error and its difference are large at
 the exit, and solving for the integrator that keeps u would write the D term
-into the integrator, where Ki needs tens of periods to remove it. In an
-offline model of the loop that left the output rising for 25 periods after
-the exit. A preset clears the light-load state, so soft start never leaves
+into the integrator, where Ki needs tens of periods to remove it, and the
+output would go on rising for that long after the exit. A preset clears the light-load state, so soft start never leaves
 diode emulation through this path.
 
 ``test-top_phase_light_loop`` compares each step in diode emulation with
