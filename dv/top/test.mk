@@ -7,7 +7,11 @@ TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checker
 
 # Every top-level test is in one binary and is chosen at run time with
 # +test. TOP_VJOBS sets the compile jobs of that build alone (a second -j
-# would not override the first, --build-jobs does).
+# would not override the first, --build-jobs does). The build leaves the
+# job server of the make that runs the tests, because Verilator's own make
+# would otherwise share that make's few slots and compile almost serially.
+# Its jobs come on top of the test jobs, as it is the longest path of the
+# run.
 TOP_TB      := $(BUILD)/top/tb
 TOP_VJOBS   ?= $(VJOBS)
 
@@ -21,7 +25,8 @@ TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(TOP_TB) +verilator+rand+reset+
 
 $(TOP_TB): $(TOP_DEPS)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(subst -CFLAGS -O2,$(TOP_COPT),$(VFLAGS)) --build-jobs $(TOP_VJOBS) $(TOP_VFLAGS) \
+	env -u MAKEFLAGS -u MFLAGS $(VERILATOR) $(subst -CFLAGS -O2,$(TOP_COPT),$(VFLAGS)) \
+	  --build-jobs $(TOP_VJOBS) $(TOP_VFLAGS) \
 	  --timescale 1ps/1ps --top-module tb_top \
 	  -Mdir $(@D) -o tb -CFLAGS -I$(CURDIR)/dv/plant +incdir+dv/top +incdir+dv/checkers \
 	  -f $(RTL_F) $(wildcard dv/checkers/*.sv) $(TOP_SV) $(TOP_C)
