@@ -1668,6 +1668,55 @@ module tb_top;
   localparam int CaseCorner = 4;
   int clamped_lead;  // V_LEAD of a clamped case
 
+  // V REQUEST LOG
+  longint request_clock;
+  longint v_request_clocks[64];
+  int v_requests_seen;
+  int aimed_spacing_min;
+  int aimed_spacing_max;
+
+  always @(posedge clk) begin
+    request_clock++;
+    if (vadc_req === 1'b1) begin
+      v_request_clocks[v_requests_seen%64] = request_clock;
+      v_requests_seen++;
+    end
+  end
+
+  // A stale strobe only meets the hold-off when the next request follows
+  // within the time-out age plus one clock, so the fault goes to such a
+  // request and its strobe to the clock after the next one. The spacing after
+  // a request is read from the request lcm(N, M) requests earlier, which
+  // had the same subcycle and sampling offset.
+  task automatic aim_stale_strobe(input int count, input int steps, input int latency,
+                                  input int timeout);
+    int cycle;
+    int age;
+    int index;
+    int spacing;
+    int shortest;
+    cycle = count;
+    while (cycle % (1 << steps) != 0) cycle += count;
+    age = sb.close_age();
+    shortest = 1 << 30;
+    for (int r = 0; r < 4 * cycle; r++) begin
+      @(posedge vadc_req);
+      index = v_requests_seen;
+      if (index < cycle) continue;
+      spacing = int'(v_request_clocks[(index-cycle+1)%64] - v_request_clocks[(index-cycle)%64]);
+      if (spacing < shortest) shortest = spacing;
+      if (spacing <= age + 1) begin
+        adc.v_late_extra = spacing + 1 - latency - timeout;
+        adc.fault_next = FaultLate;
+        if (spacing < aimed_spacing_min) aimed_spacing_min = spacing;
+        if (spacing > aimed_spacing_max) aimed_spacing_max = spacing;
+        return;
+      end
+    end
+    fail($sformatf("no request followed within %0d clocks, the shortest spacing was %0d",
+                   age + 1, shortest));
+  endtask
+
   task automatic strobe_latency_case(input int count, input int period, input int steps,
                                      input int latency, input int timeout, input int mode);
     int kinds[3];
@@ -1679,6 +1728,7 @@ module tb_top;
     int late_edge;
     int limit;
     int repeats;
+    int held_off;
     logic [31:0] value;
     bit error;
     kinds = '{FaultMissing, FaultLate, FaultInvalid};
@@ -1687,13 +1737,9 @@ module tb_top;
 
     // shortest request spacing, taken at the bound for M of 2 or more
     spacing = (steps == 0) ? period / count : timeout + 4;
-    if (mode == CaseCorner) begin
-      spacing = period / count - ((period / count + (1 << steps) - 1) >> steps);
-      if (spacing < 5) spacing = 5;
-    end
     late_edge = latency + timeout;
     if (mode == CaseInBound && late_edge > spacing - 1) late_edge = spacing - 1;
-    if (mode == CaseStale || mode == CaseCorner) late_edge = spacing + 1;
+    if (mode == CaseStale) late_edge = spacing + 1;
     repeats = (mode == CaseCorner) ? 8 : 4;
 
     setup_plant(12.0, 0.8);
@@ -1717,10 +1763,14 @@ module tb_top;
     bring_up(20000);
     ticks(20 * period);
 
+    held_off = 0;
+    aimed_spacing_min = 1 << 30;
+    aimed_spacing_max = 0;
     for (int k = 0; k < 3; k++) begin
       sb.clear_measurements();
       for (int r = 0; r < repeats; r++) begin
-        adc.fault_next = kinds[k];
+        if (mode == CaseCorner && kinds[k] == FaultLate) aim_stale_strobe(count, steps, latency, timeout);
+        else adc.fault_next = kinds[k];
         ticks(3 * (period / count) + 24);
       end
       where = $sformatf(
@@ -1735,12 +1785,20 @@ module tb_top;
       );
       $display("INFO latency %s min=%0d max=%0d held=%0d held_off=%0d", where, sb.latency_min,
                sb.latency_max, sb.latency_held, sb.strobes_held_off);
+      held_off += sb.strobes_held_off;
       limit = 12;
       if (mode == CaseBeyond && kinds[k] != FaultLate && latency >= 4) limit = 11;
       measure("latency_clocks", where, real'(sb.latency_max), real'(limit),
               sb.latency_max <= limit && sb.latency_max > 0);
       if (mode == CaseInBound)
         expect_true(sb.latency_held == 0, $sformatf("a token waited %s", where));
+    end
+
+    if (mode == CaseCorner) begin
+      $display("INFO stale strobes aimed at request spacings %0d to %0d", aimed_spacing_min,
+               aimed_spacing_max);
+      expect_true(held_off > 0, $sformatf("no strobe held off at n=%0d p=%0d m=%0d adc=%0d",
+                                          count, period, 1 << steps, latency));
     end
 
     ticks(200);
@@ -1790,7 +1848,7 @@ module tb_top;
 
   // Settings where D_min lies below V_LATENCY + 2, so the time-out age stays
   // at V_LATENCY, with the ADC latency at V_LATENCY and a late strobe in the
-  // clock after the next request.
+  // clock after the next request. Every case must hold off a strobe.
   task automatic test_strobe_corner();
     strobe_latency_case(8, 64, 3, 6, 7, CaseCorner);
     strobe_latency_case(8, 64, 2, 6, 7, CaseCorner);

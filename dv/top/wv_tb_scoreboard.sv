@@ -121,6 +121,7 @@ module wv_tb_scoreboard
   );
 
   localparam int ReportLimit = 20;
+  localparam int ResidueBits = 21;  // signed, fine LSB
 
   typedef struct {
     bit ok;
@@ -284,7 +285,12 @@ module wv_tb_scoreboard
   int late_plans;
   int late_plans_last;
   int expected_residue;
-  bit residue_check;
+  bit residue_update;  // a plan was taken on the last edge
+  int residue_visible;  // residue of the latest plan, from its clock 11
+  bit residue_pending;  // restart pending in the distributor
+  bit [2:0] restart_stages;  // a token that took a restart, in clocks 8 to 10
+  bit restart_window;  // a token of a new epoch between the compensator and the distributor
+  bit ctok_new_epoch;
   bit preset_pending;
   bit comb_start_pending;  // a start of switching not yet given to a u token
   int comb_start_value;
@@ -308,10 +314,12 @@ module wv_tb_scoreboard
   // reset values loaded into the compensator.
   bit epoch_now;  // epoch of the grid in force
   bit ctok_epoch;  // epoch of the latest c token
+  bit utok_epoch;  // epoch of the latest u token
 
   function automatic void reset_models();
     epoch_now = 0;
     ctok_epoch = 0;
+    utok_epoch = 0;
     wvm_vtrim_reset();
     wvm_comp_reset();
     for (int b = 0; b < NumPhases; b++) wvm_comp_bank(b, 0, 0, 0, 0, 0, 0);
@@ -337,7 +345,12 @@ module wv_tb_scoreboard
     ripple_steps_active = 0;
     expected_offset = 0;
     pending_check = 0;
-    residue_check = 0;
+    residue_update = 0;
+    residue_visible = 0;
+    residue_pending = 1;
+    restart_stages = '0;
+    restart_window = 0;
+    ctok_new_epoch = 0;
     preset_pending = 0;
     comb_start_pending = 0;
     comb_start_value = 0;
@@ -391,11 +404,7 @@ module wv_tb_scoreboard
     wvm_comp_limits(int'(cfg.ontime_max), int'(cfg.period), int'(cfg.min_off));
   endfunction
 
-  function automatic int subcycle_length(input int period, input int count, input int k);
-    int next;
-    next = (k + 1 >= count) ? period : ((k + 1) * period) / count;
-    return next - (k * period) / count;
-  endfunction
+  `include "wv_grid.svh"
 
   initial begin
     checks = 0;
@@ -416,6 +425,7 @@ module wv_tb_scoreboard
     tap_fine = 12.2;
     clear_measurements();
     reset_models();
+    compare("residue width", $bits(dist_comb_residue), ResidueBits);
   end
 
   // Nothing is checked before the first core reset, because the flops come
@@ -466,9 +476,9 @@ module wv_tb_scoreboard
                   expected_code[n]);
         end
       end
-      if (residue_check) begin
-        residue_check = 0;
-        compare("residue", int'(dist_comb_residue), expected_residue);
+      if (residue_update) begin
+        residue_update  = 0;
+        residue_visible = expected_residue;
       end
 
       // the pending plan becomes active at a subcycle start before any write
@@ -507,6 +517,7 @@ module wv_tb_scoreboard
       if (comp_comb_utok.valid) take_utok();
       if (comb_dist_ctok.valid) take_ctok();
       if (dist_dpwm_plan.valid) take_plan();
+      check_residue();
       if (dpwm_edge_write !== (dist_dpwm_plan.valid && dist_dpwm_plan.tag.epoch == epoch_now))
         fail("dpwm_edge_write differs from the kept plan valid");
       // A preset waits for a clock with no token in compensator clocks 2 to 5
@@ -568,6 +579,37 @@ module wv_tb_scoreboard
     end
   end
 
+  // RESIDUE
+  // The comb reads the residue of the latest plan from its clock 11, or zero
+  // in every clock with switching or run low, a restart pending or a token
+  // that took a restart in clocks 8 to 10. The restart input of a new epoch
+  // is raised somewhere between the token's compensator output and its
+  // arrival, so zero or the held residue are both taken there.
+  function automatic void check_residue();
+    logic [ResidueBits-1:0] seen;
+    logic [ResidueBits-1:0] held;
+    logic [ResidueBits-1:0] expected;
+    bit took;
+    seen = dist_comb_residue;
+    held = ResidueBits'(residue_visible);
+    if (int'($signed(held)) != residue_visible)
+      fail($sformatf("model residue %0d outside %0d bits", residue_visible, ResidueBits));
+    expected = (residue_pending || !switching || !run || restart_stages != '0) ? '0 : held;
+    if (plan_model_checks) begin
+      checks++;
+      if (restart_window ? (seen !== '0 && seen !== held) : seen !== expected) begin
+        fail($sformatf("residue seen %0d expected %0d%s", $signed(seen), $signed(expected),
+                       restart_window ? " or 0" : ""));
+      end
+    end
+
+    // the distributor's pending flag and the restart bits of clocks 8 to 10
+    took = comb_dist_ctok.valid && (residue_pending || !switching || ctok_new_epoch);
+    restart_stages = {restart_stages[1:0], took};
+    residue_pending = !comb_dist_ctok.valid && (residue_pending || !switching);
+    if (comb_dist_ctok.valid) restart_window = 0;
+  endfunction
+
   // V PAIRING
   // The pairing rules of the sense front end, rebuilt from the pins.
   function automatic int latency_setting();
@@ -583,7 +625,7 @@ module wv_tb_scoreboard
     int spacing;
     int steps;
     steps = int'(staged.ripple_steps);
-    shortest = int'(staged.period) / int'(tb_count);
+    shortest = int'(subcycle_length(int'(staged.period), int'(tb_count), 0));
     spacing = shortest;
     if (steps != 0) spacing = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
     if (spacing < 5) spacing = 5;
@@ -651,8 +693,8 @@ module wv_tb_scoreboard
     tokens++;
     count = int'(sense_comp_vtok.tag.count);
     compare("vtok bank", int'(sense_comp_vtok.tag.bank), count - 1);
-    compare("vtok sublen", int'(sense_comp_vtok.tag.sublen), subcycle_length(
-            int'(staged.period), count, int'(sense_comp_vtok.tag.subcycle)));
+    compare("vtok sublen", int'(sense_comp_vtok.tag.sublen), int'(subcycle_length(
+            int'(staged.period), count, int'(sense_comp_vtok.tag.subcycle))));
     if (outcomes.size() == 0) begin
       fail("V token without a closed request");
       return;
@@ -716,6 +758,8 @@ module wv_tb_scoreboard
     end
     entry = comp_queue.pop_front();
     compare("utok delay", int'(edge_count - entry.seen_edge), 4);
+    if (comp_comb_utok.tag.epoch != utok_epoch) restart_window = 1;
+    utok_epoch = comp_comb_utok.tag.epoch;
     compare("utok tag", int'(comp_comb_utok.tag), int'(entry.vtok.tag));
     // The compensator's copies follow staging while the outputs are stopped
     if (entry.vtok.tag.apply || entry.stopped) config_comp(staged);
@@ -761,6 +805,7 @@ module wv_tb_scoreboard
     dist_entry_t next;
     int residue;
     int expected_c;
+    ctok_new_epoch = 0;
     if (comb_queue.size() == 0) begin
       fail("c token without a u token");
       return;
@@ -768,6 +813,7 @@ module wv_tb_scoreboard
     entry = comb_queue.pop_front();
     compare("ctok tag", int'(comb_dist_ctok.tag), int'(entry.utok.tag));
     epoch_change = comb_dist_ctok.tag.epoch != ctok_epoch;
+    ctok_new_epoch = epoch_change;
     ctok_epoch = comb_dist_ctok.tag.epoch;
     residue = (low_since_arrival || epoch_change) ? 0 : residue_last;
     if (entry.start) wvm_comb_start(entry.start_value);
@@ -873,7 +919,7 @@ module wv_tb_scoreboard
       expected_code[n] = (state[n] == int'(PhMod) && kept && !late) ? wvm_dither_step(n, taps[n]) : 0;
     end
     pending_check = plan_model_checks && kept && !late;
-    residue_check = plan_model_checks;
+    residue_update = 1;
     expected_residue = residue;
     residue_last = residue;
     if (error != 0) residue_errors++;

@@ -496,7 +496,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   at the release and the restart after UVLO reaches power good. Cleared
   62 us after the short, the latch released about 1860 A into the output,
   which rose past the V ADC range and raised OVP again.
-- The top-level scoreboard compares the residue that the comb reads with
-  the model's unmasked residue, while the distributor masks it in the clock
-  before a stop and the clock of the stop. A plan that lands just before a
-  stop with a nonzero residue would show a mismatch. No test has hit it.
+- The top-level scoreboard checks the residue that the comb reads in every
+  clock, in all 21 bits, against the model's residue of the latest plan or
+  the zero of a stop or a restart. The restart input that the first token of
+  a new epoch raises is not an observation point, so from that token's
+  compensator output to its arrival at the distributor either zero or the
+  held residue passes.
