@@ -1667,6 +1667,7 @@ module tb_top;
   localparam int CaseClamped = 3;
   localparam int CaseCorner = 4;
   int clamped_lead;  // V_LEAD of a clamped case
+  int corner_blank = 1;  // V_BLANK of a corner case
 
   // V REQUEST LOG
   longint request_clock;
@@ -1755,6 +1756,7 @@ module tb_top;
     if (mode == CaseClamped) v_lead_ticks = clamped_lead;
     stage_case(count, period, 25600, steps);
     v_lead_ticks = 20;
+    if (mode == CaseCorner) staged.v_blank = 3'(corner_blank);
     staged.v_latency = 3'(latency);
     staged.v_timeout = 3'(timeout);
     adc.v_latency = latency;
@@ -1848,13 +1850,17 @@ module tb_top;
 
   // Settings where D_min lies below V_LATENCY + 2, so the time-out age stays
   // at V_LATENCY, with the ADC latency at V_LATENCY and a late strobe in the
-  // clock after the next request. Every case must hold off a strobe.
+  // clock after the next request. Every case must hold off a strobe. At
+  // V_LATENCY 4 with the reset V_BLANK no two requests came closer than 6
+  // ticks, so that case runs with V_BLANK of 0.
   task automatic test_strobe_corner();
     strobe_latency_case(8, 64, 3, 6, 7, CaseCorner);
     strobe_latency_case(8, 64, 2, 6, 7, CaseCorner);
     strobe_latency_case(8, 64, 2, 5, 7, CaseCorner);
     strobe_latency_case(8, 64, 1, 6, 7, CaseCorner);
+    corner_blank = 0;
     strobe_latency_case(8, 64, 1, 4, 7, CaseCorner);
+    corner_blank = 1;
     strobe_latency_case(8, 100, 1, 6, 7, CaseCorner);
     strobe_latency_case(4, 64, 1, 6, 7, CaseCorner);
   endtask

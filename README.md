@@ -235,7 +235,7 @@ less and nothing at 0 V. Targets are the customer's.
 | the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 12 clocks or less | 11 clocks after a miss and after a late strobe at every latency | `test-top_strobe_latency` |
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 11, 12 and 12 clocks | `test-top_strobe_stale` |
 | token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_min - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
-| token after a missed, late or invalid strobe where D_min is below `V_LATENCY` + 2, with the late strobe in the clock after the next request and `V_TIMEOUT` of 7 (N = 8, P = 64 at M = 8, 4 and 2, `V_LATENCY` and ADC latency 6, 5 or 4, and M = 2 at 6 for N = 8, P = 100 and N = 4, P = 64) | 12 clocks or less | 11 clocks, 12 after the late strobe at N = 4 | `test-top_strobe_corner` |
+| token after a missed, late or invalid strobe where D_min is below `V_LATENCY` + 2, with the late strobe in the clock after the next request and `V_TIMEOUT` of 7 (N = 8, P = 64 at M = 8, 4 and 2, `V_LATENCY` and ADC latency 6, 5 or 4, and M = 2 at 6 for N = 8, P = 100 and N = 4, P = 64) | 12 clocks or less | 11 clocks, with a stale strobe held off in every case but N = 4, where no two requests come closer than 8 ticks (known issue) | `test-top_strobe_corner` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.47 mV worst of 21 points (N = 1, P = 64), N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.41 mV worst (N = 3) | `test-top_extremes` |
