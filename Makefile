@@ -176,7 +176,9 @@ gl-reset:
 	@grep -q '^PASS gl_reset' $(BUILD)/gl/reset.log
 
 # Verilator does not build the cell models, so the cells are read from
-# Liberty and flattened into the netlist.
+# Liberty and flattened into the netlist. The model is compiled in a make of
+# its own, so that the front end, which grows to about 8 GB on this netlist,
+# has exited before the compile starts.
 gl-regulation:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(GL_NETLIST) || { echo "no netlist $(GL_NETLIST), run make synth"; exit 1; }
@@ -184,8 +186,10 @@ gl-regulation:
 	yosys -q -l $(BUILD)/gl/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBERTY); \
 	  read_verilog $(GL_NETLIST); hierarchy -top wv_top; flatten; \
 	  write_verilog -noattr $(BUILD)/gl/wv_top_cells.v"
-	$(VERILATOR) $(VFLAGS) --timescale 1ps/1ps --top-module tb_gl_regulation -Mdir $(BUILD)/gl/regulation \
+	$(VERILATOR) $(subst --binary,--cc --exe --main,$(VFLAGS)) --timescale 1ps/1ps \
+	  --top-module tb_gl_regulation -Mdir $(BUILD)/gl/regulation \
 	  -o tb -CFLAGS -I$(CURDIR)/dv/plant $(GL_TB) $(BUILD)/gl/wv_top_cells.v dv/plant/wv_plant.c
+	$(MAKE) -C $(BUILD)/gl/regulation -f Vtb_gl_regulation.mk -j $(JOBS) tb
 	ulimit -s unlimited; $(BUILD)/gl/regulation/tb +verilator+rand+reset+2 +verilator+seed+5 \
 	  | tee $(BUILD)/gl/regulation.log
 	@grep -q '^RESULT PASS$$' $(BUILD)/gl/regulation.log

@@ -369,7 +369,10 @@ at which the mean over one period lies more than 2 mV from that mean.
 
 At P = 256 the load step gains little. Its deviation is 3.5 to 13% smaller
 than with the path off, and its recovery is shorter by 3 ticks at N = 6,
-16 to 23 ticks at N = 3 to 5 and 66 to 1062 ticks elsewhere.
+16 to 23 ticks at N = 3 to 5 and 66 to 1062 ticks elsewhere. With the
+settled integrator gain of the present compensator the N = 6 step recovers
+in 3961 ticks with the path on against 3957 off, so that point misses the
+target of no longer recovery by 4 ticks (``test-top_nlt_steps_p256``).
 
 Status and interrupts
 ---------------------

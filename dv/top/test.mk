@@ -107,11 +107,11 @@ $(foreach n,$(TOP_REVIEWS_CONTROL),test-top_review_$(n)): test-top_review_%: $(T
 
 TESTS += test-top_loadline
 test-top_loadline: $(TOP_TB)
-	$(call TOP_RUN,top_loadline,1800,51)
+	$(call TOP_RUN,top_loadline,900,51)
 
 TESTS += test-top_midpoint
 test-top_midpoint: $(TOP_TB)
-	$(call TOP_RUN,top_midpoint,1800,55)
+	$(call TOP_RUN,top_midpoint,900,55)
 
 TESTS += test-top_strobe_timeout
 test-top_strobe_timeout: $(TOP_TB)
@@ -131,7 +131,7 @@ TOP_CAL_SEEDS := top_cal_linearity_p64:61 top_cal_linearity_p256:62 top_cal_drif
                  top_cal_start:64 top_cal_faults:65
 TESTS += $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(TOP_TB)
-	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))))
+	$(call TOP_RUN,$*,900,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))))
 
 TESTS += test-top_transient
 test-top_transient: $(TOP_TB)
@@ -139,7 +139,7 @@ test-top_transient: $(TOP_TB)
 
 TESTS += test-top_phase
 test-top_phase: $(TOP_TB)
-	$(call TOP_RUN,top_phase,1500,51)
+	$(call TOP_RUN,top_phase,900,51)
 
 TESTS += test-top_phase_restart
 test-top_phase_restart: $(TOP_TB)
@@ -156,73 +156,73 @@ TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count 
 TESTS += $(addprefix test-,$(TOP_BAL_TESTS) $(TOP_NLT_TESTS) $(TOP_PHASE_TESTS))
 
 test-top_bal_share_p64: $(TOP_TB)
-	$(call TOP_RUN,top_bal_share_p64,1800,70)
+	$(call TOP_RUN,top_bal_share_p64,900,70)
 
 test-top_bal_share_p100: $(TOP_TB)
-	$(call TOP_RUN,top_bal_share_p100,1800,71)
+	$(call TOP_RUN,top_bal_share_p100,900,71)
 
 test-top_bal_share_p256: $(TOP_TB)
-	$(call TOP_RUN,top_bal_share_p256,1800,72)
+	$(call TOP_RUN,top_bal_share_p256,900,72)
 
 test-top_bal_converge: $(TOP_TB)
-	$(call TOP_RUN,top_bal_converge,1800,73)
+	$(call TOP_RUN,top_bal_converge,900,73)
 
 test-top_bal_change: $(TOP_TB)
-	$(call TOP_RUN,top_bal_change,1800,74)
+	$(call TOP_RUN,top_bal_change,900,74)
 
 test-top_bal_limit_positions: $(TOP_TB)
-	$(call TOP_RUN,top_bal_limit_positions,1800,75)
+	$(call TOP_RUN,top_bal_limit_positions,900,75)
 
 test-top_bal_limit_step: $(TOP_TB)
-	$(call TOP_RUN,top_bal_limit_step,1800,76)
+	$(call TOP_RUN,top_bal_limit_step,900,76)
 
 test-top_bal_chain_bias: $(TOP_TB)
-	$(call TOP_RUN,top_bal_chain_bias,1800,77)
+	$(call TOP_RUN,top_bal_chain_bias,900,77)
 
 test-top_nlt_steps: $(TOP_TB)
-	$(call TOP_RUN,top_nlt_steps,3600,78)
+	$(call TOP_RUN,top_nlt_steps,900,78)
 
 test-top_nlt_steps_p256: $(TOP_TB)
-	$(call TOP_RUN,top_nlt_steps_p256,3600,91)
+	$(call TOP_RUN,top_nlt_steps_p256,900,91)
 
 test-top_nlt_undershoot_n1: $(TOP_TB)
-	$(call TOP_RUN,top_nlt_undershoot_n1,1800,79)
+	$(call TOP_RUN,top_nlt_undershoot_n1,900,79)
 
 test-top_nlt_overshoot: $(TOP_TB)
-	$(call TOP_RUN,top_nlt_overshoot,1800,80)
+	$(call TOP_RUN,top_nlt_overshoot,900,80)
 
 test-top_phase_step_p64: $(TOP_TB)
-	$(call TOP_RUN,top_phase_step_p64,1800,81)
+	$(call TOP_RUN,top_phase_step_p64,900,81)
 
 test-top_phase_step_p256: $(TOP_TB)
-	$(call TOP_RUN,top_phase_step_p256,1800,82)
+	$(call TOP_RUN,top_phase_step_p256,900,82)
 
 test-top_phase_every_count: $(TOP_TB)
-	$(call TOP_RUN,top_phase_every_count,1800,83)
+	$(call TOP_RUN,top_phase_every_count,900,83)
 
 test-top_phase_dvid: $(TOP_TB)
-	$(call TOP_RUN,top_phase_dvid,1800,84)
+	$(call TOP_RUN,top_phase_dvid,900,84)
 
 test-top_phase_restart_sweep: $(TOP_TB)
-	$(call TOP_RUN,top_phase_restart_sweep,1800,85)
+	$(call TOP_RUN,top_phase_restart_sweep,900,85)
 
 test-top_phase_undershoot_n1: $(TOP_TB)
-	$(call TOP_RUN,top_phase_undershoot_n1,1800,86)
+	$(call TOP_RUN,top_phase_undershoot_n1,900,86)
 
 test-top_phase_diode: $(TOP_TB)
-	$(call TOP_RUN,top_phase_diode,1800,87)
+	$(call TOP_RUN,top_phase_diode,900,87)
 
 test-top_phase_skip: $(TOP_TB)
-	$(call TOP_RUN,top_phase_skip,1800,88)
+	$(call TOP_RUN,top_phase_skip,900,88)
 
 test-top_phase_light_current: $(TOP_TB)
-	$(call TOP_RUN,top_phase_light_current,1800,89)
+	$(call TOP_RUN,top_phase_light_current,900,89)
 
 test-top_phase_prebias: $(TOP_TB)
-	$(call TOP_RUN,top_phase_prebias,1800,90)
+	$(call TOP_RUN,top_phase_prebias,900,90)
 
 test-top_phase_light_loop: $(TOP_TB)
-	$(call TOP_RUN,top_phase_light_loop,3600,91)
+	$(call TOP_RUN,top_phase_light_loop,900,91)
 
 # TELEMETRY, INTERRUPTS AND POWER GOOD
 TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extremes:103 \
@@ -230,7 +230,7 @@ TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extr
                    top_telem_power_good:107 top_telem_fault:108 top_telem_irq_sweep:109
 TESTS += $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(TOP_TB)
-	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))))
+	$(call TOP_RUN,$*,900,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_TELEM_SEEDS)))))
 
 # PROTECTION
 
@@ -249,14 +249,15 @@ TOP_PROT_SEEDS := top_prot_regs:101 top_prot_actions:102 top_prot_oc_positions:1
 TOP_PROT_TESTS := $(foreach t,$(TOP_PROT_SEEDS),$(word 1,$(subst :, ,$(t))))
 TESTS += $(addprefix test-,$(TOP_PROT_TESTS))
 $(addprefix test-,$(TOP_PROT_TESTS)): test-%: $(TOP_TB)
-	$(call TOP_RUN,$*,1800,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))))
+	$(call TOP_RUN,$*,900,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_PROT_SEEDS)))))
 
 # START ORDER
 # The longest tests start first, so that none of them is left to run alone at
-# the end. The protection actions test is the longest, then come the tests
-# with a 1800 s time-out. The wall time of every test is in its result line.
-TESTS_FIRST := test-top_prot_actions \
-               $(addprefix test-,$(filter-out top_prot_actions,$(TOP_PROT_TESTS))) \
-               $(addprefix test-,$(TOP_NLT_TESTS) $(TOP_PHASE_TESTS) $(TOP_BAL_TESTS)) \
-               $(foreach t,$(TOP_TELEM_SEEDS) $(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))) \
-               test-top_loadline test-top_midpoint test-top_phase
+# the end: the balance, load-step and phase groups take one to three
+# minutes each, the rest less. The wall time of every test is in its result
+# line, and the summary lists the ten slowest.
+TESTS_FIRST := $(addprefix test-,$(TOP_BAL_TESTS) $(TOP_NLT_TESTS) $(TOP_PHASE_TESTS)) \
+               $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))) \
+               test-top_loadline test-top_midpoint test-top_phase \
+               $(addprefix test-,$(TOP_PROT_TESTS)) \
+               $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))

@@ -191,18 +191,24 @@ the mutants on three (`CI_MUTANT_JOBS`) and, at a lower priority, lint and
 elab and the proofs, and prints their output after the tests'. Every top-level
 test is in one Verilator binary, `build/top/tb`, and picks its test at run
 time (`+test=NAME`). The binary is built first, with `CI_TOP_VJOBS`
-compile jobs (all cores by default), and the top-level tests start as soon
+compile jobs (all cores by default) of its own outside the job server of
+the test run, and the top-level tests start as soon
 as it exists, the slowest first (`TESTS_FIRST` in `dv/top/test.mk`). Each
 result line gives the test's wall time, and the summary lists the ten
 slowest.
 
-`make ci` from a clean clone on an 8-core machine with 23 GB, with nothing
-else running, spent 57 minutes building the top-level binary with coverage
-before the first top-level test started, so the whole run takes more than
-an hour against the half-hour aim. The Verilator front end took about 13
-minutes and 13 GB. One 16 MB file, the process of `top_telem_irq_sweep`,
-then compiled alone for about 30 minutes, because each of that test's calls
-of its sweep task is inlined into the process.
+`make ci` from a clean clone on an 8-core machine with 23 GB took 47
+minutes of wall time and 253 CPU minutes, while a gate-level build of the
+whole design and, for the first half hour, a layout run shared the
+machine. The top-level binary was ready after 39 minutes, and the
+top-level tests then took 8 minutes, the slowest 168 s
+(`test-top_bal_share_p100`). The same build took 11 minutes on the quiet
+machine, so the run is near the half-hour aim when it has the machine to
+itself. Tasks in the testbench wait on a change of a shared variable and
+test their condition after it, because a wait on an expression of a
+task's own variable gives each inlined call site its own trigger, which
+the simulator evaluates in every pass of its scheduler. With one such
+wait in the APB requester the testbench ran 15 times slower.
 
 A top-level test is one `initial` process in `dv/top/tb_top.sv` or one of
 its `.svh` files, which waits for `started` and runs only when `test_name`
@@ -272,7 +278,7 @@ less and nothing at 0 V. Targets are the customer's.
 | clock high time against the true value, macro-shaped ring, 45% to 55% duty | (none stated) | 0.30 fine LSB worst | `test-cal_random` |
 | on-time at the pins against c - r, 64-subcycle windows across 14 N changes (8 to 1 and back), P = 64 and 256 | one fine LSB per Mod edge | 0.65 LSB per Mod edge worst, 14 windows across a change at each P | `test-top_phase_walk` |
 | two-edge rule, shed at P after the last on edge, add at an on edge, on edges 360/N apart, at those 28 changes | no violation | none | `test-top_phase_walk` |
-| deepest deviation and recovery after a 2 A to 22 A per phase step and its release, path off and on with the recommended settings, N = 1 to 8, P = 64 and 256 | (none stated) | with the path on smaller at every point; at N = 1, P = 64 the step gives 36.9 mV and 7017 ticks off, 26.2 mV and 5560 ticks on (doc/transient.rst gives every point for an earlier compensator setting) | `test-top_nlt_steps`, `_p256` |
+| deepest deviation and recovery after a 2 A to 22 A per phase step and its release, path off and on with the recommended settings, N = 1 to 8, P = 64 and 256 | (none stated) | with the path on smaller at every point but one, the recovery after the step at N = 6, P = 256 (3961 against 3957 ticks, listed); at N = 1, P = 64 the step gives 36.9 mV and 7017 ticks off, 26.2 mV and 5560 ticks on (doc/transient.rst gives every point for an earlier compensator setting) | `test-top_nlt_steps`, `_p256` |
 | grid restart from an undershoot event at N = 2 of 8, P = 64, V lead 20 to 30 ticks: restart after phase 0's on edge, two-edge rule and on-edge alignment at the pins | no violation | none; restart 7 to 17 ticks after phase 0's on edge | `test-top_phase_restart_sweep` |
 | telemetry readings (averages, extremes, energy snapshots) against the C telemetry model | equal | equal in every reading (4 averages at each of 3 points, 60 extremes, 12 energy words) | `test-top_telem_accuracy`, `_extremes`, `_energy` |
 | VOUT_AVG against the plant's mean Vout over one block of 4096 samples, N = 2, 4, 8 | within 1 mV | 0.05 mV worst | `test-top_telem_accuracy` |
@@ -411,11 +417,12 @@ Failing tests stay in the suite and are listed, with their reasons, in
   midpoint tests program it.
 - The recommended transient settings (doc/transient.rst) were found for one
   load step, 2 A to 22 A per phase and back at 12 V, by a few runs per point
-  and not by a sweep. With them `test-top_nlt_steps`,
-  `test-top_nlt_steps_p256` and `test-top_transient` pass, but at P = 256
-  the load step gains little: its recovery with the path on is 12 to 105
-  ticks shorter than with it off (0.3 to 1.9%), and its deepest deviation
-  is 3.7 to 14.5% smaller. Other Vin and load-line
+  and not by a sweep. With them `test-top_nlt_steps` and
+  `test-top_transient` pass, but at P = 256 the load step gains little,
+  and at N = 6 its recovery with the path on is 4 ticks longer than with
+  it off (3961 against 3957 ticks), so `test-top_nlt_steps_p256` fails
+  there and is listed. Its deepest deviation is 3.7 to 14.5% smaller at
+  every N. Other Vin and load-line
   settings were not run with the path on.
 - The V time-out age is clamped to D_min - 2 at every request, so a
   `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
