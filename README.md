@@ -197,14 +197,15 @@ as it exists, the slowest first (`TESTS_FIRST` in `dv/top/test.mk`). Each
 result line gives the test's wall time, and the summary lists the ten
 slowest.
 
-`make ci` from a clean clone on an 8-core machine with 23 GB took 47
-minutes of wall time and 253 CPU minutes, while a gate-level build of the
-whole design and, for the first half hour, a layout run shared the
-machine. The top-level binary was ready after 39 minutes, and the
-top-level tests then took 8 minutes, the slowest 168 s
-(`test-top_bal_share_p100`). The same build took 11 minutes on the quiet
-machine, so the run is near the half-hour aim when it has the machine to
-itself. Tasks in the testbench wait on a change of a shared variable and
+`.ci/run` from a clean clone on an 8-core machine with 23 GB took 41
+minutes of wall time and 236 CPU minutes of `make ci`, while a gate-level
+build of the whole design shared the machine for its first 20 minutes.
+The top-level binary was ready after 33 minutes, most of the wait being
+one large file of the fast path at -O2, and the top-level tests then took
+8 minutes, the slowest 166 s (`test-top_bal_share_p256`). The same build
+took 11 minutes on the quiet machine. The run's CPU time, mostly the
+mutants, the unit builds and the top-level build, keeps it above the
+half-hour aim on 8 cores. Tasks in the testbench wait on a change of a shared variable and
 test their condition after it, because a wait on an expression of a
 task's own variable gives each inlined call site its own trigger, which
 the simulator evaluates in every pass of its scheduler. With one such
