@@ -203,10 +203,11 @@ build of the whole design shared the machine for its first 20 minutes.
 The top-level binary was ready after 33 minutes, most of the wait being
 one large file of the fast path at -O2, and the top-level tests then took
 8 minutes, the slowest 166 s (`test-top_bal_share_p256`). The same build
-took 11 minutes on the quiet machine. The run's CPU time, mostly the
-mutants, the unit builds and the top-level build, keeps it above the
-half-hour aim on 8 cores. Tasks in the testbench wait on a change of a shared variable and
-test their condition after it, because a wait on an expression of a
+took 11 minutes on the quiet machine. The run's CPU time keeps it above
+the half-hour aim on 8 cores.
+
+Tasks in the testbench wait on a change of a shared variable and test
+their condition after it, because a wait on an expression of a
 task's own variable gives each inlined call site its own trigger, which
 the simulator evaluates in every pass of its scheduler. With one such
 wait in the APB requester the testbench ran 15 times slower.
