@@ -1675,16 +1675,14 @@ module tb_top;
   int corner_blank = 1;  // V_BLANK of a corner case
 
   // V REQUEST LOG
-  longint request_clock;
   longint v_request_clocks[64];
   int v_requests_seen;
   int aimed_spacing_min;
   int aimed_spacing_max;
 
   always @(posedge clk) begin
-    request_clock++;
     if (vadc_req === 1'b1) begin
-      v_request_clocks[v_requests_seen%64] = request_clock;
+      v_request_clocks[v_requests_seen%64] = cycles;
       v_requests_seen++;
     end
   end
