@@ -24,6 +24,14 @@ function automatic tick_t shortest_subcycle(input int unsigned period, input int
   end
 endfunction
 
+// Shortest V request spacing D_min for the shortest subcycle and
+// RIPPLE_STEPS, never below 5 ticks
+function automatic int request_spacing_min(input int shortest, input int steps);
+  request_spacing_min = shortest;
+  if (steps != 0) request_spacing_min = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
+  if (request_spacing_min < 5) request_spacing_min = 5;
+endfunction
+
 // Subcycle of N that starts at this tick, or NumPhases where none does
 function automatic int unsigned subcycle_at(input int unsigned period, input int unsigned count,
                                             input tick_t tick);

@@ -118,10 +118,7 @@ module wv_sense_chk
 
   always_comb begin
     shortest = int'(shortest_subcycle(32'(period), tag_count, tag_count));
-    spacing  = shortest;
-    if (steps_delay[1] != '0)
-      spacing = shortest - ((shortest + (1 << steps_delay[1]) - 1) >> steps_delay[1]) - 1;
-    if (spacing < 5) spacing = 5;
+    spacing  = request_spacing_min(shortest, int'(steps_delay[1]));
     limit = (spacing - 2 > 15) ? 15 : spacing - 2;
     if (sched_tag.apply && cfg_v_lead > sched_lead) limit = limit - int'(cfg_v_lead - sched_lead);
     close_age = int'(latency_q) + int'(timeout_q);

@@ -625,10 +625,8 @@ module wv_tb_scoreboard
     int spacing;
     int steps;
     steps = int'(staged.ripple_steps);
-    shortest = int'(subcycle_length(int'(staged.period), int'(tb_count), 0));
-    spacing = shortest;
-    if (steps != 0) spacing = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
-    if (spacing < 5) spacing = 5;
+    shortest = int'(shortest_subcycle(int'(staged.period), int'(tb_count), int'(tb_count)));
+    spacing = request_spacing_min(shortest, steps);
     age = latency_setting() + v_timeout;
     if (int'(staged.v_lead) - 14 < age) age = int'(staged.v_lead) - 14;
     if (spacing - 2 < age) age = spacing - 2;
