@@ -1406,14 +1406,14 @@ phase manager and light load notes give the rules behind the fields.
      - PH_DIODE_LEVEL
      - ENTER [15:0]
      - RW
-     - 0
+     - 159
      - direct
      - Diode emulation starts below this level at N = 1.
    * - 
      - 
      - EXIT [31:16]
      - RW
-     - 0
+     - 238
      - direct
      - Diode emulation ends above this level, or after an on-time that delivers more than it.
    * - 0x614

@@ -239,6 +239,14 @@ Across the range of diode emulation the poles stay inside a radius of 0.92:
      - 4.85e-3
      - 1.00
      - 0.900, 0
+   * - 256
+     - 7.46 A
+     - 5.93e-3
+     - 1.22
+     - 0.902, -0.245
+
+The last row is ``DIODE_EXIT`` at P = 256 (Thresholds, below), the highest
+load the bank is left to run at that period.
 
 Because ``a`` grows with the square root of I * P, the same poles hold at
 another period when Kp and Ki are scaled by sqrt(256 / P), which gives
@@ -267,6 +275,74 @@ DC accuracy in diode emulation needs ripple learning. The output ripple at
 1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple
 table the loop holds the sample instant, which lies 20 ticks before the
 next pulse near the bottom of the ripple.
+
+Thresholds
+~~~~~~~~~~
+
+Both levels are set from the boundary of continuous conduction, the average
+current at which the inductor current ripple just reaches zero at the end
+of the period::
+
+   I_bound = (Vin - Vout) * D * T / (2 * L)        D = Vout / Vin,  T = P / 64 MHz
+
+Below the boundary a stage in continuous conduction carries reverse current
+for part of every period, and that is the loss diode emulation removes.
+Above it, a stage that freewheels through its low-side FET (Vd = 0) stays in
+continuous conduction even in diode emulation. The plant is then the LC
+filter again, and the light-load bank, which has no D term, must not run it.
+A body diode keeps the current discontinuous up to
+Vin (Vout + Vd) / (Vout (Vin + Vd)) times the boundary (1.77 at 12 V, 0.8 V
+and 0.7 V), so the boundary at Vd = 0 is the lower one and we use it for
+every stage.
+
+In register units, with ``I_lsb`` the amperes per I-ADC code
+(sense notes), the boundary is ``B = I_bound * 16 / I_lsb`` and::
+
+   DIODE_ENTER = floor(B / 2)
+   DIODE_EXIT  = floor(3 * B / 4)
+
+``DIODE_EXIT`` sits a quarter below the boundary because the light-load
+average may read 10% low (Light-load current, below) and the filtered level
+trails a rising load by several periods. The gap of B / 4 between the two
+levels is the hysteresis. It is more than twice the reading error, so the
+change of current estimate at entry and exit never carries the level across
+the other threshold.
+
+For 12 V in, 0.8 V out, 150 nH and 0.125 A per code, B = 4.978 * P:
+
+.. list-table::
+   :header-rows: 1
+
+   * - P
+     - I_bound
+     - B
+     - DIODE_ENTER
+     - DIODE_EXIT
+   * - 64
+     - 2.49 A
+     - 318.6
+     - 159 (1.24 A)
+     - 238 (1.86 A)
+   * - 100
+     - 3.89 A
+     - 497.8
+     - 248 (1.94 A)
+     - 373 (2.91 A)
+   * - 128
+     - 4.98 A
+     - 637.2
+     - 318 (2.48 A)
+     - 477 (3.73 A)
+   * - 256
+     - 9.96 A
+     - 1274.3
+     - 637 (4.98 A)
+     - 955 (7.46 A)
+
+The reset values are the row of the reset period, P = 64. Both levels grow
+with P and L and fall with the current scale, so software sets them again
+whenever it changes one of these. Every test that turns diode emulation on
+takes the row of its own P.
 
 Entry and exit
 ~~~~~~~~~~~~~~
@@ -307,10 +383,36 @@ at period starts, so ``phase_comp_light`` still holds still between them.
 The radicand follows ``DIODE_EXIT``, ``PH_LIGHT_GAIN`` and P two clocks
 after a write.
 
-On the first token after diode emulation the integrator is set to the last
-u before entry, which is the on-time of continuous conduction at the same
-Vin and output, and P and D act on the present error at once. This is not a
-bumpless switch. After a load step the error and its difference are large at
+On the first token after diode emulation the integrator is set to the
+on-time of continuous conduction for the present reference and Vin, and P
+and D act on the present error at once. The manager computes that on-time
+once per period, off the loop path, with the division of the soft-start
+preset (reference notes, Soft start)::
+
+   u_resume = floor(R * P * 4 / vin)      saturated to 2^18 - 1, zero for vin = 0
+
+``R`` is the reference (``ref_comp_reference``, 1/16 ADC LSB), ``vin`` the
+averaged Vin code (4 mV) and ``P`` the period in ticks, all three taken on
+the clock after a period start while switching, the clock that also takes
+the level comparisons. The dividend is formed on that clock, the division
+runs one quotient bit per clock over 27 clocks, and ``phase_comp_resume``
+holds the new value from the 29th clock after the period start. It is zero
+after reset and keeps its value while switching is stopped. The compensator
+takes ``phase_comp_resume`` with each token on the clock the token enters,
+as it takes ``phase_comp_entry``, and uses it only on the first token after
+diode emulation, clamped to the integrator limits of that token's bank.
+
+The on-time therefore fits the present reference and Vin, whatever came
+before entry and whatever a DVID ramp or a change of Vin did during diode
+emulation. The u before entry does not. When soft start runs in diode
+emulation and the mode never leaves, that u is the on-time with which soft
+start held the output in discontinuous conduction, well below the on-time
+of continuous conduction, and an exit resumed from it delivered too little
+charge for periods after a load step. The ideal duty leaves out the
+resistive drop, which at 8 A and 0.5 mOhm is 0.5% of the on-time, and the
+integrator takes that up.
+
+The resume is not a bumpless switch. After a load step the error and its difference are large at
 the exit, and solving for the integrator that keeps u would write the D term
 into the integrator, where Ki needs tens of periods to remove it, and the
 output would go on rising for that long after the exit. A preset clears the light-load state, so soft start never leaves
@@ -318,7 +420,10 @@ diode emulation through this path.
 
 ``test-top_phase_light_loop`` compares each step in diode emulation with
 the same step with diode emulation off, on the same plant, at N = 1 with
-ripple learning at its reset value:
+ripple learning at its reset value. The figures below were measured with
+``DIODE_ENTER`` at 3 A and ``DIODE_EXIT`` at 5 A at both periods and with
+the resume at the last u before entry. They have not been measured again
+with the thresholds and the resume stated above.
 
 .. list-table::
    :header-rows: 1
@@ -356,8 +461,9 @@ entering the compensator at N = 1 plans the next period, so it sees exactly
 the mode of its own period, as long as it enters after the first clock of
 the period before its own. A ``V_LEAD`` of at most P at N = 1 guarantees
 this. A token whose tag carries N above 1 always uses the bank of its N, and
-an N change out of diode emulation resumes the integrator at the last u
-before entry in the same way.
+an N change out of diode emulation resumes the integrator at ``u_resume``
+in the same way. In continuous conduction u is the on-time of one phase in
+its period at every N, so the same value serves.
 During soft start the flag is low, so soft start runs on the bank of its N
 whatever the diode-emulation state, and a light load met at its end is
 handed over at the first token after it.
@@ -422,7 +528,12 @@ only with UNDERSHOOT_ADD set, that diode emulation is never on at N
 above 1 outside soft start, that the diode-emulation state taken at a
 period start is the one ``phase_comp_light`` gave in the clock before, and
 that diode emulation ends at a period start that sees the level above
-``DIODE_EXIT`` or a passed on-time comparison.
+``DIODE_EXIT`` or a passed on-time comparison. It also checks that
+``phase_comp_resume`` on the 29th clock after a period start equals
+``u_resume`` of the reference, Vin and P taken on the clock after that
+start. The checker ``wv_comp_chk`` checks that the first token after diode
+emulation leaves the integrator at ``phase_comp_resume`` of its entry clock,
+within the limits of its bank.
 
 The unit test (``test-phase_random``) runs the manager against a cycle model
 of these notes, including a ``MIN_COUNT`` raised above N in the clock an add
@@ -433,15 +544,23 @@ It compares ``phase_comp_light`` and the entry on-time with the model in
 every clock, checks with a ``DWELL`` of 4 that exit comes at the first
 period start above ``DIODE_EXIT`` and entry at the fourth below
 ``DIODE_ENTER``, and checks the reset values, widths and access of the
-light-load registers. With ``DIODE_EXIT`` at 300 it holds u at 2821 and
-2822 on either side of the exit on-time, and expects diode emulation to
-stay at 2821, to end at the third period start after u moved to 2822, and
-not to end on an on-time seen during soft start. The random traffic moves u
+light-load registers, with the reset values of ``PH_DIODE_LEVEL``
+computed from the boundary formula. With ``DIODE_EXIT`` at 238 it holds u
+at 2513 and 2514 on either side of the exit on-time, and expects diode
+emulation to stay at 2513, to end at the third period start after u moved
+to 2514, and not to end on an on-time seen during soft start. It drives the
+reference and Vin to fixed values, among them a saturating quotient and a
+Vin of zero, and expects ``phase_comp_resume`` to equal ``u_resume``
+computed in the testbench from the formula above, from the 29th clock after
+the next period start. The random traffic moves u
 between 0 and 3000. The compensator's unit tests (``test-comp_random``
 and its two other seeds) switch the light-load flag at random and expect u
 to equal the entry on-time on the first light-load token, and the
-integrator to equal the last u before entry, within the bank's limits, on
-the first token after it. They also settle, creep and
+integrator to equal the resume on-time given with the token, within the
+bank's limits, on the first token after it. A directed case leaves diode
+emulation after a soft-start preset with the resume on-time computed in the
+testbench from ``u_resume`` at 12 V, 0.8 V and P = 64 and 256, where the
+last u before entry is the preset. They also settle, creep and
 leave the band in the light-load bank, so its quiet tokens are checked
 against the model with a nonzero filtered error.
 
