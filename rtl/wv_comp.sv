@@ -18,6 +18,7 @@ module wv_comp
     input  bank_t   cfg_light,              // light-load bank, direct
     input  logic    phase_comp_light,
     input  ontime_t phase_comp_entry,
+    input  ontime_t phase_comp_resume,
     output utok_t   comp_comb_utok
 );
 
@@ -76,7 +77,6 @@ module wv_comp
   logic sat_lo_q;
   phase_t bank_prev_q;
   logic light_prev_q;
-  ontime_t u_ccm_q;  // last u before diode emulation
 
   // PRESET
   // A preset waits for a gap between tokens. Writing it while a token is in
@@ -132,7 +132,7 @@ module wv_comp
 
   tag_t s2_tag_q;
   logic s2_light_q;
-  ontime_t s2_entry_q;
+  ontime_t s2_handover_q;  // entry on-time in diode emulation, resume on-time outside it
   err_t s2_error_p_q;
   logic s2_quiet_q;
   err_t s2_error_i_q;
@@ -278,7 +278,7 @@ module wv_comp
     if (!rst_n) begin
       s2_tag_q   <= '0;
       s2_light_q <= 1'b0;
-      s2_entry_q <= '0;
+      s2_handover_q <= '0;
       s2_error_p_q <= '0;
       s2_quiet_q <= 1'b0;
       s2_error_i_q <= '0;
@@ -290,7 +290,7 @@ module wv_comp
     end else if (sense_comp_vtok.valid) begin
       s2_tag_q   <= sense_comp_vtok.tag;
       s2_light_q <= token_light;
-      s2_entry_q <= phase_comp_entry;
+      s2_handover_q <= token_light ? phase_comp_entry : phase_comp_resume;
       s2_error_p_q <= error_p;
       s2_quiet_q <= quiet;
       s2_error_i_q <= error_i;
@@ -324,7 +324,7 @@ module wv_comp
 
   tag_t s3_tag_q;
   logic s3_light_q;
-  ontime_t s3_entry_q;
+  ontime_t s3_handover_q;
   logic s3_quiet_q;
   shifted_t s3_p_q;
   shifted_t s3_i_q;
@@ -346,7 +346,7 @@ module wv_comp
     if (!rst_n) begin
       s3_tag_q <= '0;
       s3_light_q <= 1'b0;
-      s3_entry_q <= '0;
+      s3_handover_q <= '0;
       s3_quiet_q <= 1'b0;
       s3_p_q <= '0;
       s3_i_q <= '0;
@@ -354,7 +354,7 @@ module wv_comp
     end else if (s2_valid_q) begin
       s3_tag_q <= s2_tag_q;
       s3_light_q <= s2_light_q;
-      s3_entry_q <= s2_entry_q;
+      s3_handover_q <= s2_handover_q;
       s3_quiet_q <= s2_quiet_q;
       s3_p_q <= s2_quiet_q ? (ShiftedW'(prod_p) <<< s2_shift_q) >>> QuietPShift
                             : ShiftedW'(prod_p) <<< s2_shift_q;
@@ -388,17 +388,18 @@ module wv_comp
   assign int_hi = AccW'(s3_light_q ? cfg_light.int_max : bank_q[s3_tag_q.bank].int_max) <<< IntFracW;
 
   // Entering diode emulation hands over to the on-time for the present
-  // current, in the same way as a bank switch keeps u.
+  // current, and leaving it to the continuous-conduction on-time for the
+  // present reference and Vin.
   assign light_enter = s3_light_q && !light_prev_q;
   assign light_leave = !s3_light_q && light_prev_q;
   assign bank_switch = (s3_tag_q.bank != bank_prev_q) || light_enter || light_leave;
-  assign u_target = light_enter ? s3_entry_q : light_leave ? u_ccm_q : u_prev_q;
+  assign u_target = (light_enter || light_leave) ? s3_handover_q : u_prev_q;
   assign int_hold = s3_tag_q.hold || dist_comp_saturated ||
       (sat_hi_q && !s3_i_q[ShiftedW-1] && (s3_i_q != '0)) || (sat_lo_q && s3_i_q[ShiftedW-1]);
 
   // The bank switch solves for the integrator that keeps u unchanged.
-  // Leaving diode emulation instead sets the integrator to the last u before
-  // entry and lets P and D act on the present error. Solving there would
+  // Leaving diode emulation instead sets the integrator to the resume
+  // on-time and lets P and D act on the present error. Solving there would
   // write the D term of a load step into an integrator that Ki takes many
   // periods to drain.
   acc_t handover_p;
@@ -448,14 +449,6 @@ module wv_comp
       end
       bank_prev_q  <= s3_tag_q.bank;
       light_prev_q <= s3_light_q;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      u_ccm_q <= '0;
-    end else if (s3_valid_q && s3_tag_q.sample_ok && light_enter) begin
-      u_ccm_q <= u_prev_q;
     end
   end
 

@@ -21,6 +21,8 @@ module wv_phase
     input  logic              nlt_phase_undershoot,
     input  logic              nlt_force_on,
     input  ontime_t           comp_phase_ontime,     // u of the latest token
+    input  ref_t              ref_phase_reference,
+    input  logic  [SAdcW-1:0] sense_phase_vin,       // averaged Vin code
     output count_t            phase_count,           // N for the timebase and V scheduler
     output logic              phase_follow,          // N follows phase_count without an apply
     output logic              phase_restart,
@@ -28,6 +30,7 @@ module wv_phase
     output logic              phase_diode,
     output logic              phase_comp_light,      // diode emulation from the next period start
     output ontime_t           phase_comp_entry,      // on-time at diode-emulation entry
+    output ontime_t           phase_comp_resume,     // on-time at diode-emulation exit
     output cur_total_t        phase_level,
     output count_t            phase_target,
     output logic       [15:0] phase_adds,
@@ -406,6 +409,68 @@ module wv_phase
   end
 
   assign phase_comp_entry = entry_q;
+
+  // RESUME ON-TIME
+  // The continuous-conduction on-time R * P * 4 / Vin for the present
+  // reference, divided one quotient bit per clock after each filter update,
+  // as the soft-start preset is.
+  localparam int unsigned ResumeDividendW = RefW + TickW + 2;
+  localparam int unsigned ResumeRemW = SAdcW + 1;
+  localparam int unsigned ResumeCountW = $clog2(ResumeDividendW);
+
+  logic [ResumeDividendW-1:0] resume_product;
+  logic [ResumeDividendW-1:0] resume_divide_q;  // dividend, shifted out as quotient bits come in
+  logic [SAdcW-1:0] resume_vin_q;
+  logic [SAdcW-1:0] resume_remainder_q;
+  logic [ResumeCountW-1:0] resume_count_q;
+  logic resume_busy_q;
+  logic [ResumeRemW-1:0] resume_shifted;
+  logic [ResumeRemW-1:0] resume_divisor;
+  logic resume_bit;
+  logic [ResumeDividendW-1:0] resume_quotient;
+  logic resume_last;
+  ontime_t resume_q;
+
+  assign resume_product = ResumeDividendW'(ref_phase_reference)
+                          * ResumeDividendW'({cfg_period, 2'b00});
+  assign resume_shifted = {resume_remainder_q, resume_divide_q[ResumeDividendW-1]};
+  assign resume_divisor = ResumeRemW'(resume_vin_q);
+  assign resume_bit = resume_shifted >= resume_divisor;
+  assign resume_quotient = {resume_divide_q[ResumeDividendW-2:0], resume_bit};
+  assign resume_last = resume_count_q == ResumeCountW'(ResumeDividendW - 1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_divide_q    <= '0;
+      resume_vin_q       <= '0;
+      resume_remainder_q <= '0;
+      resume_count_q     <= '0;
+      resume_busy_q      <= 1'b0;
+    end else if (evaluate_q) begin
+      resume_divide_q    <= resume_product;
+      resume_vin_q       <= sense_phase_vin;
+      resume_remainder_q <= '0;
+      resume_count_q     <= '0;
+      resume_busy_q      <= 1'b1;
+    end else if (resume_busy_q) begin
+      resume_divide_q    <= resume_quotient;
+      resume_remainder_q <= SAdcW'(resume_bit ? resume_shifted - resume_divisor : resume_shifted);
+      resume_count_q     <= resume_count_q + ResumeCountW'(1);
+      resume_busy_q      <= !resume_last;
+    end
+  end
+
+  // A Vin of zero would divide by zero, so the on-time falls back to zero
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_q <= '0;
+    end else if (resume_busy_q && resume_last) begin
+      resume_q <= (resume_vin_q == '0) ? '0
+                : (|resume_quotient[ResumeDividendW-1:OnTimeW]) ? '1 : resume_quotient[OnTimeW-1:0];
+    end
+  end
+
+  assign phase_comp_resume = resume_q;
 
   // COUNTERS AND INTERRUPTS
   logic diode_q;

@@ -40,6 +40,11 @@ module wv_regs_phase
   localparam logic [DwellW-1:0] DwellReset = DwellW'(16);
   localparam logic [FilterShiftW-1:0] ShiftReset = FilterShiftW'(4);
 
+  // Half and three quarters of the boundary of continuous conduction at
+  // P = 64, 150 nH, 12 V in, 0.8 V out and 0.125 A per I-ADC code
+  localparam logic [DiodeLevelW-1:0] DiodeEnterReset = DiodeLevelW'(159);
+  localparam logic [DiodeLevelW-1:0] DiodeExitReset = DiodeLevelW'(238);
+
   // Light-load bank and entry gain for 150 nH, 2 mF, a 0.7 V freewheel drop,
   // 12 V in and 0.8 V out (phase manager notes)
   localparam logic signed [CoefW-1:0] LightKpReset = CoefW'(52736);
@@ -146,8 +151,8 @@ module wv_regs_phase
       min_count_q      <= count_t'(1);
       dwell_q          <= DwellReset;
       filter_shift_q   <= ShiftReset;
-      diode_enter_q    <= '0;
-      diode_exit_q     <= '0;
+      diode_enter_q    <= DiodeEnterReset;
+      diode_exit_q     <= DiodeExitReset;
       diode_drop_q     <= '0;
     end else if (write_hit) begin
       unique case (write_word)

@@ -171,7 +171,10 @@ module wv_top
   logic phase_diode;
   logic phase_comp_light;
   ontime_t phase_comp_entry;
+  ontime_t phase_comp_resume;
   ontime_t comp_phase_ontime;
+  ref_t ref_comp_reference;
+  logic [SAdcW-1:0] sense_vin;
   cur_total_t phase_level;
   logic phase_irq_count;
   logic phase_irq_diode;
@@ -216,6 +219,8 @@ module wv_top
       .nlt_phase_undershoot(nlt_phase_undershoot),
       .nlt_force_on        (nlt_force_on),
       .comp_phase_ontime   (comp_phase_ontime),
+      .ref_phase_reference (ref_comp_reference),
+      .sense_phase_vin     (sense_vin),
       .phase_count         (phase_count),
       .phase_follow        (phase_follow),
       .phase_restart       (phase_restart),
@@ -223,6 +228,7 @@ module wv_top
       .phase_diode         (phase_diode),
       .phase_comp_light    (phase_comp_light),
       .phase_comp_entry    (phase_comp_entry),
+      .phase_comp_resume   (phase_comp_resume),
       .phase_level         (phase_level),
       .phase_target        (phase_status.target),
       .phase_adds          (phase_status.adds),
@@ -299,7 +305,6 @@ module wv_top
   logic sense_current_update;
   logic sense_light_update;
   logic [NumPhases-1:0] dpwm_sense_on_edge;
-  logic [SAdcW-1:0] sense_vin;
   logic [SAdcW-1:0] sense_temp;
 
   wv_sense u_sense (
@@ -366,7 +371,6 @@ module wv_top
   );
 
   // REFERENCE
-  ref_t ref_comp_reference;
   logic ref_comp_preset;
   ontime_t ref_comp_preset_value;
   logic ref_comb_start;
@@ -479,6 +483,7 @@ module wv_top
       .cfg_light            (cfg_phase.light_bank),
       .phase_comp_light     (phase_comp_light),
       .phase_comp_entry     (phase_comp_entry),
+      .phase_comp_resume    (phase_comp_resume),
       .comp_comb_utok       (comp_comb_utok)
   );
 

@@ -398,7 +398,7 @@
 #define WV_PH_LEVEL                    0x60Cu
 
 #define WV_PH_DIODE_LEVEL              0x610u
-#define WV_PH_DIODE_LEVEL_RESET        0x00000000u
+#define WV_PH_DIODE_LEVEL_RESET        0x00EE009Fu
 #define WV_PH_DIODE_LEVEL_ENTER_SHIFT  0u
 #define WV_PH_DIODE_LEVEL_ENTER_MASK   0xFFFFu
 #define WV_PH_DIODE_LEVEL_EXIT_SHIFT   16u

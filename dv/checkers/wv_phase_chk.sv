@@ -23,7 +23,11 @@ module wv_phase_chk
     input logic [DiodeLevelW-1:0] diode_exit,
     input logic                   light_ontime,
     input logic                   phase_comp_light,
-    input count_t                 phase_count
+    input count_t                 phase_count,
+    input tick_t                  cfg_period,
+    input ref_t                   ref_phase_reference,
+    input logic [      SAdcW-1:0] sense_phase_vin,
+    input ontime_t                phase_comp_resume
 );
 
   // POWER-UP
@@ -85,6 +89,47 @@ module wv_phase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_period_start && light && light_ontime |=> !light);
 
+  // RESUME ON-TIME
+  // R * P * 4 / Vin of the evaluation clock lands 28 clocks later, unless a
+  // restart brings the next evaluation first.
+  localparam int unsigned ResumeClocks = 28;
+
+  logic resume_pending_q;
+  logic [4:0] resume_age_q;
+  ontime_t resume_want_q;
+  logic resume_due;
+
+  function automatic ontime_t resume_formula(input ref_t reference, input tick_t period,
+                                             input logic [SAdcW-1:0] vin);
+    longint quotient;
+    if (vin == '0) return '0;
+    quotient = (longint'(reference) * longint'(period) * 4) / longint'(vin);
+    return (quotient > longint'(2 ** OnTimeW - 1)) ? '1 : ontime_t'(quotient);
+  endfunction
+
+  assign resume_due = resume_pending_q && (resume_age_q == 5'(ResumeClocks));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resume_pending_q <= 1'b0;
+      resume_age_q <= '0;
+      resume_want_q <= '0;
+    end else if (evaluate) begin
+      resume_pending_q <= 1'b1;
+      resume_age_q <= 5'd1;
+      resume_want_q <= resume_formula(ref_phase_reference, cfg_period, sense_phase_vin);
+    end else if (resume_pending_q) begin
+      resume_pending_q <= !resume_due;
+      resume_age_q <= resume_age_q + 5'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    resume_due |-> phase_comp_resume == resume_want_q);
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    $changed(phase_comp_resume) |-> resume_due);
+
 endmodule
 
 bind wv_phase wv_phase_chk u_phase_chk (
@@ -108,5 +153,9 @@ bind wv_phase wv_phase_chk u_phase_chk (
     .diode_exit          (cfg_phase.diode_exit),
     .light_ontime        (light_ontime_q),
     .phase_comp_light    (phase_comp_light),
-    .phase_count         (phase_count)
+    .phase_count         (phase_count),
+    .cfg_period          (cfg_period),
+    .ref_phase_reference (ref_phase_reference),
+    .sense_phase_vin     (sense_phase_vin),
+    .phase_comp_resume   (phase_comp_resume)
 );

@@ -946,7 +946,7 @@ package wv_tb_regs_pkg;
   localparam logic [11:0] AddrPhLevel = 12'h60c;
 
   localparam logic [11:0] AddrPhDiodeLevel = 12'h610;
-  localparam logic [31:0] PhDiodeLevelReset = 32'h0000_0000;
+  localparam logic [31:0] PhDiodeLevelReset = 32'h00ee_009f;
   localparam int PhDiodeLevelEnterShift = 0;
   localparam int PhDiodeLevelEnterWidth = 16;
   localparam logic [31:0] PhDiodeLevelEnterMask = 32'hffff;

@@ -54,6 +54,7 @@ module tb_comp;
   bank_t cfg_light;
   logic light;
   ontime_t entry_ontime;
+  ontime_t resume_ontime;
   utok_t utok;
 
   initial begin
@@ -74,6 +75,7 @@ module tb_comp;
       .cfg_light            (cfg_light),
       .phase_comp_light     (light),
       .phase_comp_entry     (entry_ontime),
+      .phase_comp_resume    (resume_ontime),
       .comp_comb_utok       (utok)
   );
 
@@ -119,6 +121,7 @@ module tb_comp;
   int seen_light_enter;
   int seen_light_leave;
   int seen_resume;
+  int seen_soft_start_resume;
   int seen_settled_step;
 
   // MODEL SIDE
@@ -131,6 +134,7 @@ module tb_comp;
     int   entry;
     bit   light;
     int   entry_ontime;
+    int   resume_ontime;
   } entry_t;
 
   typedef struct {
@@ -151,10 +155,11 @@ module tb_comp;
   longint want_integ;
   bit check_settled_step;
   longint want_settled_integ;
+  bit check_resumed;
+  longint want_resumed;
   bank_t active_bank[NumPhases];
   int last_bank;  // 8 for the light-load bank
   int last_u;
-  int continuous_u;  // last u before diode emulation
   int tb_umax;
   bit bumpless_checks_on;
 
@@ -178,9 +183,9 @@ module tb_comp;
     preset_pending = 1'b0;
     check_integ = 1'b0;
     check_settled_step = 1'b0;
+    check_resumed = 1'b0;
     last_bank = 0;
     last_u = 0;
-    continuous_u = 0;
     shadow_reset();
     wvm_comp_light_bank(int'(cfg_light.kp), int'(cfg_light.ki), int'(cfg_light.kd),
                         int'(cfg_light.shift), int'(cfg_light.int_min), int'(cfg_light.int_max));
@@ -326,6 +331,7 @@ module tb_comp;
         entry.entry = cycle;
         entry.light = light;
         entry.entry_ontime = int'(entry_ontime);
+        entry.resume_ontime = int'(resume_ontime);
         entries.push_back(entry);
         seen_tokens++;
       end
@@ -350,7 +356,6 @@ module tb_comp;
           handover = last_u;
           if (bank_used == 8) begin
             seen_light_enter++;
-            continuous_u = last_u;
             handover = entry.entry_ontime;
           end else if (last_bank == 8) begin
             seen_light_leave++;
@@ -371,17 +376,18 @@ module tb_comp;
           int'(entry.tag.hold),
           int'(dist_saturated)
         );
-        // Leaving diode emulation resumes the integrator at the last u before
-        // entry, within the limits of the bank taken.
+        // Leaving diode emulation resumes the integrator at the resume on-time
+        // given with the token, within the limits of the bank taken.
         if (leaving && bumpless_checks_on) begin
           longint resumed;
           longint low;
           longint high;
-          resumed = longint'(continuous_u) <<< 16;
+          resumed = longint'(entry.resume_ontime) <<< 16;
           low = longint'(active_bank[bank_used].int_min) <<< 16;
           high = longint'(active_bank[bank_used].int_max) <<< 16;
           resumed = resumed > high ? high : resumed < low ? low : resumed;
-          check_int("integrator after diode emulation", wvm_comp_integrator(), resumed);
+          check_resumed = 1'b1;
+          want_resumed = resumed;
           seen_resume++;
         end
         if (entry.tag.sample_ok) begin
@@ -435,6 +441,10 @@ module tb_comp;
       if (check_integ) begin
         check_int("integrator", longint'(dut.integ_q), want_integ);
         check_integ = 1'b0;
+      end
+      if (check_resumed) begin
+        check_int("integrator after diode emulation", longint'(dut.integ_q), want_resumed);
+        check_resumed = 1'b0;
       end
       if (check_settled_step) begin
         check_int("settled integrator step", longint'(dut.integ_q), want_settled_integ);
@@ -521,6 +531,7 @@ module tb_comp;
     if (p_light > 0) begin
       light = chance(p_light);
       entry_ontime = OnTimeW'($urandom);
+      resume_ontime = OnTimeW'($urandom);
     end else begin
       light = 1'b0;
     end
@@ -571,6 +582,7 @@ module tb_comp;
     if (p_light > 0) begin
       light = chance(p_light);
       entry_ontime = OnTimeW'(chance(50) ? urange(0, 20000) : $urandom);
+      resume_ontime = OnTimeW'(chance(50) ? urange(0, 20000) : $urandom);
     end else begin
       light = 1'b0;
     end
@@ -647,6 +659,51 @@ module tb_comp;
     err_mode = 8;
     tokens(urange(1, 4));
   endtask
+  // RESUME AFTER A SOFT START IN DIODE EMULATION
+  // A preset at the on-time soft start left, light-load tokens at that
+  // on-time, then one token outside diode emulation. The integrator must
+  // take R * P * 4 / Vin for 0.8 V at 12 V, not the preset.
+  function automatic int resume_rule(input int reference_value, input int period,
+                                     input int vin_value);
+    longint quotient;
+    if (vin_value == 0) return 0;
+    quotient = longint'(reference_value) * longint'(period) * 4 / longint'(vin_value);
+    return quotient > longint'((1 << OnTimeW) - 1) ? (1 << OnTimeW) - 1 : int'(quotient);
+  endfunction
+
+  task automatic resume_after_soft_start(input int period, input int soft_start_ontime);
+    int want;
+    quiet_knobs();
+    err_mode = 0;
+    ref_now = 25600;
+    bank_now = 0;
+    stage_cfg(0);
+    cfg.period = TickW'(period);
+    cfg.min_off = MinTimeW'(3);
+    cfg.ontime_max = '1;
+    apply_next = 1'b1;
+    tokens(3);
+    repeat (8) tick();
+    @(negedge clk);
+    preset = 1'b1;
+    preset_value = OnTimeW'(soft_start_ontime);
+    tick();
+    repeat (6) tick();
+    p_light = 100;
+    tokens(4);
+    p_light = 0;
+    light = 1'b0;
+    want = resume_rule(ref_now, period, 3000);
+    check_int("resume rule against the duty at 0.8 V and 12 V", want,
+              longint'($floor(0.8 / 12.0 * real'(period) * 512.0)));
+    resume_ontime = OnTimeW'(want);
+    send_token();
+    check_int("integrator after diode emulation from soft start", longint'(dut.integ_q),
+              longint'(want) <<< 16);
+    seen_soft_start_resume++;
+    tokens(10);
+  endtask
+
   initial begin
     int scenario;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -666,6 +723,7 @@ module tb_comp;
     dist_saturated = 1'b0;
     light = 1'b0;
     entry_ontime = '0;
+    resume_ontime = '0;
     cfg_light = '{
         kp: 18'sd52736,
         ki: 18'sd5274,
@@ -789,6 +847,8 @@ module tb_comp;
     p_light = 50;
     tokens(150);
     p_light = 0;
+    resume_after_soft_start(64, 1843);
+    resume_after_soft_start(256, 3684);
 
     // PRESET, INCLUDING WHILE TOKENS ARE IN FLIGHT
     p_bank_change = 10;
@@ -879,6 +939,7 @@ module tb_comp;
     need("diode-emulation entry", seen_light_enter);
     need("diode-emulation exit", seen_light_leave);
     need("integrator resumed after diode emulation", seen_resume);
+    need("resume after a soft start in diode emulation", seen_soft_start_resume);
     $display("tokens %0d, invalid %0d, hold %0d, saturated %0d, bank switches %0d, applies %0d",
              seen_tokens, seen_invalid, seen_hold, seen_saturated, seen_bank_switch, seen_apply);
     $display("presets %0d, deferred %0d, at umax %0d, at zero %0d, resets %0d", seen_preset,

@@ -50,6 +50,8 @@ module tb_phase;
   cur_total_t current;
   logic undershoot;
   ontime_t ontime;
+  ref_t reference;
+  logic [SAdcW-1:0] vin;
 
   count_t phase_count;
   logic phase_follow;
@@ -57,6 +59,7 @@ module tb_phase;
   logic phase_diode;
   logic phase_comp_light;
   ontime_t phase_comp_entry;
+  ontime_t phase_comp_resume;
   cur_total_t phase_level;
   logic irq_count;
   logic irq_diode;
@@ -88,6 +91,8 @@ module tb_phase;
       .nlt_phase_undershoot(undershoot),
       .nlt_force_on        (1'b0),
       .comp_phase_ontime   (ontime),
+      .ref_phase_reference (reference),
+      .sense_phase_vin     (vin),
       .phase_count         (phase_count),
       .phase_follow        (phase_follow),
       .phase_restart       (phase_restart),
@@ -95,6 +100,7 @@ module tb_phase;
       .phase_diode         (phase_diode),
       .phase_comp_light    (phase_comp_light),
       .phase_comp_entry    (phase_comp_entry),
+      .phase_comp_resume   (phase_comp_resume),
       .phase_level         (phase_level),
       .phase_target        (status.target),
       .phase_adds          (status.adds),
@@ -371,6 +377,7 @@ module tb_phase;
 
   // STIMULUS
   int level_seen[NumPhases+1];
+  int seen_resume = 0;
   int step_shifts[4] = '{0, 1, 2, 4};
 
   // Stimulus moves on falling edges only, away from the flops
@@ -382,6 +389,63 @@ module tb_phase;
     // Add at 100 per phase in force, shed at 80 per phase below
     for (int n = 1; n < NumPhases; n++) reg_write(addr_ph_add(n - 1), 32'(100 * 16 * n));
     for (int n = 2; n <= NumPhases; n++) reg_write(addr_ph_shed(n - 1), 32'(80 * 16 * (n - 1)));
+  endtask
+
+  // THRESHOLDS FROM THE BOUNDARY OF CONTINUOUS CONDUCTION
+  // I_bound = (Vin - Vout) * D * T / (2 L) in 1/16 I-ADC LSB, with ENTER at
+  // half of it and EXIT at three quarters, for the plant of the notes
+  function automatic real boundary_level(input int period);
+    real vin_volts, vout_volts, duty, seconds, amps;
+    vin_volts = 12.0;
+    vout_volts = 0.8;
+    duty = vout_volts / vin_volts;
+    seconds = real'(period) / 64.0e6;
+    amps = (vin_volts - vout_volts) * duty * seconds / (2.0 * 150.0e-9);
+    return amps * 16.0 / 0.125;
+  endfunction
+
+  function automatic int diode_enter_rule(input int period);
+    return int'($floor(boundary_level(period) / 2.0));
+  endfunction
+
+  function automatic int diode_exit_rule(input int period);
+    return int'($floor(3.0 * boundary_level(period) / 4.0));
+  endfunction
+
+  function automatic logic [31:0] diode_level_reset();
+    return ph_diode_level_word(.exit(diode_exit_rule(Period)), .enter(diode_enter_rule(Period)));
+  endfunction
+
+  // RESUME ON-TIME
+  // The continuous-conduction on-time R * P * 4 / Vin of the notes
+  function automatic int resume_rule(input int reference_value, input int period,
+                                     input int vin_value);
+    longint quotient;
+    if (vin_value == 0) return 0;
+    quotient = longint'(reference_value) * longint'(period) * 4 / longint'(vin_value);
+    return quotient > longint'((1 << OnTimeW) - 1) ? (1 << OnTimeW) - 1 : int'(quotient);
+  endfunction
+
+  // The reference and Vin are held from before a period start. The on-time
+  // keeps its old value through the 28th clock after that start and takes
+  // the new one on the 29th.
+  task automatic check_resume(input int reference_value, input int vin_value);
+    int held;
+    int want;
+    reference = ref_t'(reference_value);
+    vin = SAdcW'(vin_value);
+    want = resume_rule(reference_value, Period, vin_value);
+    @(negedge clk);
+    while (!period_start) @(negedge clk);
+    held = int'(phase_comp_resume);
+    repeat (28) @(negedge clk);
+    check(int'(phase_comp_resume) == held, $sformatf(
+          "resume on-time %0d moved before the 29th clock, held %0d", phase_comp_resume, held));
+    @(negedge clk);
+    check(int'(phase_comp_resume) == want, $sformatf(
+          "resume on-time %0d for R %0d and Vin %0d, want %0d", phase_comp_resume,
+          reference_value, vin_value, want));
+    seen_resume++;
   endtask
 
   task automatic check_registers();
@@ -412,6 +476,9 @@ module tb_phase;
     check(!mapped, "word 7 unmapped");
     reg_read(12'h6fc, value, mapped, read_only);
     check(!mapped, "word 63 unmapped");
+    reg_read(AddrPhDiodeLevel, value, mapped, read_only);
+    check(mapped && !read_only && value == diode_level_reset(), $sformatf(
+          "PH_DIODE_LEVEL reset %08x, boundary rule %08x", value, diode_level_reset()));
     reg_write(AddrPhDiodeLevel, 32'h0123_0045);
     reg_read(AddrPhDiodeLevel, value, mapped, read_only);
     check(value == 32'h0123_0045, "PH_DIODE_LEVEL read back");
@@ -498,6 +565,8 @@ module tb_phase;
     current = '0;
     undershoot = 1'b0;
     ontime = '0;
+    reference = '0;
+    vin = '0;
     m_ontime_before = 0;
     m_exit_before = '{0, 0};
     m_gain_before = '{0, 0};
@@ -577,7 +646,8 @@ module tb_phase;
 
     // Diode emulation at one phase, with hysteresis, and through soft start
     reg_write(AddrPhTiming, ph_timing_word(.filter_shift(2), .dwell(1), .min_count(1)));
-    reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(300), .enter(200)));
+    reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(diode_exit_rule(Period)),
+                                                    .enter(diode_enter_rule(Period))));
     reg_write(AddrPhCtrl, ph_ctrl_word(.diode(1), .auto(1)));
     ramp_current(0, 0, 60);
     check(tb_count == count_t'(1) && phase_diode, "diode emulation at light load");
@@ -610,15 +680,16 @@ module tb_phase;
     @(negedge clk);
     check(phase_diode, "diode emulation not entered after the dwell");
 
-    // Exit on the on-time. An exit level of 300 puts the exit on-time between
-    // 2821 and 2822 at the reset gain and P = 64. The first start after the
+    // Exit on the on-time. An exit level of 238 puts the exit on-time between
+    // 2513 and 2514 at the reset gain and P = 64. The first start after the
     // on-time squares it, the next takes the test, and the one after leaves.
-    ontime = ontime_t'(2821);
+    check(cfg_phase.diode_exit == 16'd238, "exit level of the rule at P = 64");
+    ontime = ontime_t'(2513);
     wait_periods(3);
     check(phase_diode, "diode emulation left below the exit on-time");
     @(posedge period_start);
     @(negedge clk);
-    ontime = ontime_t'(2822);
+    ontime = ontime_t'(2514);
     repeat (2) begin
       @(posedge period_start);
       @(negedge clk);
@@ -649,6 +720,19 @@ module tb_phase;
     soft_start = 1'b0;
     wait_periods(4);
 
+    // Resume on-time for continuous conduction: 0.8 V and 1.2 V at 12 V,
+    // 0.6 V at 13.2 V, a quotient past 18 bits and a Vin of zero. The duty
+    // in fine LSB is Vout / Vin * P * 512, so the rule must agree with it.
+    check(resume_rule(25600, Period, 3000) == int'($floor(0.8 / 12.0 * Period * 512.0)),
+          "resume rule against the duty at 0.8 V and 12 V");
+    check_resume(25600, 3000);
+    check_resume(38400, 3000);
+    check_resume(19200, 3300);
+    check_resume(65535, 1);
+    check_resume(25600, 0);
+    check_resume(25600, 2700);
+    check(seen_resume == 6, "resume cases run");
+
     // Large steps and sign changes at one phase, with diode emulation only
     reg_write(AddrPhCtrl, ph_ctrl_word(.diode(1)));
     switching = 1'b0;
@@ -664,7 +748,7 @@ module tb_phase;
       hold_current(-100 * 16, shift);
       check(phase_diode, "diode emulation on after a step to a negative current");
       hold_current(1440 * 16, shift);
-      hold_current(160, shift);
+      hold_current(120, shift);
       check(phase_diode, "diode emulation on after a step down to a light load");
       hold_current(-(1 << (CurTotW - 1)), shift);
       hold_current((1 << (CurTotW - 1)) - 1, shift);
@@ -739,6 +823,8 @@ module tb_phase;
       end
       current = cur_total_t'($urandom_range(0, 1000 * 16));
       ontime = ontime_t'($urandom_range(0, 3000));
+      reference = ref_t'($urandom_range(0, 65535));
+      vin = SAdcW'($urandom_range(0, 4095));
       repeat ($urandom_range(1, 3 * Period)) @(negedge clk);
     end
     check(int'(status.adds) > adds_before, "random traffic added phases");
@@ -773,6 +859,8 @@ module tb_phase;
     @(negedge clk);
     reg_read(AddrPhCtrl, value, mapped, read_only);
     check(value == PhCtrlReset, "PH_CTRL after reset");
+    reg_read(AddrPhDiodeLevel, value, mapped, read_only);
+    check(value == diode_level_reset(), "PH_DIODE_LEVEL after reset");
 
     if (errors == 0) $display("RESULT PASS");
     else $display("RESULT FAIL (%0d errors)", errors);

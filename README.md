@@ -472,11 +472,14 @@ Failing tests stay in the suite and are listed, with their reasons, in
   for the filtered current. It ends at the first period start with the
   level above `DIODE_EXIT`, or one period after a light-load token whose
   on-time delivers more than `DIODE_EXIT`, and the continuous-conduction
-  bank then resumes its integrator at the last u before entry, with P and
-  D on the present error. A 1 to 8 A step in diode emulation at N = 1,
+  bank then resumes its integrator at the continuous-conduction on-time for
+  the present reference and Vin, with P and D on the present error. Both
+  thresholds follow from the boundary of continuous conduction at each P
+  (doc/phase.rst). A 1 to 8 A step in diode emulation at N = 1,
   with ripple learning at its reset value, deviates 9.9 mV at P = 64 and
   18.8 mV at P = 256, against 13.5 and 32.1 mV with diode emulation off on
-  the same plant (`test-top_phase_light_loop`). When the exit waited for
+  the same plant (`test-top_phase_light_loop`). These figures were taken
+  with the earlier thresholds and resume and have not been measured again. When the exit waited for
   the filtered level and handed back to the u before entry without a step,
   the same step at P = 64 overshot by 87.1 mV. The entry at P = 256 still
   deviates 13.0897 against 13.0891 mV. Its peak comes before the entry, and
