@@ -217,6 +217,51 @@ module wv_cover_chk
     return prot_event[kind] && prot_cfg.action[kind] == action;
   endfunction
 
+  // N = 1 RELEASE
+  // At N = 1 every On is a forced one. An entry with its falling bit clear
+  // and a nonzero off tick carries the loop's Mod end. The pulse counts as
+  // ended there when the pin falls with force-on low over the decision
+  // delay, and the case is complete when phase 0 rises right after the next
+  // subcycle start, which at N = 1 is its own period start.
+  localparam int unsigned PinDelay = 2;  // clocks from decision to pin
+
+  logic high_zero_q;
+  logic [PinDelay:0] force_on_recent;
+  logic release_mod_end;
+  logic release_ended;
+  logic release_waiting;
+  int unsigned release_clocks;
+  logic release_rise;
+
+  assign release_mod_end = tb_count == count_t'(1) && dpwm_sense_active[0].state == PhOn
+      && !dpwm_sense_active[0].falling && dpwm_sense_active[0].off_tick != '0;
+
+  always_ff @(posedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      high_zero_q     <= 1'b0;
+      force_on_recent <= '0;
+      release_ended   <= 1'b0;
+      release_waiting <= 1'b0;
+      release_clocks  <= 0;
+    end else begin
+      high_zero_q     <= high[0];
+      force_on_recent <= {force_on_recent[PinDelay-1:0], nlt_force_on};
+      if (tb_sub_start) begin
+        release_waiting <= release_ended;
+        release_ended   <= 1'b0;
+        release_clocks  <= 0;
+      end else begin
+        if (high_zero_q && !high[0] && mid_subcycle && release_mod_end && force_on_recent == '0
+            && !nlt_force_on)
+          release_ended <= 1'b1;
+        if (release_clocks > PinDelay + 1) release_waiting <= 1'b0;
+        else release_clocks <= release_clocks + 1;
+      end
+    end
+  end
+
+  assign release_rise = release_waiting && !high_zero_q && high[0] && tb_count == count_t'(1);
+
   // LOOP COMMAND AND RESIDUE
   logic token;
   int full_command;
@@ -346,6 +391,8 @@ module wv_cover_chk
 
   diode_entry : cover property (@(posedge clk) active && phase_diode && !$past(phase_diode));
   diode_exit : cover property (@(posedge clk) active && !phase_diode && $past(phase_diode));
+
+  n1_release_next_on : cover property (@(posedge clk) active && release_rise);
 
   restart_by_undershoot :
   cover property (@(posedge clk) active && phase_restart && since_undershoot < RestartWindow);

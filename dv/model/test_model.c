@@ -266,6 +266,38 @@ static void test_comp(void) {
   }
   check("comp random bumpless switches", bumps, 0);
   check("comp random switches seen", switches > 500, 1);
+
+  // the exit from diode emulation resumes at the on-time given with its
+  // token, whatever u was before entry, and P and D act on the present error
+  comp_setup(2, 1, 3, 0, 0, 100000);
+  wvm_comp_preset(5000);
+  wvm_comp_resume(2184);
+  wvm_comp_light(1, 300);
+  check("light entry u", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 300);
+  check("light holds u", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 300);
+  wvm_comp_light(0, 300);
+  check("light exit u", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 2194);
+  check("light exit integ", wvm_comp_integrator(), 2184LL << 16);
+  wvm_comp_resume(7000);
+  check("resume only at the exit", wvm_comp_step(1600, 1600, 1, 0, 0, 0), 2178);
+
+  // the resume is clamped to the limits of the bank it enters, and an exit
+  // by an N change takes it as well
+  comp_setup(2, 1, 3, 0, 0, 2000);
+  wvm_comp_bank(1, 2, 1, 3, 0, 0, 100000);
+  wvm_comp_preset(1000);
+  wvm_comp_light(1, 300);
+  wvm_comp_step(1600, 1600, 1, 0, 0, 0);
+  wvm_comp_light(0, 300);
+  wvm_comp_resume(2184);
+  check("light exit clamped u", wvm_comp_step(1600, 1568, 1, 0, 0, 0), 2010);
+  check("light exit clamped integ", wvm_comp_integrator(), 2000LL << 16);
+  wvm_comp_light(1, 400);
+  wvm_comp_step(1600, 1600, 1, 0, 0, 0);
+  wvm_comp_light(0, 400);
+  wvm_comp_resume(3000);
+  check("light exit by N change u", wvm_comp_step(1600, 1600, 1, 1, 0, 0), 3000);
+  check("light exit by N change integ", wvm_comp_integrator(), 3000LL << 16);
 }
 
 
@@ -773,6 +805,14 @@ static void test_phase(void) {
   check("light average ratio one", wvm_light_average(320, 200, 0, 0, 0, 10, 3000, 0, 25600), 320);
   // 320 * 10 * (12 + 0.7) / ((0.8 + 0.7) * 256) = 105.8
   check("light average diode drop", wvm_light_average(320, 10, 0, 0, 0, 256, 3000, 175, 25600), 106);
+
+  // resume on-time: 0.8 V from 12 V is 2184.5 fine LSB at P = 64 and
+  // 8738.1 at P = 256
+  check("light resume p64", wvm_light_resume(25600, 3000, 64), 2184);
+  check("light resume p256", wvm_light_resume(25600, 3000, 256), 8738);
+  check("light resume vin zero", wvm_light_resume(25600, 0, 64), 0);
+  check("light resume saturates", wvm_light_resume(65535, 1, 511), 262143);
+  check("light resume 1.2 V from 10.8 V", wvm_light_resume(38400, 2700, 100), 5688);
 }
 
 int main(void) {

@@ -36,6 +36,7 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
 long long wvm_comp_integrator(void);
 void wvm_comp_light_bank(int kp, int ki, int kd, int shift, int int_min, int int_max);
 void wvm_comp_light(int diode, int ontime);
+void wvm_comp_resume(int ontime);
 
 // Comb
 void wvm_comb_reset(void);
@@ -86,6 +87,8 @@ int wvm_phase_light(int level, int enter, int exit, int dwell_periods, int commi
 int wvm_light_over(int ontime, int exit, int gain, int period);
 void wvm_phase_light_ontime(int over);
 int wvm_light_entry(int level, int gain, int period);
+// Continuous-conduction on-time R * P * 4 / vin for the exit from diode emulation
+int wvm_light_resume(int reference, int vin, int period);
 // Light-load average from the current sampled at ((off_tick + 1) >> 1) ticks
 int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
                       int vin, int drop, int volt);

@@ -53,7 +53,7 @@ static int sat_hi;
 static int sat_lo;
 static int light;
 static int64_t entry_ontime;
-static int64_t u_continuous;
+static int64_t resume_ontime;
 
 // SETTLED BAND
 static int settled;
@@ -78,7 +78,7 @@ void wvm_comp_reset(void) {
   sat_lo = 0;
   light = 0;
   entry_ontime = 0;
-  u_continuous = 0;
+  resume_ontime = 0;
   settled = 0;
   run = 0;
   rsum = 0;
@@ -104,6 +104,10 @@ void wvm_comp_light(int diode, int ontime) {
   light = diode != 0;
   entry_ontime = zext(ontime, 18);
 }
+
+// Continuous-conduction on-time given with the next token, taken only by
+// the first token after diode emulation
+void wvm_comp_resume(int ontime) { resume_ontime = zext(ontime, 18); }
 
 void wvm_comp_bank(int bank, int kp, int ki, int kd, int shift, int int_min, int int_max) {
   set_bank(&banks[bank & 7], kp, ki, kd, shift, int_min, int_max);
@@ -195,11 +199,10 @@ int wvm_comp_step(int reference, int volt, int sample_ok, int bank, int hold, in
     int64_t target = u_prev;
     int64_t handover = p16 + d16;
     if (b == LIGHT_BANK) {
-      u_continuous = u_prev;
       target = entry_ontime;
     } else if (bank_prev == LIGHT_BANK) {
       // leaving diode emulation resumes the integrator, so P and D act at once
-      target = u_continuous;
+      target = resume_ontime;
       handover = 0;
     }
     integ = clamp(target * 65536 - handover, low, high);

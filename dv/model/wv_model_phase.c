@@ -207,3 +207,14 @@ int wvm_light_entry(int level, int gain, int period) {
   }
   return (int)(root > 0x3FFFF ? 0x3FFFF : root);
 }
+
+// Resume on-time of the exit from diode emulation, floor(R * P * 4 / vin)
+// with R in 1/16 ADC LSB and vin in 4 mV codes, saturated to the 18 bits
+// of u, and zero for a Vin code of zero
+int wvm_light_resume(int reference, int vin, int period) {
+  uint64_t divisor = (uint64_t)(vin & 0xFFF);
+  if (divisor == 0) return 0;
+  uint64_t dividend = (uint64_t)(reference & 0xFFFF) * (uint64_t)(period & 0x1FF) * 4;
+  uint64_t quotient = dividend / divisor;
+  return (int)(quotient > 0x3FFFF ? 0x3FFFF : quotient);
+}

@@ -215,6 +215,7 @@ module tb_top;
       .dpwm_late_plans   (dut.status.late_plans),
       .phase_comp_light  (dut.phase_comp_light),
       .phase_comp_entry  (dut.phase_comp_entry),
+      .phase_comp_resume (dut.phase_comp_resume),
       .high_ticks_sum    (high_ticks_sum)
   );
 
@@ -541,6 +542,32 @@ module tb_top;
 
   task automatic stage_diode_drop(input bit on);
     reg_write(AddrPhDiodeDrop, on ? BodyDiodeCodes : 0);
+  endtask
+
+  // DIODE-EMULATION LEVELS
+  // Boundary of continuous conduction of the nominal plant at the test's Vin
+  // and reference, in amperes and in 1/16 I-ADC LSB at 0.125 A per code.
+  localparam real PlantInductance = 150e-9;
+  localparam real AmpsPerCode = 0.125;
+
+  function automatic real boundary_amps(input int period);
+    real vout;
+    vout = real'(staged.target) / 16.0 * VoltsPerLsb;
+    return (vin_volts - vout) * (vout / vin_volts) * (real'(period) * TickPs * 1.0e-12) /
+        (2.0 * PlantInductance);
+  endfunction
+
+  function automatic int diode_enter_level(input int period);
+    return int'($floor(boundary_amps(period) * 16.0 / AmpsPerCode / 2.0));
+  endfunction
+
+  function automatic int diode_exit_level(input int period);
+    return int'($floor(boundary_amps(period) * 16.0 / AmpsPerCode * 3.0 / 4.0));
+  endfunction
+
+  task automatic diode_levels(input int period);
+    reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(diode_exit_level(period)),
+                                                    .enter(diode_enter_level(period))));
   endtask
 
   function automatic void wvp_config_wrap(input real vin, input real vstart);
@@ -1024,8 +1051,7 @@ module tb_top;
     int waited;
     start_case(1, period, 12.0, 25600, 0);
     stage_diode_drop(1'b1);
-    // enter below 2 A, leave above 3 A
-    reg_write(AddrPhDiodeLevel, ph_diode_level_word(.enter(256), .exit(384)));
+    diode_levels(period);
     reg_write(AddrPhCtrl, ph_ctrl_word(.diode(1)));
     power.wvp_set_load(amps);
     // The 2 mF output settles slowly at a light load
@@ -2571,6 +2597,14 @@ module tb_top;
 
   initial begin
     wait (started);
+    if (test_name == "top_nlt_release_n1") begin
+      nlt_release_n1();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
     if (test_name == "top_phase_step_p64") begin
       phase_during_step(64);
       finish_test();
@@ -2664,6 +2698,15 @@ module tb_top;
 
   initial begin
     wait (started);
+    if (test_name == "top_phase_light_softstart") begin
+      phase_light_softstart(256);
+      phase_light_softstart(64);
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
     if (test_name == "top_prot_none") begin
       prot_test_none();
       finish_test();
@@ -2741,6 +2784,7 @@ module tb_top;
     known.push_back("top_nlt_steps_p256");
     known.push_back("top_nlt_undershoot_n1");
     known.push_back("top_nlt_overshoot");
+    known.push_back("top_nlt_release_n1");
     known.push_back("top_phase_step_p64");
     known.push_back("top_phase_step_p256");
     known.push_back("top_phase_every_count");
@@ -2752,6 +2796,7 @@ module tb_top;
     known.push_back("top_phase_light_current");
     known.push_back("top_phase_prebias");
     known.push_back("top_phase_light_loop");
+    known.push_back("top_phase_light_softstart");
     known.push_back("top_telem_registers");
     known.push_back("top_telem_accuracy");
     known.push_back("top_telem_extremes");

@@ -1,8 +1,7 @@
   // LOAD LINE
   // One current LSB after trim is 1/16 of an I-ADC code at the plant's scale,
   // and one reference LSB is 31.25 uV, so LOAD_LINE = R * 250 * 2^16 at
-  // 0.125 A per code.
-  localparam real AmpsPerCode = 0.125;
+  // 0.125 A per code (AmpsPerCode).
   localparam real OhmsPerLoadLineLsb = VoltsPerLsb / 16.0 / (AmpsPerCode / 16.0) / 65536.0;
 
   real loadline_ohms;  // resistance in force, from the programmed code

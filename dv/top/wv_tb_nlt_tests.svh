@@ -571,6 +571,113 @@ task automatic nlt_undershoot_n1();
           response <= 256);
 endtask
 
+// RELEASED FORCED ON AT N = 1
+// At N = 1 every On is forced, and one whose loop end is a Mod acts as that
+// Mod once force-on has fallen. After the pin falls there with force-on low
+// over the decision delay, phase 0 must turn on at the next period start
+// whenever the new plan asks for an on edge.
+localparam int NltPinDelay = 2;  // clocks from decision to pin
+
+bit nlt_release_watch = 0;
+int nlt_release_ends;  // forced On pulses ended by the loop's Mod
+int nlt_release_asked;  // followed by a plan that asks for an on edge
+int nlt_release_rises;  // and phase 0 on right after that start
+bit nlt_release_high_q;
+logic [NltPinDelay:0] nlt_release_force;
+bit nlt_release_ended;
+bit nlt_release_waiting;
+bit nlt_release_rose;
+int nlt_release_clocks;
+
+function automatic bit nlt_asks_on(input edge_t plan, input logic force_on);
+  case (plan.state)
+    PhMod: return plan.off_tick != '0;
+    PhOn: return force_on || plan.falling || plan.off_tick != '0;
+    default: return 1'b0;
+  endcase
+endfunction
+
+always @(posedge clk) begin
+  edge_t plan;
+  bit high_now;
+  plan = dut.dpwm_sense_active[0];
+  high_now = pwm[0] === 1'b1 && pwm_oe[0] === 1'b1;
+  if (!nlt_release_watch || dut.tb_count != 4'd1) begin
+    nlt_release_ended = 0;
+    nlt_release_waiting = 0;
+  end else if (dut.tb_sub_start) begin
+    nlt_release_waiting = nlt_release_ended;
+    nlt_release_ended = 0;
+    nlt_release_rose = 0;
+    nlt_release_clocks = 0;
+  end else begin
+    nlt_release_clocks++;
+    if (nlt_release_high_q && !high_now && nlt_release_clocks >= NltPinDelay
+        && plan.state == PhOn && !plan.falling && plan.off_tick != '0
+        && nlt_release_force == '0 && !dut.nlt_force_on)
+      nlt_release_ended = 1;
+    if (nlt_release_waiting && !nlt_release_high_q && high_now) nlt_release_rose = 1;
+    if (nlt_release_waiting && nlt_release_clocks == NltPinDelay + 3) begin
+      nlt_release_ends++;
+      if (nlt_asks_on(plan, dut.nlt_force_on)) begin
+        nlt_release_asked++;
+        if (nlt_release_rose) nlt_release_rises++;
+        else
+          fail($sformatf("phase 0 held back at the period start after a released forced On, plan %s off_tick %0d",
+                         plan.state.name(), plan.off_tick));
+      end
+      nlt_release_waiting = 0;
+    end
+  end
+  nlt_release_high_q = high_now;
+  nlt_release_force = {nlt_release_force[NltPinDelay-1:0], dut.nlt_force_on};
+end
+
+// Load steps of 2 A to 22 A and back at N = 1, P = 64 with the recommended
+// settings, once with an event shorter than the sample lead, so that its
+// forced plan is taken after it, and once with the recommended length.
+task automatic nlt_release_n1();
+  nlt_setting_t setting;
+  nlt_edge_t result;
+  int under_max[2] = '{8, 40};
+  int ends_before;
+  int asked_before;
+  start_case(1, 64, 12.0, 25600, 0);
+  invariants_on();
+  nlt_clear();
+  power.wvp_set_load(2.0);
+  ticks(30000);
+  nlt_release_ends = 0;
+  nlt_release_asked = 0;
+  nlt_release_rises = 0;
+  nlt_release_watch = 1;
+  nlt_watch = 1;
+  foreach (under_max[k]) begin
+    setting = nlt_recommended(1, 64);
+    setting.under_max = under_max[k];
+    nlt_apply(setting);
+    ends_before = nlt_release_ends;
+    asked_before = nlt_release_asked;
+    for (int step = 0; step < 2; step++) begin
+      load_edge(22.0, 300 * 64, result);
+      expect_true(result.under_events >= 1, $sformatf(
+                  "under_max %0d step %0d: no undershoot event", under_max[k], step));
+      load_edge(2.0, 300 * 64, result);
+    end
+    $display("INFO n=1 p=64 under_max %0d: %0d released forced On pulses ended by the loop's Mod, %0d followed by a plan asking for an on edge",
+             under_max[k], nlt_release_ends - ends_before, nlt_release_asked - asked_before);
+  end
+  nlt_watch = 0;
+  nlt_release_watch = 0;
+  expect_true(nlt_rises_under_force_off == 0, $sformatf(
+              "%0d on edges under force-off", nlt_rises_under_force_off));
+  measure("n1_release_next_on", "n=1 p=64 released forced On, on edge at the next period start",
+          real'(nlt_release_rises), real'(nlt_release_asked),
+          nlt_release_asked > 0 && nlt_release_rises == nlt_release_asked);
+  invariants_report("released forced On n=1 p=64");
+  inv.enable = 0;
+endtask
+
 // OVERSHOOT WITH FORCE-OFF
 // 22 A per phase released to 2 A at N = 4 and 8. No on edge while
 // force-off is up, and every pulse keeps its minimum on time.

@@ -105,6 +105,11 @@ import "DPI-C" function int wvm_light_entry(
   input int gain,
   input int period
 );
+import "DPI-C" function int wvm_light_resume(
+  input int reference,
+  input int vin,
+  input int period
+);
 import "DPI-C" function int wvm_light_average(
   input int i_sample,
   input int off_tick,
@@ -192,7 +197,7 @@ task automatic phase_manager(input bit auto_on, input bit undershoot_add, input 
     if (n >= 2) reg_write(addr_ph_shed(n - 1), 32'(shed));
     wvm_phase_thresholds(n - 1, n <= 7 ? add : 32'h3ffff, n >= 2 ? shed : 0);
   end
-  reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(5 * 128), .enter(3 * 128)));
+  diode_levels(int'(staged.period));
   reg_write(AddrPhCtrl, ph_ctrl_word(.diode(diode), .undershoot_add(undershoot_add),
                                      .auto(auto_on)));
   ph_model_on = auto_on;
@@ -562,10 +567,14 @@ task automatic phase_light_current(input int period, input real amps);
 endtask
 
 // LIGHT-LOAD LOOP
-// The entry on-time against the model at every period start, and the
-// compensator's diode-emulation flag of each N = 1 token against the pins'
-// mode in the period that token plans.
+// The entry on-time against the model at every period start, the resume
+// on-time of the reference, Vin and P taken on the clock after each period
+// start against the model on the 29th clock after it, and the compensator's
+// diode-emulation flag of each N = 1 token against the pins' mode in the
+// period that token plans.
 localparam int LightGainReset = 6635;
+localparam int ResumeTakeClock = 1;
+localparam int ResumeReadyClock = 29;
 bit ph_loop_watch = 0;
 bit ph_token_light;
 bit ph_token_seen;
@@ -574,6 +583,31 @@ int ph_entry_checks;
 int ph_entry_errors;
 int ph_flag_checks;
 int ph_flag_errors;
+int ph_resume_checks;
+int ph_resume_errors;
+int ph_resume_clocks;  // clocks since the latest period start, -1 before the first
+int ph_resume_expected;
+
+always @(posedge clk) begin
+  if (!ph_loop_watch || !dut.ref_switching) begin
+    ph_resume_clocks = -1;
+  end else begin
+    if (dut.tb_period_start) ph_resume_clocks = 0;
+    else if (ph_resume_clocks >= 0) ph_resume_clocks++;
+    if (ph_resume_clocks == ResumeTakeClock)
+      ph_resume_expected = wvm_light_resume(int'(dut.ref_comp_reference), int'(dut.sense_vin),
+                                            int'(staged.period));
+    if (ph_resume_clocks == ResumeReadyClock) begin
+      ph_resume_checks++;
+      if (int'(dut.phase_comp_resume) != ph_resume_expected) begin
+        ph_resume_errors++;
+        if (ph_resume_errors <= 3)
+          $display("INFO %0t phase_comp_resume %0d, model %0d", $time, dut.phase_comp_resume,
+                   ph_resume_expected);
+      end
+    end
+  end
+end
 
 always @(posedge clk) begin
   if (ph_loop_watch && dut.ref_switching) begin
@@ -598,6 +632,31 @@ always @(posedge clk) begin
   end
   ph_start_before = dut.tb_period_start;
 end
+
+task automatic light_watch_start();
+  ph_entry_checks = 0;
+  ph_entry_errors = 0;
+  ph_flag_checks = 0;
+  ph_flag_errors = 0;
+  ph_resume_checks = 0;
+  ph_resume_errors = 0;
+  ph_loop_watch = 1;
+endtask
+
+task automatic light_watch_report(input string where, input bit diode);
+  ph_loop_watch = 0;
+  expect_true(ph_entry_errors == 0 && ph_entry_checks > 0, $sformatf(
+              "%s: entry on-time differs from the model at %0d of %0d period starts", where,
+              ph_entry_errors, ph_entry_checks));
+  expect_true(ph_flag_errors == 0, $sformatf(
+              "%s: the light flag of %0d of %0d tokens differs from the mode of their period",
+              where, ph_flag_errors, ph_flag_checks));
+  if (diode)
+    expect_true(ph_flag_checks > 0, $sformatf("%s: no token checked against its period", where));
+  expect_true(ph_resume_errors == 0 && ph_resume_checks > 0, $sformatf(
+              "%s: resume on-time differs from the model at %0d of %0d period starts", where,
+              ph_resume_errors, ph_resume_checks));
+endtask
 
 // Largest deviation of Vout from the reference over the next periods
 task automatic light_step(input real amps, input int periods, output real deviation);
@@ -625,8 +684,15 @@ task automatic light_bank(input int period);
   wvm_comp_light_bank(kp, ki, 0, 8, 0, 131071);
 endtask
 
-// One run at N = 1: settled at 4 A, a step to 1 A that enters diode
-// emulation, the steady state at 1 A, and a step to 8 A that leaves it.
+// Continuous conduction before the entry step, 4 A or the boundary of
+// continuous conduction where that is higher, so the start lies above
+// DIODE_EXIT at every P.
+function automatic real light_start_amps(input int period);
+  return boundary_amps(period) > 4.0 ? boundary_amps(period) : 4.0;
+endfunction
+
+// One run at N = 1: settled in continuous conduction, a step to 1 A that
+// enters diode emulation, the steady state at 1 A, and a step to 8 A that leaves it.
 // Ripple learning stays at its reset value, as in the regulation tests.
 // Without it the loop holds the sample instant, which at P = 256 in diode
 // emulation lies about 1 mV below the mean. The run in diode emulation keeps
@@ -636,6 +702,7 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
                          output real exit_mv);
   logic [31:0] value;
   int entries_before;
+  real start_amps;
   string where;
   where = $sformatf("p=%0d %s", period, diode ? "diode emulation" : "continuous");
   plant_repeat = diode;
@@ -643,14 +710,12 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
   plant_repeat = 0;
   stage_diode_drop(1'b1);
   light_bank(period);
-  power.wvp_set_load(4.0);
+  start_amps = light_start_amps(period);
+  power.wvp_set_load(start_amps);
   ticks(60000);
-  expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation on at 4 A", where));
-  ph_entry_checks = 0;
-  ph_entry_errors = 0;
-  ph_flag_checks = 0;
-  ph_flag_errors = 0;
-  ph_loop_watch = 1;
+  expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation on at %0.2f A", where,
+                                                  start_amps));
+  light_watch_start();
   light_step(1.0, 400, entry_mv);
   expect_true(dut.phase_diode === diode, $sformatf("%s: diode emulation %0d at 1 A", where,
                                                    dut.phase_diode));
@@ -668,17 +733,9 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
   $display("INFO %s: %0d diode-emulation entries after 1 to 8 A", where,
            int'(value[15:0]) - entries_before);
   expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation kept at 8 A", where));
-  ph_loop_watch = 0;
-  $display("INFO %s: deviation %0.2f mV after 4 to 1 A, %0.2f mV after 1 to 8 A", where,
-           entry_mv, exit_mv);
-  expect_true(ph_entry_errors == 0 && ph_entry_checks > 0, $sformatf(
-              "%s: entry on-time differs from the model at %0d of %0d period starts", where,
-              ph_entry_errors, ph_entry_checks));
-  expect_true(ph_flag_errors == 0, $sformatf(
-              "%s: the light flag of %0d of %0d tokens differs from the mode of their period",
-              where, ph_flag_errors, ph_flag_checks));
-  if (diode)
-    expect_true(ph_flag_checks > 0, $sformatf("%s: no token checked against its period", where));
+  $display("INFO %s: deviation %0.2f mV after %0.2f to 1 A, %0.2f mV after 1 to 8 A", where,
+           entry_mv, start_amps, exit_mv);
+  light_watch_report(where, diode);
   stage_diode_drop(1'b0);
 endtask
 
@@ -689,9 +746,88 @@ task automatic phase_light_loop(input int period);
   real exit_continuous;
   light_run(period, 1'b0, entry_continuous, exit_continuous);
   light_run(period, 1'b1, entry_light, exit_light);
-  measure("diode_entry_deviation_mV", $sformatf("p=%0d 4 to 1 A", period), entry_light,
+  measure("diode_entry_deviation_mV", $sformatf("p=%0d %0.2f to 1 A", period,
+                                                light_start_amps(period)), entry_light,
           entry_continuous, entry_light <= entry_continuous);
   measure("diode_exit_deviation_mV", $sformatf("p=%0d 1 to 8 A", period), exit_light,
+          exit_continuous, exit_light <= exit_continuous);
+endtask
+
+// SOFT START INTO A LIGHT LOAD
+// Soft start from 0 V into 1 A at N = 1. With diode emulation on, soft start
+// runs in it and the light load keeps it on after the ramp, so the loop
+// never plans a continuous period before the 1 to 8 A step. The step must
+// dip no deeper than the same sequence in continuous conduction on the same
+// plant. PH_STATUS must show diode emulation just before the step and none
+// after it, so the run with diode emulation cannot pass without an exit.
+bit ph_soft_end_watch = 0;
+bit ph_soft_end_seen;
+bit ph_soft_end_diode;  // diode emulation in the clock soft start ended
+int ph_soft_exits;  // diode-emulation exits from the end of soft start to the step
+bit ph_soft_q;
+bit ph_diode_q;
+
+always @(posedge clk) begin
+  if (ph_soft_end_watch) begin
+    if (ph_soft_q && !dut.ref_soft_start && !ph_soft_end_seen) begin
+      ph_soft_end_seen = 1;
+      ph_soft_end_diode = dut.phase_diode;
+    end
+    if (ph_soft_end_seen && ph_diode_q && !dut.phase_diode) ph_soft_exits++;
+  end
+  ph_soft_q = dut.ref_soft_start;
+  ph_diode_q = dut.phase_diode;
+end
+
+task automatic light_softstart_run(input int period, input bit diode, output real exit_mv);
+  logic [31:0] status;
+  logic [31:0] entries;
+  string where;
+  where = $sformatf("p=%0d soft start %s", period, diode ? "diode emulation" : "continuous");
+  plant_repeat = diode;
+  setup_plant(12.0, 0.0);
+  plant_repeat = 0;
+  reset_block();
+  stage_case(1, period, 25600, RippleAtReset);
+  phase_manager(1'b0, 1'b0, diode, 16, 1);
+  stage_diode_drop(1'b1);
+  light_bank(period);
+  power.wvp_set_load(1.0);
+  power.monitor_period = 1;
+  ph_soft_end_seen = 0;
+  ph_soft_end_diode = 0;
+  ph_soft_exits = 0;
+  ph_soft_end_watch = 1;
+  light_watch_start();
+  bring_up(120000);
+  ticks(60000);
+  ph_soft_end_watch = 0;
+  reg_read(AddrPhStatus, status);
+  reg_read(AddrPhDiodeEntries, entries);
+  $display("INFO %s: at 1 A level %0d, PH_STATUS 0x%08h, %0d entries, diode emulation %0d at the end of soft start, %0d exits after it",
+           where, dut.phase_level, status, entries[15:0], ph_soft_end_diode, ph_soft_exits);
+  expect_true(ph_soft_end_seen, $sformatf("%s: soft start did not end", where));
+  expect_true(status[PhStatusDiodeShift] == diode, $sformatf(
+              "%s: PH_STATUS.DIODE %0d at 1 A before the step", where,
+              status[PhStatusDiodeShift]));
+  if (diode)
+    expect_true(ph_soft_end_diode, $sformatf("%s: no diode emulation at the end of soft start",
+                                             where));
+  light_step(8.0, 400, exit_mv);
+  reg_read(AddrPhStatus, status);
+  expect_true(status[PhStatusDiodeShift] == 1'b0, $sformatf(
+              "%s: PH_STATUS.DIODE still set at 8 A", where));
+  $display("INFO %s: deviation %0.2f mV after 1 to 8 A", where, exit_mv);
+  light_watch_report(where, diode);
+  stage_diode_drop(1'b0);
+endtask
+
+task automatic phase_light_softstart(input int period);
+  real exit_light;
+  real exit_continuous;
+  light_softstart_run(period, 1'b0, exit_continuous);
+  light_softstart_run(period, 1'b1, exit_light);
+  measure("diode_softstart_exit_deviation_mV", $sformatf("p=%0d 1 to 8 A", period), exit_light,
           exit_continuous, exit_light <= exit_continuous);
 endtask
 

@@ -32,6 +32,7 @@ module wv_tb_scoreboard
     input logic     [         15:0] dpwm_late_plans,
     input logic                     phase_comp_light,
     input ontime_t                  phase_comp_entry,
+    input ontime_t                  phase_comp_resume,
     input real                      high_ticks_sum
 );
 
@@ -72,6 +73,7 @@ module wv_tb_scoreboard
     input int diode,
     input int ontime
   );
+  import "DPI-C" function void wvm_comp_resume(input int ontime);
   import "DPI-C" function int wvm_comp_step(
     input int ref_value,
     input int volt,
@@ -142,6 +144,7 @@ module wv_tb_scoreboard
     bit stopped;  // outputs stopped when the token entered the compensator
     bit light;  // diode emulation from the phase manager as the token entered
     int entry_ontime;
+    int resume_ontime;  // continuous-conduction on-time for an exit from diode emulation
   } comp_entry_t;
 
   typedef struct {
@@ -736,6 +739,7 @@ module wv_tb_scoreboard
     entry.stopped = !switching;
     entry.light = phase_comp_light;
     entry.entry_ontime = int'(phase_comp_entry);
+    entry.resume_ontime = int'(phase_comp_resume);
     last_vtok_edge = edge_count;
     comp_queue.push_back(entry);
   endfunction
@@ -773,6 +777,7 @@ module wv_tb_scoreboard
     if (hold_history[(entry.seen_edge+2)%32]) saturated = 1;
 
     wvm_comp_light(int'(entry.light), entry.entry_ontime);
+    wvm_comp_resume(entry.resume_ontime);
     expected_u = wvm_comp_step(
         entry.ref_value,
         int'(entry.vtok.volt),

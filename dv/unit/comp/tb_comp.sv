@@ -38,6 +38,7 @@ module tb_comp;
     int diode,
     int ontime
   );
+  import "DPI-C" function void wvm_comp_resume(int ontime);
 
   localparam int unsigned WatchdogCycles = 600_000;
   localparam int unsigned Latency = 4;
@@ -367,6 +368,7 @@ module tb_comp;
           want.want_bumpless = handover < tb_umax ? handover : tb_umax;
         end
         wvm_comp_light(int'(entry.light), entry.entry_ontime);
+        wvm_comp_resume(entry.resume_ontime);
         integ_before = wvm_comp_integrator();
         want.ontime = wvm_comp_step(
           entry.reference,
