@@ -906,7 +906,7 @@ task automatic sweep_arm(input int source, input int try_index);
     end
     IrqPhDiode: begin
       if (try_index == 0) begin
-        reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(5 * 128), .enter(3 * 128)));
+        diode_levels(int'(staged.period));
         reg_write(AddrPhCtrl, ph_ctrl_word(.auto(1), .diode(1)));
         ticks(2000);
       end
@@ -980,7 +980,8 @@ task automatic sweep_fire(input int source);
       power.wvp_set_load(4.0);
       ticks(6000);
     end
-    // entry at 1 A and exit at 6 A, below the add level of N = 2
+    // entry at 1 A and exit at 6 A, below the add level of N = 2 and on
+    // either side of the levels of P = 64 (1.24 A and 1.86 A)
     IrqPhDiode: begin
       power.wvp_set_load(1.0);
       ticks(8000);
