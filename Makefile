@@ -5,8 +5,15 @@ BUILD     := build
 RTL_F     := rtl/wv_top.f
 VERILATOR := verilator
 VJOBS     ?= 0
+# The model and the Verilator runtime are compiled at -O2, the runtime for
+# its assertion-control checks, which every assertion calls in every clock.
+# Files are not grouped, so that dv/scripts/verilated_opt.mk can compile the
+# testbench coroutines on their own.
 VFLAGS    := --binary --timing --assert -j $(VJOBS) -O2 -Wno-fatal \
-             --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
+             --x-assign unique --x-initial unique --output-groups 0 \
+             -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
+             -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/scripts/verilated_opt.mk \
+             -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
 JOBS      ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
@@ -189,7 +196,7 @@ gl-regulation:
 	$(VERILATOR) $(subst --binary,--cc --exe --main,$(VFLAGS)) --timescale 1ps/1ps \
 	  --top-module tb_gl_regulation -Mdir $(BUILD)/gl/regulation \
 	  -o tb -CFLAGS -I$(CURDIR)/dv/plant $(GL_TB) $(BUILD)/gl/wv_top_cells.v dv/plant/wv_plant.c
-	$(MAKE) -C $(BUILD)/gl/regulation -f Vtb_gl_regulation.mk -j $(JOBS) tb
+	$(MAKE) -C $(BUILD)/gl/regulation -f Vtb_gl_regulation.mk -j $(JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2 tb
 	ulimit -s unlimited; $(BUILD)/gl/regulation/tb +verilator+rand+reset+2 +verilator+seed+5 \
 	  | tee $(BUILD)/gl/regulation.log
 	@grep -q '^RESULT PASS$$' $(BUILD)/gl/regulation.log

@@ -15,17 +15,13 @@ TOP_DEPS    := $(TOP_SV) $(wildcard dv/top/*.svh) $(TOP_C) $(wildcard dv/checker
 TOP_TB      := $(BUILD)/top/tb
 TOP_VJOBS   ?= $(VJOBS)
 
-# Only the fast-path classes and the C models are compiled with -O2. The
-# run-once classes keep the compiler's default, because the largest of them
-# took over 21 CPU minutes at -O2 and 17 s without.
-TOP_COPT    ?= -MAKEFLAGS OPT_FAST=-O2
 TOP_VFLAGS  ?=
 TOP_RUN      = dv/scripts/run_test.sh $(1) $(2) $(TOP_TB) +verilator+rand+reset+2 \
                +verilator+seed+$(3) +seed=$(3) +test=$(1)
 
 $(TOP_TB): $(TOP_DEPS)
 	@mkdir -p $(@D)
-	env -u MAKEFLAGS -u MFLAGS $(VERILATOR) $(subst -CFLAGS -O2,$(TOP_COPT),$(VFLAGS)) \
+	env -u MAKEFLAGS -u MFLAGS $(VERILATOR) $(VFLAGS) \
 	  --build-jobs $(TOP_VJOBS) $(TOP_VFLAGS) \
 	  --timescale 1ps/1ps --top-module tb_top \
 	  -Mdir $(@D) -o tb -CFLAGS -I$(CURDIR)/dv/plant +incdir+dv/top +incdir+dv/checkers \
