@@ -31,14 +31,19 @@ all: lint test elab
 # rest leaves free. The mutants keep the normal priority, because each of
 # their runs has a wall-clock time-out. The output of the side steps follows
 # the tests'.
-CI_MUTANT_JOBS ?= 3
-CI_TEST_JOBS   ?= $(shell expr $$(nproc) - $(CI_MUTANT_JOBS) \| 1)
-CI_TOP_VJOBS   ?= $(shell nproc)
+# The job counts follow the machine, down to two cores: one mutant at a
+# time and two test jobs there, three mutants and the rest for tests above
+# four cores.
+CI_CORES       := $(shell nproc)
+CI_MUTANT_JOBS ?= $(if $(filter 1 2 3 4,$(CI_CORES)),1,3)
+CI_TEST_JOBS   ?= $(shell jobs=$$(( $(CI_CORES) - $(CI_MUTANT_JOBS) )); echo $$(( jobs > 2 ? jobs : 2 )))
+CI_FORMAL_JOBS ?= $(if $(filter 1 2 3 4,$(CI_CORES)),1,3)
+CI_TOP_VJOBS   ?= $(CI_CORES)
 CI_NICE        ?= nice -n 10
 
 ci:
 	@mkdir -p $(BUILD)/ci; rc=0; \
-	$(CI_NICE) $(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
+	$(CI_NICE) $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
 	( step_rc=0; $(CI_NICE) $(MAKE) --no-print-directory lint || step_rc=1; \
 	  $(CI_NICE) $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
 	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
