@@ -48,13 +48,27 @@ def make_copy(scratch, name):
     return target
 
 
-def run_test(copy, test, timeout):
+def compiler_cache(scratch):
+    """Environment that lets every copy share one compiler cache, where ccache is installed.
+
+    A mutant changes one line, so nearly every file Verilator writes for it is the same as in
+    the baseline build of its unit, and the cache compiles only the rest."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        scratch = scratch.resolve()
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(scratch / "ccache"), CCACHE_BASEDIR=str(scratch))
+    else:
+        print("ccache is not installed, every copy compiles in full")
+    return env
+
+
+def run_test(copy, test, timeout, env):
     """Runs one make target in a copy and classifies the outcome."""
     name = test[len("test-"):] if test.startswith("test-") else test
     # make runs in its own process group, so a time-out also stops the compiler or simulator
     process = subprocess.Popen(["make", "-C", str(copy), test, "BUILD=build"],
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               start_new_session=True)
+                               start_new_session=True, env=env)
     try:
         output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
@@ -80,12 +94,12 @@ def run_test(copy, test, timeout):
     return "error", f"{status} without a test failure in the log"
 
 
-def run_baseline(scratch, test, timeout):
+def run_baseline(scratch, test, timeout, env):
     copy = make_copy(scratch, "baseline-" + re.sub(r"\W", "_", test))
-    return run_test(copy, test, timeout)
+    return run_test(copy, test, timeout, env)
 
 
-def run_row(scratch, row, timeout):
+def run_row(scratch, row, timeout, env):
     copy = make_copy(scratch, row["id"])
     path = copy / row["file"]
     if not path.exists():
@@ -96,7 +110,7 @@ def run_row(scratch, row, timeout):
         return "line gone", f"{row['file']}:{number} no longer holds the old text"
     lines[number - 1] = row["new"]
     path.write_text("\n".join(lines))
-    outcome, detail = run_test(copy, row["test"], timeout)
+    outcome, detail = run_test(copy, row["test"], timeout, env)
     if outcome == "fail":
         return "killed", detail
     if outcome == "pass":
@@ -126,9 +140,11 @@ def main():
         sys.exit(f"no mutant rows selected for units '{args.units}'")
 
     # Each test must pass on the unmodified sources, or a kill means nothing
+    env = compiler_cache(args.scratch)
     tests = sorted({row["test"] for row in selected})
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baselines = dict(zip(tests, pool.map(lambda test: run_baseline(args.scratch, test, args.timeout), tests)))
+        baselines = dict(zip(tests, pool.map(lambda test: run_baseline(args.scratch, test, args.timeout, env),
+                                             tests)))
     broken = [test for test in tests if baselines[test][0] != "pass"]
     for test in broken:
         print(f"baseline {test}: {baselines[test][0]} {baselines[test][1]}")
@@ -136,7 +152,7 @@ def main():
 
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = dict(zip([row["id"] for row in runnable],
-                            pool.map(lambda row: run_row(args.scratch, row, args.timeout), runnable)))
+                            pool.map(lambda row: run_row(args.scratch, row, args.timeout, env), runnable)))
 
     # REPORT
     killed = survived = problems = 0
