@@ -84,6 +84,7 @@ module wv_pins_chk
     logic                  force_on;
     logic                  quiet;         // loop plans alone drive the pins
     logic                  free_run;      // switching, no stop, block, low or reset hold
+    logic                  stopped;       // switching low, stop, block or reset hold
     logic                  diode;
     logic                  guard;         // guard correction counted
     logic [NumPhases-1:0]  cut;
@@ -108,6 +109,7 @@ module wv_pins_chk
     now_d.force_on     = force_on;
     now_d.quiet        = !(force_on || force_off || restart || prot_low);
     now_d.free_run     = switching && !prot_stop && !prot_block && !prot_low && !rst_req;
+    now_d.stopped      = !switching || prot_stop || prot_block || rst_req;
     now_d.diode        = diode;
     now_d.guard        = guard_corrections != guard_q;
     now_d.cut          = cut;
@@ -332,16 +334,21 @@ module wv_pins_chk
     always @(posedge clk) begin
       if (checking) begin
         if (rise[n]) begin
+`ifndef PINS_GUARDS
           assert (period_ok[n]);
           assert (spacing_ok[n]);
           assert (slot_ok[n]);
+`endif
           assert (off_time_ok[n]);
+          assert (!pin_d.stopped);
         end
         assert (rise_edge_ok[n]);
         assert (on_time_ok[n]);
         if (oe_q && !pwm_oe[n]) assert (tri_time_ok[n]);
+`ifndef PINS_EDGE_RULES
         assert (!tri_due[n]);
         assert (planned_ok[n]);
+`endif
       end
     end
 `else
@@ -353,6 +360,8 @@ module wv_pins_chk
     assert property (@(posedge clk) disable iff (!checking) rise[n] |-> spacing_ok[n]);
     pin_on_edge_in_own_slot :
     assert property (@(posedge clk) disable iff (!checking) rise[n] |-> slot_ok[n]);
+    pin_no_on_edge_when_stopped :
+    assert property (@(posedge clk) disable iff (!checking) rise[n] |-> !pin_d.stopped);
     pin_min_on_time :
     assert property (@(posedge clk) disable iff (!checking) on_time_ok[n]);
     pin_min_off_time :

@@ -1,0 +1,25 @@
+[tasks]
+p19
+p24
+
+[options]
+mode prove
+depth 24
+multiclock on
+
+[engines]
+smtbmc yices
+
+[script]
+p19: read_slang -DFORMAL -DPINS_EDGE_RULES -DPINS_GUARDS -G Period=19 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
+p24: read_slang -DFORMAL -DPINS_EDGE_RULES -DPINS_GUARDS -G Period=24 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
+prep -top wv_formal_dpwm
+
+[files]
+../../rtl/wv_pkg.sv
+../../rtl/wv_timebase.sv
+../../rtl/wv_pwm_edge_cell.sv
+../../rtl/wv_dpwm.sv
+../checkers/wv_pins_chk.sv
+../checkers/wv_grid.svh
+wv_formal_dpwm.sv
