@@ -1,10 +1,17 @@
 [tasks]
-p19
-p24
+p19 guards
+p24 guards
+edges19 edges
+edges24 edges
+reach
 
 [options]
-mode prove
-depth 24
+guards: mode prove
+guards: depth 4
+edges: mode bmc
+edges: depth 22
+reach: mode cover
+reach: depth 26
 multiclock on
 
 [engines]
@@ -13,6 +20,9 @@ smtbmc yices
 [script]
 p19: read_slang -DFORMAL -DPINS_EDGE_RULES -DPINS_GUARDS -G Period=19 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
 p24: read_slang -DFORMAL -DPINS_EDGE_RULES -DPINS_GUARDS -G Period=24 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
+edges19: read_slang -DFORMAL -DPINS_EDGE_RULES -G Period=19 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
+edges24: read_slang -DFORMAL -DPINS_EDGE_RULES -G Period=24 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
+reach: read_slang -DFORMAL -DPINS_EDGE_RULES -DDPWM_COVER -G Period=19 --top wv_formal_dpwm wv_pkg.sv wv_timebase.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_dpwm.sv
 prep -top wv_formal_dpwm
 
 [files]

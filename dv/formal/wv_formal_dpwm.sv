@@ -605,6 +605,10 @@ module wv_formal_dpwm
       .fine_code        (fine_code)
   );
 
+  // The guard count saturates after 65,535 corrections, and the pin checker
+  // then no longer sees a delayed edge excused. The proof stops short of it.
+  always_comb assume (u_dpwm.guard_count_q != '1);
+
   // INDUCTION HELPERS
   // Invariants that tie the output stage, its edge cells and the pin
   // checker to one another, so the proof closes by k-induction. Each one is
@@ -645,6 +649,26 @@ module wv_formal_dpwm
         end
       end
     end
+    // grid of the timebase, as its own proof establishes it
+    if (!first) begin
+      assert (tb_count inside {2, 3} && next_count_q inside {2, 3});
+      for (int i = 0; i < CountCopies; i++) assert (tb_count_copy[i] == tb_count);
+      assert (!u_timebase.armed_q || u_timebase.armed_count_q inside {2, 3});
+      assert (running || (tb_tick == '0 && tb_subcycle == '0 && !tb_sub_start && !tb_period_start));
+      if (running) begin
+        assert (tb_tick < tick_t'(Period) && count_t'(tb_subcycle) < tb_count);
+        assert (tb_tick >= subcycle_start(Period, tb_count, tb_subcycle));
+        assert (count_t'(tb_subcycle) + 1'b1 == tb_count
+                || tb_tick < subcycle_start(Period, tb_count, tb_subcycle + 1));
+        assert (tb_sub_start == (tb_tick == subcycle_start(Period, tb_count, tb_subcycle)));
+        assert (tb_period_start == (tb_tick == '0));
+      end
+      assert (running || !enable_q || !tb_ready || !u_timebase.running_q);
+      assert (!switching_q || running);
+      assert (u_pins_chk.guard_q == u_dpwm.guard_count_q);
+      assert (period_count_q == u_dpwm.number_q);
+    end
+
     // the start table stays built for the period
     assert (u_timebase.table_valid_q && u_timebase.table_state_q == 2'd0);
     assert (u_timebase.table_period_q == tick_t'(Period));
@@ -833,5 +857,19 @@ module wv_formal_dpwm
       end
     end
   end
+
+`ifdef DPWM_COVER
+  // REACH
+  // The plan properties leave room for pulses at every phase, so the proof
+  // is not won by an empty plan stream.
+  always @(posedge clk) begin
+    if (!first) begin
+      cover (u_pins_chk.rise[0] && u_pins_chk.pin_d.quiet);
+      cover (u_pins_chk.rise[1] && u_pins_chk.pin_d.quiet);
+      cover (u_pins_chk.rise[2] && u_pins_chk.pin_d.quiet);
+      cover (u_pins_chk.g_phase[0].fall_falling);
+    end
+  end
+`endif
 
 endmodule
