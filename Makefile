@@ -102,8 +102,8 @@ elab:
 # SymbiYosys proofs, one run per file and task, the longest first; a failed
 # or undecided proof or an unreached cover fails, unless the run is a known
 # issue (formal_FILE_TASK)
-FORMAL_RUNS := pins:p19 pins:p24 dist:p19 pins:reach dist:p64 timebase:p19 timebase:p25 \
-               timebase:p64 timebase:p256
+FORMAL_RUNS := pins:p19 pins:p24 dist:p19 dpwm:edges19 dpwm:edges24 pins:reach dpwm:reach dist:p64 \
+               dpwm:p19 dpwm:p24 timebase:p19 timebase:p25 timebase:p64 timebase:p256
 FORMAL_JOBS ?= 3
 
 formal:

@@ -3,20 +3,25 @@ Formal proofs
 
 We prove the two-edge rule, residue conservation and realignment of the
 distributor, and the subcycle grid of the timebase, with SymbiYosys at N of
-2 and 3 and small periods, and check the same rules at the phase pins with
-the distributor, the DPWM and the timebase together. The harnesses are in
+2 and 3 and small periods. The output stage is proved on its own, with the
+timebase and a free plan stream that keeps the distributor's proved plan
+properties, and the same rules are checked at the phase pins with the
+distributor, the DPWM and the timebase together. The harnesses are in
 ``dv/formal``. The engine is ``smtbmc`` with Yices. The distributor and
-timebase proofs close by k-induction. The pin check is bounded, its depth is
-given below, and a cover run shows which cases that depth reaches. ``make
-formal`` runs every task and fails if any proof fails or stays undecided, or
-if a cover is not reached, unless the task is listed as a known issue.
+timebase proofs and the guard rules of the output stage close by
+k-induction. The edge rules of the output stage and the pin check are
+bounded, their depths are given below, and cover runs show which cases those
+depths reach. ``make formal`` runs every task and fails if any proof fails or
+stays undecided, or if a cover is not reached, unless the task is listed as a
+known issue.
 
 Each property is written twice. The proof form is an immediate assertion,
 which is what Yosys takes. The simulation form is a concurrent assertion in a
 checker bound to the unit (``wv_dist_edge_chk``, ``wv_timebase_chk``) or to
 ``wv_top`` (``wv_pins_chk``), which runs in the unit tests and in every
-top-level test. Two proof properties have
-no twin of their own: the restart count of the timebase, and the
+top-level test. The output-stage harness checks the pins with
+``wv_pins_chk`` as well, so its properties share those twins. Two proof
+properties have no twin of their own: the restart count of the timebase, and the
 conservation identity of the distributor harness, which in simulation follows
 from the residue read below and from the check of r against c - delivered in
 ``wv_dist_chk``.
@@ -180,6 +185,9 @@ the clock, two clocks after the decisions of the output stage.
      - every gap before an on edge lasts at least 2 min_off half clocks, plus
        1 after a falling-edge off launch and 2 after a rising-edge one with a
        nonzero code
+   * - no on edge when stopped
+     - every on edge at the pins was decided with switching on and no stop,
+       block or reset hold
    * - shed phase
      - ``pwm_oe`` falls while switching only when P ticks have passed since
        the phase's latest on edge and its low time is as above, and a phase
@@ -200,6 +208,149 @@ the whole ticks and falling half tick of each quiet plan, and each plan
 delivers c less the change of the residue. The delay-line code is not
 compared. The residue row has no twin in ``wv_pins_chk``, and in simulation
 it is the residue read of ``wv_dist_chk`` and ``wv_dist_edge_chk``.
+
+Output stage
+------------
+
+The harness ``wv_formal_dpwm`` drives ``wv_dpwm`` and ``wv_timebase`` as
+``wv_top`` does and checks the pins with ``wv_pins_chk``, as the pin harness
+does. The distributor is left out. Its place is taken by a plan stream whose
+tags and timing come from the token model of the pin harness (a token a
+constant lead before its subcycle start, its plan three clocks later) and
+whose content is a free input. The force levels, limit cuts, grid restarts,
+stops, blocks, N changes and the shedding of phase 2 at N = 2 are free
+within the interface rules listed for the pin harness, and the timebase
+again starts stopped with its start table built.
+
+Composition
+~~~~~~~~~~~
+
+The proofs fit together as follows:
+
+* The timebase proof establishes the grid (subcycle j of N starts at
+  floor(j*P/N), N changes only at a period start or a restart). The
+  distributor harness builds its tags from that grid, and the output-stage
+  harness runs the timebase itself and asserts the grid as helper
+  invariants.
+* The distributor proof asserts the plan properties of ``wv_dist_edge_chk``
+  on every loop plan. The output-stage harness assumes exactly those
+  properties on the free plan stream, with a model of the plan waveform
+  that mirrors the checker's (previous states, firing pointer, high, low
+  and on-edge times). Each assumption carries the name of the property it
+  mirrors.
+* The output-stage proof then shows the pin rules for every plan stream
+  that keeps them.
+
+The checker states its times in fine LSB, and the output-stage model states
+them in whole ticks. A Mod amount of off_tick ticks and a fraction meets
+every tick bound that the amount meets in fine LSB, so each assumption
+admits every plan that the distributor can send.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assumption
+     - mirrors
+   * - ``plan_slot``
+     - two-edge rule (``slot_ok``), a phase turns on only as the newest phase
+   * - ``plan_min_on_time``
+     - minimum on time (``on_time_ok``)
+   * - ``plan_min_off_time``
+     - minimum off time (``off_time_ok``)
+   * - ``plan_period``
+     - one period per slot (``period_ok``)
+
+Three more assumptions are not proved by the distributor proof, and we list
+them here so that the composition is read with them:
+
+* ``plan_off_edge_inside``: the off edge of a Mod plan lies inside its
+  subcycle. This is the reading of a plan under which the distributor proof
+  states its properties, and the design's clamp keeps every amount below
+  the subcycle length, but no assertion checks it.
+* ``plan_stopped_low``: a token that found switching low plans every phase
+  Off or Tri, as ``wv_dist_phase`` does. The distributor harness never
+  stops switching.
+* Forced plans are free, because the distributor proof holds the force
+  levels off. A plan is forced only when a force level was up in the
+  clock its token entered the distributor.
+
+The guard count of the output stage is assumed below its saturation at
+65,535 corrections. Past it the pin checker no longer sees a delayed edge
+excused, so the slot rule would fail in the checker and not in the design.
+
+What each proof assumes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - assumes
+   * - timebase
+     - a fixed P, free enable, N, applies and restarts
+   * - distributor
+     - tags on the grid, tokens 5 clocks apart, y within the clamp, constant
+       minimum times that fit the shortest subcycle, no force levels,
+       restarts or stops
+   * - output stage
+     - the plan properties above, the start table built at the start, the
+       interface rules of the pin harness, constant minimum times that fit
+       the shortest subcycle, the guard count below saturation
+   * - pins
+     - the interface rules of the pin harness, with the real distributor
+
+Properties and result
+~~~~~~~~~~~~~~~~~~~~~
+
+The properties are the rows of the pin table above, except on-time as
+planned and the shed-phase deadline, which compare the pins with the plan
+itself and are left to the pin harness and to simulation. We split them in
+two groups.
+
+The guard rules are the minimum on and off times, on edges only on the
+rising clock edge, no on edge when stopped, and the tri-state of a phase
+only a period after its latest on edge with its minimum off time passed.
+They close by k-induction at depth 4 at P = 19 and 24 (tasks ``p19`` and
+``p24``). The helper invariants tie each populated stage to its edge cell
+and to the pin checker by the age of the latest edge decision: the
+falling-edge launch pipeline, the fine code hold, the output enable of the
+last two clocks, the half-clock high and low counts and the time since the
+latest on edge at the pins. Further invariants hold the unpopulated stages
+tri-stated, the start table built, the grid of the timebase and the copies
+of the configuration.
+
+The edge rules are one on edge per period, on edges a period apart and on
+edges only at a subcycle start, alone (realignment). Induction does not close
+for them, and they are checked to 22 steps (11 clocks) in ``edges19`` and
+``edges24``. We made two attempts. The first gave the invariants above,
+which close the guard rules. The second added the grid of the timebase, the
+period number and the guard count copies, and the induction step then fails
+at the slot rule, from a state in which a held on request of the output
+stage meets no guard correction in the checker. Closing it needs invariants
+that we have not written:
+
+* the checker's subcycle count and guard flags against the stage's subcycle
+  tick and correction registers,
+* the pending queue and active register against the plan model (the plan
+  states that each entry follows, the firing pointer, and the pass-over
+  after a subcycle with no plan),
+* the arrival time of every plan in flight against the grid, so that no
+  plan goes missing inside a run.
+
+At P = 19 and 24 the bound shows no N change, shed phase or second period,
+as in the pin check, so realignment at N = 2 and 3 rests on the
+distributor proof and on simulation. Deeper bounds did not fit in the run
+time. With Yices each step past 19 took about 2.5 minutes of wall time on a
+shared machine, ``abc bmc3`` reached 27 steps in 9 minutes, and ``abc pdr``
+had not decided the edge rules after 30 minutes. Both tasks
+are listed in ``dv/known_issues.txt`` as ``formal_dpwm_edges19`` and
+``formal_dpwm_edges24`` because their induction is open, and ``make formal``
+notes them as listed tasks that pass.
+
+The ``reach`` task runs the P = 19 harness in cover mode to 26 steps and
+shows that the plan assumptions leave room for pulses. Each of phases 0, 1
+and 2 turns on at the pins with no force level or restart in its decision
+clock, and phase 0 ends a pulse with a falling-edge launch, all within 25
+steps.
 
 Runs
 ----
@@ -237,6 +388,21 @@ Runs
      - 2, 3
      - cover, 22 steps
      - 4 of 9 covers reached, listed as a known issue
+   * - ``dpwm p19``, ``p24``
+     - 19, 24
+     - 2, 3
+     - k-induction, depth 4
+     - guard rules proved
+   * - ``dpwm edges19``, ``edges24``
+     - 19, 24
+     - 2, 3
+     - bounded, 22 steps (11 clocks)
+     - no failure within the bound, induction open, listed as known issues
+   * - ``dpwm reach``
+     - 19
+     - 2, 3
+     - cover, 26 steps
+     - 4 of 4 covers reached
 
 At P = 19 the subcycles are 9 and 10 ticks at N = 2 and 6, 6 and 7 at N = 3,
 so unequal subcycle lengths occur at both N, and min_on and min_off are 3.
@@ -295,12 +461,12 @@ first period start, and the next subcycle start of the new grid lies a third
 of a period or more later, so at P = 19 a bound that shows realignment needs
 at least 60 steps. Each step
 past 18 takes 1.5 to 2 times as long as the one before, so such a bound does
-not fit in the run time of ``make formal``. Induction would need invariants
-that tie the output stage's own state (its pending queue, active register,
-minimum-time counts and edge-cell flops) to the pins, and the harness has
-none. The pin rules over several periods are therefore checked in simulation
-only, by ``test-pins_random`` below and by ``wv_pins_chk`` in every
-top-level test.
+not fit in the run time of ``make formal``. The output-stage proof above
+ties the edge-cell flops and minimum-time counts to the pins and proves the
+guard rules for all time, but its pending queue and active register are not
+yet tied to the plans. The edge rules over several periods are therefore
+checked in simulation only, by ``test-pins_random`` below and by
+``wv_pins_chk`` in every top-level test.
 
 ``formal_pins_reach`` is listed in ``dv/known_issues.txt``, so ``make
 formal`` reports the task as KNOWN with its reason instead of failing. Any
@@ -311,7 +477,7 @@ minutes of solver time) and ``reach`` 2 minutes. The whole of ``make formal``
 took 29 minutes of wall time and 15 minutes of solver time, on a machine
 shared with other runs.
 
-The same harness also runs in Verilator on random inputs, with the proof
+The pin harness also runs in Verilator on random inputs, with the proof
 form of every assertion (``test-pins_random``, one harness at P = 19 and
 one at P = 24, 200,000 clocks each). The testbench drives the harness inputs
 within its assumptions, builds the start table after reset, and fails unless
@@ -319,11 +485,24 @@ both runs reach restarts and N changes. On its seed (5) it passes, with 2,447
 and 2,425 transient events, 614 and 565 restarts, 75 and 60 stops, and 5,144
 and 4,083 N changes in the two harnesses.
 
+The output-stage tasks ``p19`` and ``p24`` took 30 s of wall time each,
+``edges19`` and ``edges24`` 16 and 15 minutes (3.7 and 3.5 minutes of CPU
+time) and its ``reach`` 6.5 minutes (1.3 minutes of CPU time), measured with
+``make formal-dpwm-TASK`` on the same shared machine.
+
 What is left out
 ----------------
 
-* The DPWM is proved with the distributor and the timebase only to the
-  bound above. The k-induction proofs hold on the plan.
+* The edge rules of the output stage are proved only to the bounds above,
+  with the distributor and on its own. Its guard rules are proved for all
+  time at the pins, and the k-induction proofs of the distributor hold on
+  the plan.
+* The output-stage proof rests on three assumptions that no proof checks
+  (the Mod off edge inside its subcycle, stopped plans Off or Tri, forced
+  plans only with a force level), and the composition holds at P = 19,
+  where both the distributor and the output-stage proofs run. At P = 24 the
+  plan properties are assumed as the distributor proof states them, but
+  that proof runs at P = 19 and 64.
 * The distributor and the timebase are proved apart. The distributor harness
   builds its tags from the grid rule that the timebase proof establishes,
   because the table build would put every distributor trace beyond reach.

@@ -29,7 +29,8 @@ module wv_formal_dpwm
   // CLOCK
   // Each solver step is half a clock, so the falling-edge launch of the
   // edge cell is seen between two rising edges.
-  (* gclk *) logic global_clock;
+  (* gclk *)
+  logic global_clock;
   logic clk = 1'b0;
 
   always_ff @(posedge global_clock) clk <= !clk;
@@ -191,24 +192,24 @@ module wv_formal_dpwm
   // restart the first tokens are those of the second period of the new
   // grid, and the epoch toggles. A token stands for the one in the
   // distributor's first stage, so its plan follows PlanDelay clocks later.
-  period_id_t  period_count_q;
-  period_id_t  period_now;
-  count_t      next_count_q;
-  count_t      next_count;
-  logic        epoch_q;
-  logic        hold_q;  // the restart's own period gets no tokens
-  logic        restart_seen_q;
-  int unsigned target;
-  logic        target_next;
-  count_t      target_count;
-  tick_t       target_tick;
-  logic        target_start;
-  phase_t      token_subcycle;
-  tick_t       token_sublen;
-  logic        token;
-  logic        decide;
-  period_id_t  token_period;
-  logic [3:0]  spacing_q;  // clocks since the latest token, saturating
+  period_id_t        period_count_q;
+  period_id_t        period_now;
+  count_t            next_count_q;
+  count_t            next_count;
+  logic              epoch_q;
+  logic              hold_q;  // the restart's own period gets no tokens
+  logic              restart_seen_q;
+  int unsigned       target;
+  logic              target_next;
+  count_t            target_count;
+  tick_t             target_tick;
+  logic              target_start;
+  phase_t            token_subcycle;
+  tick_t             token_sublen;
+  logic              token;
+  logic              decide;
+  period_id_t        token_period;
+  logic        [3:0] spacing_q;  // clocks since the latest token, saturating
 
   typedef tick_t [2:0] grid_t;
 
@@ -218,7 +219,8 @@ module wv_formal_dpwm
   endfunction
 
   function automatic grid_t grid_lengths(input int unsigned n);
-    for (int unsigned j = 0; j < 3; j++) grid_lengths[j] = j < n ? subcycle_length(Period, n, j) : '0;
+    for (int unsigned j = 0; j < 3; j++)
+    grid_lengths[j] = j < n ? subcycle_length(Period, n, j) : '0;
   endfunction
 
   localparam grid_t StartsTwo = grid_starts(2);
@@ -289,25 +291,25 @@ module wv_formal_dpwm
   // The first token of a new epoch restarts the distributor, and so does
   // every clock with switching low, as in wv_dist.
   typedef struct packed {
-    logic   valid;
-    logic   epoch;
+    logic valid;
+    logic epoch;
     count_t count;
     phase_t subcycle;
-    tick_t  sublen;
+    tick_t sublen;
     period_id_t period;
-    logic   restart;
-    logic   running;
-    logic   forced;
-    logic   force_on;
+    logic restart;
+    logic running;
+    logic forced;
+    logic force_on;
   } token_t;
 
-  token_t                  entry_q;  // the token in the distributor's first stage
-  token_t [PlanDelay-1:0]  line_q;
-  token_t                  planned;
-  logic                    token_epoch_q;
-  logic                    dist_restart_q;  // restart input of wv_dist, one clock before
-  logic                    restart_pending_q;
-  logic                    restart_now;
+  token_t                 entry_q;  // the token in the distributor's first stage
+  token_t [PlanDelay-1:0] line_q;
+  token_t                 planned;
+  logic                   token_epoch_q;
+  logic                   dist_restart_q;  // restart input of wv_dist, one clock before
+  logic                   restart_pending_q;
+  logic                   restart_now;
 
   assign restart_now = restart_pending_q || dist_restart_q || !switching_q;
 
@@ -319,14 +321,14 @@ module wv_formal_dpwm
       restart_pending_q <= 1'b0;
     end else begin
       if (token) token_epoch_q <= epoch_q;
-      dist_restart_q         <= token && epoch_q != token_epoch_q;
-      restart_pending_q      <= entry_q.valid ? 1'b0 : restart_now;
-      entry_q.valid          <= token;
-      entry_q.epoch          <= epoch_q;
-      entry_q.count          <= target_count;
-      entry_q.subcycle       <= token_subcycle;
-      entry_q.sublen         <= token_sublen;
-      entry_q.period         <= token_period;
+      dist_restart_q    <= token && epoch_q != token_epoch_q;
+      restart_pending_q <= entry_q.valid ? 1'b0 : restart_now;
+      entry_q.valid     <= token;
+      entry_q.epoch     <= epoch_q;
+      entry_q.count     <= target_count;
+      entry_q.subcycle  <= token_subcycle;
+      entry_q.sublen    <= token_sublen;
+      entry_q.period    <= token_period;
     end
   end
 
@@ -359,15 +361,15 @@ module wv_formal_dpwm
   logic  dist_dpwm_forced;
 
   always_comb begin
-    dist_dpwm_plan              = '0;
-    dist_dpwm_plan.valid        = planned.valid;
+    dist_dpwm_plan               = '0;
+    dist_dpwm_plan.valid         = planned.valid;
     dist_dpwm_plan.tag.sample_ok = 1'b1;
-    dist_dpwm_plan.tag.count    = planned.count;
-    dist_dpwm_plan.tag.bank     = phase_t'(planned.count - 1'b1);
-    dist_dpwm_plan.tag.subcycle = planned.subcycle;
-    dist_dpwm_plan.tag.sublen   = planned.sublen;
-    dist_dpwm_plan.tag.epoch    = planned.epoch;
-    dist_dpwm_plan.tag.period   = planned.period;
+    dist_dpwm_plan.tag.count     = planned.count;
+    dist_dpwm_plan.tag.bank      = phase_t'(planned.count - 1'b1);
+    dist_dpwm_plan.tag.subcycle  = planned.subcycle;
+    dist_dpwm_plan.tag.sublen    = planned.sublen;
+    dist_dpwm_plan.tag.epoch     = planned.epoch;
+    dist_dpwm_plan.tag.period    = planned.period;
     for (int n = 0; n < 3; n++) dist_dpwm_plan.phase[n] = plan_in[n];
     for (int n = 3; n < NumPhases; n++) dist_dpwm_plan.phase[n].state = PhTri;
     dist_dpwm_forced = planned.valid && planned.forced;
@@ -390,21 +392,21 @@ module wv_formal_dpwm
     return (a > TimeMax - b) ? TimeMax : a + b;
   endfunction
 
-  logic                         plan_valid;
-  logic                         fresh;
-  logic                         loop_plan;
-  time_t                        sublen;
-  count_t                       count;
-  logic                         previous_valid_q;
-  count_t                       previous_count_q;
-  phase_t                       previous_subcycle_q;
-  logic                         grid_next;
-  logic                         count_change;
-  phase_t                       pointer_q;
-  phase_t                       newest;
-  logic                         newest_skipped;
-  phase_state_e [2:0]           state_q;
-  phase_state_e [2:0]           previous;
+  logic               plan_valid;
+  logic               fresh;
+  logic               loop_plan;
+  time_t              sublen;
+  count_t             count;
+  logic               previous_valid_q;
+  count_t             previous_count_q;
+  phase_t             previous_subcycle_q;
+  logic               grid_next;
+  logic               count_change;
+  phase_t             pointer_q;
+  phase_t             newest;
+  logic               newest_skipped;
+  phase_state_e [2:0] state_q;
+  phase_state_e [2:0] previous;
 
   assign plan_valid = planned.valid;
   assign fresh = planned.restart || !planned.running || planned.forced;
@@ -452,9 +454,9 @@ module wv_formal_dpwm
   for (genvar n = 0; n < 3; n++) begin : g_plan
     time_t high_q;
     time_t low_q;
-    logic  low_known_q;
+    logic low_known_q;
     time_t since_on_q;
-    logic  same_grid_q;
+    logic same_grid_q;
 
     phase_state_e state;
     logic high_before;
@@ -470,8 +472,9 @@ module wv_formal_dpwm
     assign on_edge = high_now && !high_before;
     assign off_at_start = !high_now && high_before;
     assign off_inside = state == PhMod;
-    assign pulse = off_inside ? add_time(high_before ? high_q : '0, time_t'(plan_in[n].off_tick))
-                 : high_q;
+    assign pulse = off_inside ? add_time(
+        high_before ? high_q : '0, time_t'(plan_in[n].off_tick)
+    ) : high_q;
 
     always_comb begin
       if (plan_valid && !first) begin
@@ -481,9 +484,10 @@ module wv_formal_dpwm
         if (loop_plan) begin
           plan_slot : assume (!on_edge || n == int'(newest));
           plan_min_on_time : assume (!(off_inside || off_at_start) || pulse >= time_t'(min_on_q));
-          plan_min_off_time : assume (!on_edge || !low_known_q || fresh
-                                      || low_q >= time_t'(min_off_q));
-          plan_period : assume (!on_edge || !same_grid_q || fresh || !grid_next || count_change
+          plan_min_off_time :
+          assume (!on_edge || !low_known_q || fresh || low_q >= time_t'(min_off_q));
+          plan_period :
+          assume (!on_edge || !same_grid_q || fresh || !grid_next || count_change
                                 || since_on_q >= time_t'(Period));
           plan_off_edge_inside : assume (!off_inside || time_t'(plan_in[n].off_tick) < sublen);
         end
@@ -658,8 +662,9 @@ module wv_formal_dpwm
       if (running) begin
         assert (tb_tick < tick_t'(Period) && count_t'(tb_subcycle) < tb_count);
         assert (tb_tick >= subcycle_start(Period, tb_count, tb_subcycle));
-        assert (count_t'(tb_subcycle) + 1'b1 == tb_count
-                || tb_tick < subcycle_start(Period, tb_count, tb_subcycle + 1));
+        assert (count_t'(tb_subcycle) + 1'b1 == tb_count || tb_tick < subcycle_start(
+            Period, tb_count, tb_subcycle + 1
+        ));
         assert (tb_sub_start == (tb_tick == subcycle_start(Period, tb_count, tb_subcycle)));
         assert (tb_period_start == (tb_tick == '0));
       end
@@ -677,21 +682,21 @@ module wv_formal_dpwm
   end
 
   for (genvar n = 0; n < 3; n++) begin : g_hold
-    logic [1:0] state;
-    tick_t      age;
-    tick_t      since_on;
-    logic       fine_off;
-    logic       fall_event;
-    logic       fall_arm;
-    logic       rise_flop;
-    logic       fall_flop;
-    tick_t      ontime;
-    logic       falling_q;  // latest off edge launched on the falling clock edge
-    tick_t      age_at_on_q;  // age when the latest on edge was decided
-    tick_t      since_at_on_q;  // ticks from the on edge before it
-    logic       high_late;  // high, and the pin already follows
-    logic       pin_first;  // pin in the first half of this clock
-    logic       pin_before;  // pin in the first half of the clock before
+    logic  [1:0] state;
+    tick_t       age;
+    tick_t       since_on;
+    logic        fine_off;
+    logic        fall_event;
+    logic        fall_arm;
+    logic        rise_flop;
+    logic        fall_flop;
+    tick_t       ontime;
+    logic        falling_q;  // latest off edge launched on the falling clock edge
+    tick_t       age_at_on_q;  // age when the latest on edge was decided
+    tick_t       since_at_on_q;  // ticks from the on edge before it
+    logic        high_late;  // high, and the pin already follows
+    logic        pin_first;  // pin in the first half of this clock
+    logic        pin_before;  // pin in the first half of the clock before
 
     assign state      = u_dpwm.g_stage[n].state_q;
     assign age        = u_dpwm.g_stage[n].age_q;
@@ -749,7 +754,8 @@ module wv_formal_dpwm
         if (state == StageLow && age == tick_t'(2)) assert (fall_arm == falling_q);
         if (falling_q) assert (fine_off);
         if (state == StageHigh) assert (rise_flop == (age != tick_t'(1)));
-        if (state == StageLow) assert (rise_flop == (age == tick_t'(1) || (age == tick_t'(2) && falling_q)));
+        if (state == StageLow)
+          assert (rise_flop == (age == tick_t'(1) || (age == tick_t'(2) && falling_q)));
         if (state == StageTri) assert (!rise_flop && age >= tick_t'(3));
         if (state == StageHigh) assert (since_on == age && age != '0);
         if (state != StageHigh) begin
@@ -772,8 +778,10 @@ module wv_formal_dpwm
 
         // pin checker counts
         assert (u_pins_chk.g_phase[n].last_q == (high_late || (state == StageLow && age <= tick_t'(2))));
-        if (high_late && age != AgeMax) assert (32'(u_pins_chk.g_phase[n].high_q) == 2 * (32'(age) - 2));
-        if (high_late && age == AgeMax) assert (32'(u_pins_chk.g_phase[n].high_q) >= 2 * (32'(AgeMax) - 2));
+        if (high_late && age != AgeMax)
+          assert (32'(u_pins_chk.g_phase[n].high_q) == 2 * (32'(age) - 2));
+        if (high_late && age == AgeMax)
+          assert (32'(u_pins_chk.g_phase[n].high_q) >= 2 * (32'(AgeMax) - 2));
         if (state == StageLow && age == tick_t'(1)) begin
           assert (32'(u_pins_chk.g_phase[n].high_q) >= 2 * 32'(min_on_q) - 2);
         end
@@ -810,7 +818,8 @@ module wv_formal_dpwm
         end
 
         // fine code
-        if (u_dpwm.g_stage[n].code_q != '0) assert (state == StageLow && age <= tick_t'(3) && fine_off);
+        if (u_dpwm.g_stage[n].code_q != '0)
+          assert (state == StageLow && age <= tick_t'(3) && fine_off);
         if (u_dpwm.g_stage[n].code_hold_q != '0) begin
           assert (state == StageLow && 32'(age) + 32'(u_dpwm.g_stage[n].code_hold_q) == 3);
         end
