@@ -218,9 +218,9 @@ does. The distributor is left out. Its place is taken by a plan stream whose
 tags and timing come from the token model of the pin harness (a token a
 constant lead before its subcycle start, its plan three clocks later) and
 whose content is a free input. The force levels, limit cuts, grid restarts,
-stops, blocks, N changes and the shedding of phase 2 at N = 2 are free
-within the interface rules listed for the pin harness, and the timebase
-again starts stopped with its start table built.
+stops, blocks and N changes, and with them the shedding of phase 2 at
+N = 2, are free within the interface rules listed for the pin harness. The
+timebase again starts stopped with its start table built.
 
 Composition
 ~~~~~~~~~~~
@@ -265,8 +265,8 @@ them here so that the composition is read with them:
 
 * ``plan_off_edge_inside``: the off edge of a Mod plan lies inside its
   subcycle. This is the reading of a plan under which the distributor proof
-  states its properties, and the design's clamp keeps every amount below
-  the subcycle length, but no assertion checks it.
+  states its properties, and the clamp of ``wv_dist_phase`` keeps every Mod
+  amount below the subcycle length, but no assertion checks it.
 * ``plan_stopped_low``: a token that found switching low plans every phase
   Off or Tri, as ``wv_dist_phase`` does. The distributor harness never
   stops switching.

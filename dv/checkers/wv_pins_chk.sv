@@ -334,6 +334,7 @@ module wv_pins_chk
     always @(posedge clk) begin
       if (checking) begin
         if (rise[n]) begin
+          // edge rules, left out where only the guard rules are proved
 `ifndef PINS_GUARDS
           assert (period_ok[n]);
           assert (spacing_ok[n]);
@@ -345,6 +346,7 @@ module wv_pins_chk
         assert (rise_edge_ok[n]);
         assert (on_time_ok[n]);
         if (oe_q && !pwm_oe[n]) assert (tri_time_ok[n]);
+        // plan checks, left out where the plans are a free input
 `ifndef PINS_EDGE_RULES
         assert (!tri_due[n]);
         assert (planned_ok[n]);
