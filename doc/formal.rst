@@ -339,9 +339,10 @@ that we have not written:
 At P = 19 and 24 the bound shows no N change, shed phase or second period,
 as in the pin check, so realignment at N = 2 and 3 rests on the
 distributor proof and on simulation. Deeper bounds did not fit in the run
-time. With Yices each step past 19 took about 2.5 minutes of wall time on a
+time. With Yices each step past 19 took 2 to 3 minutes of wall time on a
 shared machine, ``abc bmc3`` reached 27 steps in 9 minutes, and ``abc pdr``
-had not decided the edge rules after 30 minutes. Both tasks
+had not decided the edge rules after 30 minutes. These engine trials were
+run by hand and are not part of ``make formal``. Both tasks
 are listed in ``dv/known_issues.txt`` as ``formal_dpwm_edges19`` and
 ``formal_dpwm_edges24`` because their induction is open, and ``make formal``
 notes them as listed tasks that pass.
@@ -472,10 +473,10 @@ checked in simulation only, by ``test-pins_random`` below and by
 formal`` reports the task as KNOWN with its reason instead of failing. Any
 other failed task fails the run, and a listed task that passes is reported.
 
-The bounded pin tasks took 11 and 7 minutes of wall time (4.4 and 4.5
-minutes of solver time) and ``reach`` 2 minutes. The whole of ``make formal``
-took 29 minutes of wall time and 15 minutes of solver time, on a machine
-shared with other runs.
+In the latest ``make formal``, on a machine shared with other runs, the
+bounded pin tasks took 9.5 and 8 minutes of wall time (3.3 and 2.8 minutes
+of process time) and ``reach`` 3.5 minutes. The whole run took 19 minutes of
+wall time and 21 minutes of CPU time with three jobs.
 
 The pin harness also runs in Verilator on random inputs, with the proof
 form of every assertion (``test-pins_random``, one harness at P = 19 and
@@ -485,10 +486,10 @@ both runs reach restarts and N changes. On its seed (5) it passes, with 2,447
 and 2,425 transient events, 614 and 565 restarts, 75 and 60 stops, and 5,144
 and 4,083 N changes in the two harnesses.
 
-The output-stage tasks ``p19`` and ``p24`` took 30 s of wall time each,
-``edges19`` and ``edges24`` 16 and 15 minutes (3.7 and 3.5 minutes of CPU
-time) and its ``reach`` 6.5 minutes (1.3 minutes of CPU time), measured with
-``make formal-dpwm-TASK`` on the same shared machine.
+In the same run the output-stage tasks ``p19`` and ``p24`` took 35 and 42 s
+of wall time (15 and 16 s of process time), ``edges19`` and ``edges24`` 10
+and 9.5 minutes (3.6 minutes of process time each) and their ``reach`` 3
+minutes (1.2 minutes of process time).
 
 What is left out
 ----------------
