@@ -661,6 +661,12 @@ window and matches its phase, the ring off while the engine is disabled or
 after a stop, the divider idle at every start, published values inside the
 limits, a sticky VALID, and counters that move only with their events.
 
+The output stage and the timebase are also proved at the pins with a free
+plan stream (``make formal-dpwm-p19`` and ``formal-dpwm-p24``). The minimum
+times, the tri-state timing and the absence of on edges while stopped hold
+for all time there, and the per-period edge rules only to a bound. The
+formal notes give the details.
+
 .. list-table::
    :header-rows: 1
 

@@ -28,7 +28,7 @@ from the residue read below and from the check of r against c - delivered in
 
 The grid rule is defined once, in ``dv/checkers/wv_grid.svh``: the start
 floor(j*P/N) of subcycle j, the subcycle lengths and the shortest subcycle
-over a range of N. The timebase checker and the three harnesses include it.
+over a range of N. The timebase checker and the four harnesses include it.
 
 Timebase
 --------
