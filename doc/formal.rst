@@ -342,10 +342,9 @@ distributor proof and on simulation. Deeper bounds did not fit in the run
 time. With Yices each step past 19 took 2 to 3 minutes of wall time on a
 shared machine, ``abc bmc3`` reached 27 steps in 9 minutes, and ``abc pdr``
 had not decided the edge rules after 30 minutes. These engine trials were
-run by hand and are not part of ``make formal``. Both tasks
-are listed in ``dv/known_issues.txt`` as ``formal_dpwm_edges19`` and
-``formal_dpwm_edges24`` because their induction is open, and ``make formal``
-notes them as listed tasks that pass.
+run by hand and are not part of ``make formal``. The open induction is
+listed in ``dv/known_issues.txt`` as ``formal_dpwm_induction``, and the two
+bounded tasks pass.
 
 The ``reach`` task runs the P = 19 harness in cover mode to 26 steps and
 shows that the plan assumptions leave room for pulses. Each of phases 0, 1
@@ -398,7 +397,7 @@ Runs
      - 19, 24
      - 2, 3
      - bounded, 22 steps (11 clocks)
-     - no failure within the bound, induction open, listed as known issues
+     - no failure within the bound, induction open (listed as a known issue)
    * - ``dpwm reach``
      - 19
      - 2, 3
