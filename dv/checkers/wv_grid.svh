@@ -24,12 +24,35 @@ function automatic tick_t shortest_subcycle(input int unsigned period, input int
   end
 endfunction
 
-// Shortest V request spacing D_min for the shortest subcycle and
-// RIPPLE_STEPS, never below 5 ticks
-function automatic int request_spacing_min(input int shortest, input int steps);
-  request_spacing_min = shortest;
-  if (steps != 0) request_spacing_min = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
+// Shortest V request spacing D_min: the closest nominal instants of two
+// requests in a row over every subcycle k and offset index o, never below
+// 5 ticks
+function automatic int request_spacing_min(input int unsigned period, input int unsigned count,
+                                           input int unsigned steps);
+  int unsigned offsets;
+  int length;
+  int next_length;
+  int spacing;
+  offsets = 1 << steps;
+  request_spacing_min = int'(period);
+  for (int unsigned k = 0; k < count; k++) begin
+    length = int'(subcycle_length(period, count, k));
+    next_length = int'(subcycle_length(period, count, (k + 1) % count));
+    for (int unsigned o = 0; o < offsets; o++) begin
+      spacing = length + ((int'(o) * length) >> steps)
+              - ((int'((o + 1) % offsets) * next_length) >> steps);
+      if (spacing < request_spacing_min) request_spacing_min = spacing;
+    end
+  end
   if (request_spacing_min < 5) request_spacing_min = 5;
+endfunction
+
+// Spacing bound D_bound of the time-out limit, formed from the shortest
+// subcycle alone and never above D_min
+function automatic int request_spacing_bound(input int shortest, input int steps);
+  request_spacing_bound = shortest;
+  if (steps != 0) request_spacing_bound = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
+  if (request_spacing_bound < 5) request_spacing_bound = 5;
 endfunction
 
 // Subcycle of N that starts at this tick, or NumPhases where none does

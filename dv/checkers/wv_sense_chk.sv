@@ -101,9 +101,8 @@ module wv_sense_chk
   end
 
   // A miss closes at v_latency + v_timeout, or 14 ticks before the subcycle
-  // start of a request placed at its lead, or two clocks before the shortest
-  // request spacing D_min of its N, whichever is sooner, never before
-  // v_latency.
+  // start of a request placed at its lead, or two clocks before the spacing
+  // bound D_bound of its N, whichever is sooner, never before v_latency.
   int unsigned tag_count;  // N of the request tag, 0 taken as 1
   int close_age;
   int shortest;
@@ -118,7 +117,7 @@ module wv_sense_chk
 
   always_comb begin
     shortest = int'(shortest_subcycle(32'(period), tag_count, tag_count));
-    spacing  = request_spacing_min(shortest, int'(steps_delay[1]));
+    spacing  = request_spacing_bound(shortest, int'(steps_delay[1]));
     limit = (spacing - 2 > 15) ? 15 : spacing - 2;
     if (sched_tag.apply && cfg_v_lead > sched_lead) limit = limit - int'(cfg_v_lead - sched_lead);
     close_age = int'(latency_q) + int'(timeout_q);
@@ -186,6 +185,59 @@ module wv_sense_chk
       if (close) waited_q <= enter_hold;
     end
   end
+
+  // REQUEST SPACING
+  // A request follows the previous one by D_min at that request's N and the
+  // M it is placed with, less a raise of the lead at an apply, unless the
+  // previous request closed 4 or more clocks before. The first request after
+  // run rises or after a grid restart is not spaced.
+  logic spacing_armed_q;
+  logic [9:0] request_age_q;  // clocks since the previous request
+  logic [9:0] close_gap_q;  // clocks since the latest close
+  count_t previous_count_q;
+  logic previous_epoch_q;
+  logic [LeadW-1:0] previous_lead_q;
+  int spacing_rule;
+
+  always_comb begin
+    spacing_rule = 0;
+    if (vadc_req) begin
+      spacing_rule = request_spacing_min(32'(period), int'(previous_count_q),
+                                         int'(steps_delay[0]));
+      if (sched_lead > previous_lead_q) spacing_rule -= int'(sched_lead) - int'(previous_lead_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spacing_armed_q  <= 1'b0;
+      request_age_q    <= '1;
+      close_gap_q      <= '1;
+      previous_count_q <= count_t'(1);
+      previous_epoch_q <= 1'b0;
+      previous_lead_q  <= '0;
+    end else begin
+      if (vadc_req) begin
+        spacing_armed_q  <= 1'b1;
+        request_age_q    <= 10'd1;
+        previous_count_q <= (sched_tag.count == '0) ? count_t'(1) : sched_tag.count;
+        previous_epoch_q <= sched_tag.epoch;
+        previous_lead_q  <= sched_lead;
+      end else begin
+        if (!run) spacing_armed_q <= 1'b0;
+        if (request_age_q != '1) request_age_q <= request_age_q + 10'd1;
+      end
+      if (close) begin
+        close_gap_q <= 10'd1;
+      end else if (close_gap_q != '1) begin
+        close_gap_q <= close_gap_q + 10'd1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    vadc_req && spacing_armed_q && sched_tag.epoch == previous_epoch_q
+    |-> int'(request_age_q) >= spacing_rule || (!outstanding_q && close_gap_q >= 10'd4));
 
   // A token leaves in every clock where a request closes or one waits, once
   // the previous token is four clocks back

@@ -1688,10 +1688,11 @@ module tb_top;
   end
 
   // A stale strobe only meets the hold-off when the next request follows
-  // within the time-out age plus one clock, so the fault goes to such a
-  // request and its strobe to the clock after the next one. The spacing after
-  // a request is read from the request lcm(N, M) requests earlier, which
-  // had the same subcycle and sampling offset.
+  // within the time-out age plus one clock, which the spacing rule allows
+  // where D_min is at most that. The fault goes to such a request and its
+  // strobe to the clock after the next one. The spacing after a request is
+  // read from the request lcm(N, M) requests earlier, which had the same
+  // subcycle and sampling offset.
   task automatic aim_stale_strobe(input int count, input int steps, input int latency,
                                   input int timeout);
     int cycle;
@@ -1717,8 +1718,8 @@ module tb_top;
         return;
       end
     end
-    fail($sformatf("no request followed within %0d clocks, the shortest spacing was %0d",
-                   age + 1, shortest));
+    fail($sformatf("D_min is %0d, but no request followed within %0d clocks (shortest %0d)",
+                   sb.request_spacing(), age + 1, shortest));
   endtask
 
   task automatic strobe_latency_case(input int count, input int period, input int steps,
@@ -1733,6 +1734,7 @@ module tb_top;
     int limit;
     int repeats;
     int held_off;
+    int rule_spacing;
     logic [31:0] value;
     bit error;
     kinds = '{FaultMissing, FaultLate, FaultInvalid};
@@ -1771,6 +1773,17 @@ module tb_top;
     held_off = 0;
     aimed_spacing_min = 1 << 30;
     aimed_spacing_max = 0;
+    if (mode == CaseCorner) begin
+      rule_spacing = sb.request_spacing();
+      expect_true(rule_spacing <= sb.close_age() + 1, $sformatf(
+                  "D_min %0d above the time-out age %0d plus one at n=%0d p=%0d m=%0d",
+                  rule_spacing,
+                  sb.close_age(),
+                  count,
+                  period,
+                  1 << steps
+                  ));
+    end
     for (int k = 0; k < 3; k++) begin
       sb.clear_measurements();
       for (int r = 0; r < repeats; r++) begin
@@ -1800,8 +1813,8 @@ module tb_top;
     end
 
     if (mode == CaseCorner) begin
-      $display("INFO stale strobes aimed at request spacings %0d to %0d", aimed_spacing_min,
-               aimed_spacing_max);
+      $display("INFO stale strobes aimed at request spacings %0d to %0d, D_min %0d",
+               aimed_spacing_min, aimed_spacing_max, rule_spacing);
       expect_true(held_off > 0, $sformatf("no strobe held off at n=%0d p=%0d m=%0d adc=%0d",
                                           count, period, 1 << steps, latency));
     end
@@ -1855,7 +1868,8 @@ module tb_top;
   // at V_LATENCY, with the ADC latency at V_LATENCY and a late strobe in the
   // clock after the next request. Every case must hold off a strobe. At
   // V_LATENCY 4 with the reset V_BLANK no two requests came closer than 6
-  // ticks, so that case runs with V_BLANK of 0.
+  // ticks, so that case runs with V_BLANK of 0. At V_LATENCY 6 the rule
+  // gives such a spacing only from N = 5 up at P = 64.
   task automatic test_strobe_corner();
     strobe_latency_case(8, 64, 3, 6, 7, CaseCorner);
     strobe_latency_case(8, 64, 2, 6, 7, CaseCorner);
@@ -1865,7 +1879,7 @@ module tb_top;
     strobe_latency_case(8, 64, 1, 4, 7, CaseCorner);
     corner_blank = 1;
     strobe_latency_case(8, 100, 1, 6, 7, CaseCorner);
-    strobe_latency_case(4, 64, 1, 6, 7, CaseCorner);
+    strobe_latency_case(5, 64, 1, 6, 7, CaseCorner);
   endtask
 
   function automatic void compare_count(input string what, input logic [31:0] seen,

@@ -616,8 +616,8 @@ module wv_tb_scoreboard
     return (v_latency == 0 || v_latency == 7) ? 6 : v_latency;
   endfunction
 
-  // A miss closes at V_LATENCY + V_TIMEOUT, at V_LEAD - 14 or at D_min - 2
-  // if that is sooner, and never before V_LATENCY. D_min is taken at the N
+  // A miss closes at V_LATENCY + V_TIMEOUT, at V_LEAD - 14 or at D_bound - 2
+  // if that is sooner, and never before V_LATENCY. D_bound is taken at the N
   // of the request's clock, which the tests that fault strobes keep fixed.
   function automatic int close_age();
     int age;
@@ -626,12 +626,17 @@ module wv_tb_scoreboard
     int steps;
     steps = int'(staged.ripple_steps);
     shortest = int'(shortest_subcycle(int'(staged.period), int'(tb_count), int'(tb_count)));
-    spacing = request_spacing_min(shortest, steps);
+    spacing = request_spacing_bound(shortest, steps);
     age = latency_setting() + v_timeout;
     if (int'(staged.v_lead) - 14 < age) age = int'(staged.v_lead) - 14;
     if (spacing - 2 < age) age = spacing - 2;
     if (age < latency_setting()) age = latency_setting();
     return age;
+  endfunction
+
+  // Shortest V request spacing D_min at the N, P and RIPPLE_STEPS in force
+  function automatic int request_spacing();
+    return request_spacing_min(int'(staged.period), int'(tb_count), int'(staged.ripple_steps));
   endfunction
 
   // A close less than 4 clocks after the previous token's clock 0 is held

@@ -216,22 +216,12 @@ module tb_sense;
     return (latency < 1 || latency > LatencyMax) ? LatencyMax : latency;
   endfunction
 
-  // Shortest request spacing D_min of the interface notes, and the largest
-  // v_timeout that keeps every token out of the hold
-  function automatic int shortest_spacing(input int period, input int count, input int steps);
-    int shortest;
-    int offsets;
-    int spacing;
-    shortest = period / count;
-    offsets  = 1 << steps;
-    if (offsets == 1) return shortest;
-    spacing = shortest - (shortest + offsets - 1) / offsets - 1;
-    return spacing < 5 ? 5 : spacing;
-  endfunction
+  `include "wv_grid.svh"
 
+  // Largest v_timeout that keeps every token out of the hold
   function automatic int timeout_bound(input int period, input int count, input int steps);
     int bound;
-    bound = shortest_spacing(period, count, steps) - 4;
+    bound = request_spacing_min(period, count, steps) - 4;
     return bound > 7 ? 7 : bound;
   endfunction
 
@@ -665,7 +655,7 @@ module tb_sense;
   int stat_after_miss;  // tokens after a miss that did not wait
   int stat_after_miss_short;  // the same at an ADC latency of 1 or 2
   int stat_held_off;  // strobes dropped with a request outstanding
-  bit ref_floor_seen;  // a time-out age held at v_latency above D_min - 2 since run rose
+  bit ref_floor_seen;  // a time-out age held at v_latency above D_bound - 2 since run rose
   int ref_close_age;  // age at which the outstanding request closes as a miss
   int ref_request_lead;  // lead the latest request was placed with
   int ref_request_limit;  // latest close age of the latest request
@@ -941,15 +931,10 @@ module tb_sense;
     return nominal;
   endfunction
 
-  // Latest time-out age of a request for a subcycle under count n, from the
-  // shortest request spacing D_min of the interface notes
+  // Latest time-out age of a request for a subcycle under count n
   function automatic int close_limit(input int n, input int steps);
-    int shortest;
     int spacing;
-    shortest = int'(cfg.period) / n;
-    if (steps == 0) spacing = shortest;
-    else spacing = shortest - ((shortest + (1 << steps) - 1) >> steps) - 1;
-    if (spacing < 5) spacing = 5;
+    spacing = request_spacing_bound(int'(cfg.period) / n, steps);
     return spacing - 2 > 15 ? 15 : spacing - 2;
   endfunction
 
@@ -1272,9 +1257,9 @@ module tb_sense;
     event_data = close_ok ? int'(vadc_data) : 0;
     if (unexpected) ref_unexpected++;
     if (vadc_strobe && ref_out && !close_open) stat_held_off++;
-    // Where every time-out age is within D_min - 2 no close is held off
+    // Where every time-out age is within D_bound - 2 no close is held off
     if (ref_out && !close_open && (vadc_strobe || ref_age >= ref_close_age))
-      check(ref_floor_seen, "close held off with every time-out age within D_min - 2");
+      check(ref_floor_seen, "close held off with every time-out age within D_bound - 2");
     if (close) begin
       ref_last_close = cyc;
       if (close_ok) ref_miss_run = 0;
@@ -1327,7 +1312,7 @@ module tb_sense;
       ref_out = 1'b1;
       ref_age = 1;
       ref_out_tag = request_tag;
-      // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 or D_min - 2 if sooner, never
+      // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 or D_bound - 2 if sooner, never
       // before V_LATENCY
       ref_close_age = ref_latency + ref_timeout;
       if (ref_request_lead - 14 < ref_close_age) ref_close_age = ref_request_lead - 14;
