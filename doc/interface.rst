@@ -191,11 +191,11 @@ outstanding from the clock after it is issued.
   is issued at its nominal instant and counted (``V_UNBLANKED``).
 
 The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 or
-D_min - 2 (below) if either is smaller, but never below ``V_LATENCY``.
-``V_LEAD`` here is the value the request was placed with, and D_min is taken
-for the N of the request's subcycle with P and ``RIPPLE_STEPS`` in force when
-the request is placed. For the request marked by an apply that raises
-``V_LEAD``, D_min - 2 is lowered by the raise. A request goes ``V_LEAD`` ticks or more ahead
+D_bound - 2 (below) if either is smaller, but never below ``V_LATENCY``.
+``V_LEAD`` here is the value the request was placed with, and D_bound is
+taken for the N of the request's subcycle with P and ``RIPPLE_STEPS`` in
+force when the request is placed. For the request marked by an apply that
+raises ``V_LEAD``, D_bound - 2 is lowered by the raise. A request goes ``V_LEAD`` ticks or more ahead
 of its subcycle start, or one tick less where the 5-tick spacing delays it,
 so a miss closes 13 ticks or more before the start and its plan is in place
 when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
@@ -206,16 +206,17 @@ The loop latency is 11 clocks from a strobe, or from the time-out or early
 close of a miss, to the pending edge register. A token starts in the clock
 of its close, or, when it closes less than 4 clocks after the previous
 token started, it waits for the difference, because of the residue
-recurrence. With S_min = floor(P/N) the shortest subcycle and
-M = 2^``RIPPLE_STEPS`` the number of sampling offsets, the shortest spacing
-of two requests D_min is S_min for M = 1, and max(5, S_min - ceil(S_min/M)
-- 1) for M of 2 or more. The one exception is the request after an apply
-that raises ``V_LEAD``, which comes earlier by the increase.
+recurrence. The shortest spacing of two requests D_min, and the cases that
+may come nearer, are given in the sense notes (Request spacing). With
+S_min = floor(P/N) the shortest subcycle and M = 2^``RIPPLE_STEPS`` the
+number of sampling offsets, the time-out uses the bound D_bound, which is
+S_min for M = 1 and max(5, S_min - ceil(S_min/M) - 1) for M of 2 or more
+and never exceeds D_min.
 
 Every token reaches the pending edge register within 12 clocks at every
 setting, because the close rule above keeps every wait to one clock. We do
 not refuse or change a ``V_TIMEOUT`` or ``V_LEAD`` past its bound. The
-time-out age is clamped to D_min - 2 instead, request by request, so it
+time-out age is clamped to D_bound - 2 instead, request by request, so it
 follows N when the phase manager changes it. Where D_min is at least
 ``V_LATENCY`` + 2, which includes M = 1 at every N and P, a + 2 is at most
 D_min, so no close falls in the clocks that the close rule guards and the
@@ -701,7 +702,7 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - 6
      - staging
      - Strobe time-out in clocks after ``V_LATENCY``, shortened to close a
-       miss by ``V_LEAD`` - 14 or D_min - 2 (Sense ports).
+       miss by ``V_LEAD`` - 14 or D_bound - 2 (Sense ports).
    * - 
      - 
      - V_MISS_LIMIT [23:16]

@@ -131,8 +131,8 @@ For target subcycle k the values used are:
 
 The request goes at its nominal instant unless blanking moves it earlier. It
 never follows the previous request by less than 5 ticks, and a nominal
-instant that comes sooner waits until then. This only happens with M = 2
-where a subcycle is 8 ticks long, and it costs one tick of lead.
+instant that comes sooner waits until then. This happens only with M = 2
+and subcycles of 8 to 10 ticks, and it costs one tick of lead.
 
 While no request has been issued since ``run`` rose, a target whose nominal
 instant has passed when it is first decided is skipped, so the first token
@@ -156,6 +156,77 @@ at or below ``11 + L + 2 * S``. At P = 64 and N = 8 that is
 
 When ``run`` falls the scheduler drops its target and a pending arm. The next
 rise of ``run`` starts again as above.
+
+Request spacing
+~~~~~~~~~~~~~~~
+
+Two requests in a row, for subcycles k and k+1 with offset indices o and
+o' = (o + 1) mod M, have nominal instants D(k, o) ticks apart. The shortest
+spacing the scheduler gives is the least of these, and never below 5::
+
+   D(k, o) = S(k) + ((o * S(k)) >> ripple_steps) - ((o' * S(k+1)) >> ripple_steps)
+   D_min   = max(5, min of D(k, o) over k < N and o < M)
+
+S(N) is S(0) of the next period. A request follows the previous one by
+D_min or more, with N that of the previous request's subcycle and M the one
+the later request is placed with. A marked request has o = 0, so this also
+holds across an apply that changes N or ``ripple_steps``. A request that
+waits for the 5 ticks shortens the spacing after it by the wait, and that
+spacing still meets D_min.
+
+D_min is reached wherever its pair of subcycle and offset occurs and
+blanking leaves the first request of the pair in place. Which pairs occur
+depends on the subcycle of the first request after a start or a mark, so
+the rule takes every pair. These requests may come sooner:
+
+* A request moved earlier by blanking. It goes only 4 or more ticks after
+  the previous request closed (Blanking), and then as little as 5 ticks
+  after that request.
+* The request after an apply that raises ``v_lead``, which comes earlier by
+  the raise.
+* The first request after ``run`` rises or after a grid restart, which is
+  held only to the 5 ticks.
+
+The settings of the strobe tests give:
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - P
+     - M
+     - D_min
+     - D_bound (Token timing)
+   * - 8
+     - 64
+     - 8
+     - 7
+     - 6
+   * - 8
+     - 64
+     - 4
+     - 6
+     - 5
+   * - 8
+     - 64
+     - 2
+     - 5
+     - 5
+   * - 8
+     - 100
+     - 2
+     - 6
+     - 5
+   * - 5
+     - 64
+     - 2
+     - 6
+     - 5
+   * - 4
+     - 64
+     - 2
+     - 8
+     - 7
 
 Tag
 ~~~
@@ -282,10 +353,10 @@ after it is issued.
 * A request issued at clock R times out at clock R + a if no strobe has
   come by then, and closes as a miss in that clock, or in the first clock
   after a hold-off. The age a is
-  ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 or D_min - 2 if either is
-  smaller, but never below ``v_latency``. The ``v_lead`` is the one the
+  ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 or D_bound - 2 if either
+  is smaller, but never below ``v_latency``. The ``v_lead`` is the one the
   request was placed with, which for the marked request is the value before
-  the apply, and D_min is taken for the N of the request's subcycle (Token
+  the apply, and D_bound is taken for the N of the request's subcycle (Token
   timing).
 * If the next request is issued while one is still outstanding, the
   outstanding one closes as a miss in that clock.
@@ -326,7 +397,7 @@ The two limits on the time-out serve two purposes:
   register by the clock before the start, as a strobe at ``v_latency`` does,
   and the previous command is in force for that subcycle.
 * A strobe late past the time-out that pairs with the next request comes no
-  sooner than the clock after that request. D_min - 2 keeps such a strobe
+  sooner than the clock after that request. D_bound - 2 keeps such a strobe
   far enough from the close before it that its token waits at most one
   clock.
 
@@ -334,22 +405,33 @@ Take D as the spacing of a request from the previous one, L as the ADC
 latency and a as the time-out age above. The previous request closes by its
 age a, so the next closing event, which is at least one clock after the next
 request, is at least D - a + 1 clocks later. With D_min the shortest spacing
-(interface notes, Sense ports):
+(Request spacing):
 
 * a + 2 at most D_min keeps every wait to one clock, so every token meets
-  the 12-clock target. The D_min - 2 limit gives this at every ``v_timeout``
-  and ``v_lead`` wherever D_min is at least ``v_latency`` + 2, which includes
-  one sampling offset at every N and P.
+  the 12-clock target. The D_bound - 2 limit gives this at every
+  ``v_timeout`` and ``v_lead`` wherever D_min is at least ``v_latency`` + 2,
+  which includes one sampling offset at every N and P.
 * With ``v_latency`` = L a strobe that is not late comes L clocks after its
   request, so the gap to a miss before it is at least D - a + L. Nothing
   waits when that is 4 or more and no strobe comes late past its time-out.
 
-The scheduler works out the limit for each request from the N of its target
-subcycle, S_min = ``tb_starts[N-1][1]`` (P at N = 1) and the
+The scheduler works out the limit D_bound - 2 for each request from the N
+of its target subcycle, S_min = ``tb_starts[N-1][1]`` (P at N = 1) and the
 ``ripple_steps`` in force, and passes it to the pairing with the request,
-saturated at 15. It therefore follows an N change of the phase manager as
-well as an apply. The request after an apply that raises ``v_lead`` comes
-earlier by the raise, so the marked request's limit is lowered by the raise.
+saturated at 15::
+
+   D_bound = S_min                                  for M = 1
+   D_bound = max(5, S_min - ceil(S_min / M) - 1)    for M of 2 or more
+
+D_bound never exceeds D_min. We form it from S_min alone because D_min
+takes a search over subcycles and offsets, and the limit then closes a miss
+up to 2 clocks sooner than D_min would allow. The limit follows an N change
+of the phase manager as well as an apply. The request after an apply that
+raises ``v_lead`` comes earlier by the raise, so the marked request's limit
+is lowered by the raise. An apply that lowers ``ripple_steps`` is not
+allowed for in this way. The marked request keeps the limit of the old M
+while the next request is spaced by the new one, so that one request may
+time out later than 2 clocks before the next.
 
 A token that waited once is never followed by another that waits in the
 first case, because a 3-clock gap needs a strobe in the clock after its own
@@ -360,7 +442,7 @@ advanced request never brings its token nearer.
 
 The limit never takes the age below ``v_latency``. Where D_min is below
 ``v_latency`` + 2, which takes two or more sampling offsets and short
-subcycles (D_min is 6 at N = 8, P = 64 and M = 8), a late strobe taken by the
+subcycles (D_min is 7 at N = 8, P = 64 and M = 8), a late strobe taken by the
 next request could otherwise close 1 or 2 clocks after the previous token's
 clock 0 and wait 2 or 3 clocks. The hold-off drops it instead, so every
 close other than an early close by the next request comes 3 or more clocks
@@ -371,6 +453,14 @@ clock later, so the early close, at least 5 ticks after that issue, comes 4
 or more clocks after that token's clock 0. Where a + 2 is at most D_min
 every wait is one clock or none without the hold-off, so it never acts
 there.
+
+Where only D_bound is below ``v_latency`` + 2 the age stays at
+``v_latency``, a + 2 is still at most D_min, and no close is held off. N = 4,
+P = 64 and M = 2 with ``v_latency`` of 6 is such a setting (D_bound 7,
+D_min 8). At ``v_latency`` of 6 the hold-off can act only at N = 5 or more,
+for example N = 5, P = 64, M = 2 (D_min 6), and never at N of 4 or less for
+any P. ``test-top_strobe_corner`` therefore runs its M = 2 case at N = 5 and
+P = 64, since a case at N = 4 cannot hold a strobe off.
 
 V trim
 ------
@@ -620,8 +710,11 @@ Checks
 
 The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
 
-* ``vadc_req`` only after a clock with ``run`` high, and never within 4
-  clocks of the previous request.
+* ``vadc_req`` only after a clock with ``run`` high, never within 4 clocks
+  of the previous request, and no sooner after it than D_min with the
+  exceptions of Request spacing. The checker keeps its own pairing to see
+  whether the previous request closed 4 clocks before, and takes the lead
+  raise from the leads of the two requests.
 * At most two requests between issue and token (one outstanding, one in the
   hold), and the hold never overruns.
 * Pairing as above, with the checker's own copy of ``v_latency`` and
@@ -673,7 +766,7 @@ note. Every test runs with random initial state and a cycle watchdog.
        above the ADC latency and at 0 and 7, miss limits and a dead ADC, and
        late strobes at N = 8, P = 64, M = 8 and 2 with ``v_latency`` and the
        ADC latency at 6, where closes are held off. A close may be held off
-       only after a time-out age that ``v_latency`` kept above D_min - 2.
+       only after a time-out age that ``v_latency`` kept above D_bound - 2.
    * - sense_latency
      - ADC latencies 1 to 6 with ``v_latency`` equal to it, missed, late and
        invalid strobes at N = 8 and P = 64 with every ripple step setting and

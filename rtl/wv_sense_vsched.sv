@@ -108,9 +108,9 @@ module wv_sense_vsched
   // CLOSING LIMIT
   // A miss must close two clocks before the next request can come, so that a
   // late strobe taken by that request never waits more than one clock. The
-  // shortest spacing is S_min for one offset and S_min - ceil(S_min / M) - 1,
-  // at least 5, for more. The request after an apply that raises the lead
-  // comes earlier by the raise, so the marked request closes earlier too.
+  // bound S_min - ceil(S_min / M) - 1 (at least 5, S_min at M = 1) never
+  // exceeds the shortest spacing. The request after an apply that raises the
+  // lead comes earlier by the raise, so the marked request closes earlier too.
   localparam int unsigned SpacingFloor = 5;
   localparam int unsigned CloseMargin = 2;
 

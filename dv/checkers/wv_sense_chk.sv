@@ -117,7 +117,7 @@ module wv_sense_chk
 
   always_comb begin
     shortest = int'(shortest_subcycle(32'(period), tag_count, tag_count));
-    spacing  = request_spacing_bound(shortest, int'(steps_delay[1]));
+    spacing = request_spacing_bound(shortest, int'(steps_delay[1]));
     limit = (spacing - 2 > 15) ? 15 : spacing - 2;
     if (sched_tag.apply && cfg_v_lead > sched_lead) limit = limit - int'(cfg_v_lead - sched_lead);
     close_age = int'(latency_q) + int'(timeout_q);
@@ -202,8 +202,7 @@ module wv_sense_chk
   always_comb begin
     spacing_rule = 0;
     if (vadc_req) begin
-      spacing_rule = request_spacing_min(32'(period), int'(previous_count_q),
-                                         int'(steps_delay[0]));
+      spacing_rule = request_spacing_min(32'(period), int'(previous_count_q), int'(steps_delay[0]));
       if (sched_lead > previous_lead_q) spacing_rule -= int'(sched_lead) - int'(previous_lead_q);
     end
   end
