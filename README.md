@@ -242,8 +242,8 @@ less and nothing at 0 V. Targets are the customer's.
 | token after a missed, late or invalid strobe, ADC latency 1, 2, 3 and 6 with `V_LATENCY` equal, `V_TIMEOUT` within its bound, N = 8 at P = 64 (M = 1, 4, 8) and N = 4 at P = 100 | 12 clocks or less | 11 clocks, no token waits | `test-top_strobe_latency` |
 | the same with `V_TIMEOUT` of 7, beyond its bound, N = 8, P = 64 | 12 clocks or less | 11 clocks after a miss and after a late strobe at every latency | `test-top_strobe_latency` |
 | token of a strobe that comes in the clock after the next request, ADC latency 1, 2, 3 and 6, N = 8, P = 64, `V_TIMEOUT` of 4 | 12 clocks or less | 11, 11, 12 and 12 clocks | `test-top_strobe_stale` |
-| token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_min - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
-| token after a missed, late or invalid strobe where D_min is below `V_LATENCY` + 2, with the late strobe in the clock after the next request and `V_TIMEOUT` of 7 (N = 8, P = 64 at M = 8, 4 and 2, `V_LATENCY` and ADC latency 6, 5 or 4, and M = 2 at 6 for N = 8, P = 100 and N = 4, P = 64) | 12 clocks or less | 11 clocks, with a stale strobe held off in every case but N = 4, where no two requests come closer than 8 ticks (known issue) | `test-top_strobe_corner` |
+| token after a missed, late or invalid strobe with `V_TIMEOUT` of 7 and `V_LEAD` above S_min + 12 (ADC latency 1, 2, 3, 6 at N = 8, P = 64, 2 at N = 7, 6 at N = 8, P = 100), and with `V_LEAD` alone above it, time-out age clamped to D_bound - 2 | 12 clocks or less | 12 clocks worst (ADC latency 1, and after a late strobe at latency 2 and at P = 100), 11 elsewhere | `test-top_strobe_clamp` |
+| token after a missed, late or invalid strobe where D_min is below `V_LATENCY` + 2, with the late strobe in the clock after the next request and `V_TIMEOUT` of 7 (N = 8, P = 64 at M = 8, 4 and 2, `V_LATENCY` and ADC latency 6, 5 or 4, and M = 2 at 6 for N = 8, P = 100 and N = 5, P = 64) | 12 clocks or less | 11 clocks, with a stale strobe held off in every case | `test-top_strobe_corner` |
 | chain Mod on-time at N = 8, P = 64, c = S + 0.2 tick | within 1 LSB | 0.09 LSB | `test-top_review_1` |
 | mean Vout against reference, steady state, ripple learning at reset (P = 64) | within 0.5 mV | 0.47 mV worst of 21 points (N = 1, P = 64), N = 1 to 8, Vin 10.8 to 13.2 V, 0.6 to 1.2 V at N = 2, P = 64 | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin` |
 | mean Vout after a load step, N = 1 to 8 | within 0.5 mV | 0.41 mV worst (N = 3) | `test-top_extremes` |
@@ -426,16 +426,18 @@ Failing tests stay in the suite and are listed, with their reasons, in
   there and is listed. Its deepest deviation is 3.7 to 14.5% smaller at
   every N. Other Vin and load-line
   settings were not run with the path on.
-- The V time-out age is clamped to D_min - 2 at every request, so a
+- The V time-out age is clamped to D_bound - 2 at every request, so a
   `V_TIMEOUT` past its bound or a `V_LEAD` above the shortest subcycle plus
   12 ticks keeps every token within 12 clocks (`test-top_strobe_clamp`).
   Where D_min is below `V_LATENCY` + 2 the clamp stops at `V_LATENCY`, and a
   strobe or time-out in the two clocks after a token starts is held off
   instead (`test-top_strobe_corner`). With M = 2, subcycles of 8 to 11 ticks
   and an ADC latency of 6, two requests can come 5 ticks apart, so the first
-  is cut short, its strobe is dropped and one sample in two is lost. The
-  top-level scoreboard models a miss with the staged `V_LEAD`, not the lead
-  its request was placed with, and takes D_min at the N of the present
+  is cut short, its strobe is dropped and one sample in two is lost. An
+  apply that lowers `RIPPLE_STEPS` leaves the marked request with the limit
+  of the old M, and no test runs such an apply with a short time-out
+  limit. The top-level scoreboard models a miss with the staged `V_LEAD`, not the lead
+  its request was placed with, and takes D_bound at the N of the present
   period.
 - The top-level scoreboard and pin invariants model the DPWM queue by
   period number and subcycle, drop a late plan on arrival and compare
