@@ -5,8 +5,15 @@ BUILD     := build
 RTL_F     := rtl/wv_top.f
 VERILATOR := verilator
 VJOBS     ?= 0
+# The model and the Verilator runtime are compiled at -O2, the runtime for
+# its assertion-control checks, which every assertion calls in every clock.
+# Files are not grouped, so that dv/scripts/verilated_opt.mk can compile the
+# testbench coroutines on their own.
 VFLAGS    := --binary --timing --assert -j $(VJOBS) -O2 -Wno-fatal \
-             --x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -I$(CURDIR)/dv/model
+             --x-assign unique --x-initial unique --output-groups 0 \
+             -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
+             -MAKEFLAGS -f -MAKEFLAGS $(CURDIR)/dv/scripts/verilated_opt.mk \
+             -CFLAGS -I$(CURDIR)/dv/model
 TESTS     :=
 JOBS      ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
@@ -24,14 +31,19 @@ all: lint test elab
 # rest leaves free. The mutants keep the normal priority, because each of
 # their runs has a wall-clock time-out. The output of the side steps follows
 # the tests'.
-CI_MUTANT_JOBS ?= 3
-CI_TEST_JOBS   ?= $(shell expr $$(nproc) - $(CI_MUTANT_JOBS) \| 1)
-CI_TOP_VJOBS   ?= $(shell nproc)
+# The job counts follow the machine, down to two cores: one mutant at a
+# time and two test jobs there, three mutants and the rest for tests above
+# four cores.
+CI_CORES       := $(shell nproc)
+CI_MUTANT_JOBS ?= $(if $(filter 1 2 3 4,$(CI_CORES)),1,3)
+CI_TEST_JOBS   ?= $(shell jobs=$$(( $(CI_CORES) - $(CI_MUTANT_JOBS) )); echo $$(( jobs > 2 ? jobs : 2 )))
+CI_FORMAL_JOBS ?= $(if $(filter 1 2 3 4,$(CI_CORES)),1,3)
+CI_TOP_VJOBS   ?= $(CI_CORES)
 CI_NICE        ?= nice -n 10
 
 ci:
 	@mkdir -p $(BUILD)/ci; rc=0; \
-	$(CI_NICE) $(MAKE) --no-print-directory formal >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
+	$(CI_NICE) $(MAKE) --no-print-directory formal FORMAL_JOBS=$(CI_FORMAL_JOBS) >$(BUILD)/ci/formal.out 2>&1 & formal_pid=$$!; \
 	( step_rc=0; $(CI_NICE) $(MAKE) --no-print-directory lint || step_rc=1; \
 	  $(CI_NICE) $(MAKE) --no-print-directory elab || step_rc=1; exit $$step_rc ) \
 	  >$(BUILD)/ci/lint_elab.out 2>&1 & lint_pid=$$!; \
@@ -102,8 +114,8 @@ elab:
 # SymbiYosys proofs, one run per file and task, the longest first; a failed
 # or undecided proof or an unreached cover fails, unless the run is a known
 # issue (formal_FILE_TASK)
-FORMAL_RUNS := pins:p19 pins:p24 dist:p19 pins:reach dist:p64 timebase:p19 timebase:p25 \
-               timebase:p64 timebase:p256
+FORMAL_RUNS := pins:p19 pins:p24 dist:p19 dpwm:edges19 dpwm:edges24 pins:reach dpwm:reach dist:p64 \
+               dpwm:p19 dpwm:p24 timebase:p19 timebase:p25 timebase:p64 timebase:p256
 FORMAL_JOBS ?= 3
 
 formal:
@@ -189,7 +201,7 @@ gl-regulation:
 	$(VERILATOR) $(subst --binary,--cc --exe --main,$(VFLAGS)) --timescale 1ps/1ps \
 	  --top-module tb_gl_regulation -Mdir $(BUILD)/gl/regulation \
 	  -o tb -CFLAGS -I$(CURDIR)/dv/plant $(GL_TB) $(BUILD)/gl/wv_top_cells.v dv/plant/wv_plant.c
-	$(MAKE) -C $(BUILD)/gl/regulation -f Vtb_gl_regulation.mk -j $(JOBS) tb
+	$(MAKE) -C $(BUILD)/gl/regulation -f Vtb_gl_regulation.mk -j $(JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2 tb
 	ulimit -s unlimited; $(BUILD)/gl/regulation/tb +verilator+rand+reset+2 +verilator+seed+5 \
 	  | tee $(BUILD)/gl/regulation.log
 	@grep -q '^RESULT PASS$$' $(BUILD)/gl/regulation.log
