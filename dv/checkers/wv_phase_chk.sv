@@ -90,14 +90,16 @@ module wv_phase_chk
     tb_period_start && light && light_ontime |=> !light);
 
   // RESUME ON-TIME
-  // R * P * 4 / Vin of the evaluation clock lands 28 clocks later, unless a
-  // restart brings the next evaluation first.
+  // R * P * 4 / Vin of the evaluation clock lands 28 clocks later. An
+  // evaluation before that, at a restart, drops it, except in its last
+  // clock, where it still lands.
   localparam int unsigned ResumeClocks = 28;
 
   logic resume_pending_q;
   logic [4:0] resume_age_q;
   ontime_t resume_want_q;
-  logic resume_due;
+  logic resume_land_q;
+  ontime_t resume_land_want_q;
 
   function automatic ontime_t resume_formula(input ref_t reference, input tick_t period,
                                              input logic [SAdcW-1:0] vin);
@@ -107,28 +109,32 @@ module wv_phase_chk
     return (quotient > longint'(2 ** OnTimeW - 1)) ? '1 : ontime_t'(quotient);
   endfunction
 
-  assign resume_due = resume_pending_q && (resume_age_q == 5'(ResumeClocks));
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       resume_pending_q <= 1'b0;
       resume_age_q <= '0;
       resume_want_q <= '0;
-    end else if (evaluate) begin
-      resume_pending_q <= 1'b1;
-      resume_age_q <= 5'd1;
-      resume_want_q <= resume_formula(ref_phase_reference, cfg_period, sense_phase_vin);
-    end else if (resume_pending_q) begin
-      resume_pending_q <= !resume_due;
-      resume_age_q <= resume_age_q + 5'd1;
+      resume_land_q <= 1'b0;
+      resume_land_want_q <= '0;
+    end else begin
+      resume_land_q <= resume_pending_q && (resume_age_q == 5'(ResumeClocks - 1));
+      resume_land_want_q <= resume_want_q;
+      if (evaluate) begin
+        resume_pending_q <= 1'b1;
+        resume_age_q <= 5'd1;
+        resume_want_q <= resume_formula(ref_phase_reference, cfg_period, sense_phase_vin);
+      end else if (resume_pending_q) begin
+        resume_pending_q <= resume_age_q != 5'(ResumeClocks - 1);
+        resume_age_q <= resume_age_q + 5'd1;
+      end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    resume_due |-> phase_comp_resume == resume_want_q);
+    resume_land_q |-> phase_comp_resume == resume_land_want_q);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    $changed(phase_comp_resume) |-> resume_due);
+    $changed(phase_comp_resume) |-> resume_land_q);
 
 endmodule
 

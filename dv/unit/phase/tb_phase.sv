@@ -644,6 +644,25 @@ module tb_phase;
     end
     check(status.restarts != 0, "restart taken");
 
+    // A restart at every clock of the period, so one lands in the clock where
+    // the resume on-time of the previous period start is written
+    for (int offset = 0; offset < Period; offset++) begin
+      reference = ref_t'($urandom_range(0, 65535));
+      vin = SAdcW'($urandom_range(1, 4095));
+      @(negedge clk);
+      while (!period_start) @(negedge clk);
+      repeat (2) @(negedge clk);
+      reference = ref_t'($urandom_range(0, 65535));
+      while (!period_start) @(negedge clk);
+      repeat (offset) @(negedge clk);
+      reference = ref_t'($urandom_range(0, 65535));
+      undershoot = 1'b1;
+      @(negedge clk);
+      undershoot = 1'b0;
+      wait_periods(15);
+      check(tb_count == count_t'(3), "shed back after a restart");
+    end
+
     // Diode emulation at one phase, with hysteresis, and through soft start
     reg_write(AddrPhTiming, ph_timing_word(.filter_shift(2), .dwell(1), .min_count(1)));
     reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(diode_exit_rule(Period)),
