@@ -396,8 +396,11 @@ averaged Vin code (4 mV) and ``P`` the period in ticks, all three taken on
 the clock after a period start while switching, the clock that also takes
 the level comparisons. The dividend is formed on that clock, the division
 runs one quotient bit per clock over 27 clocks, and ``phase_comp_resume``
-holds the new value from the 29th clock after the period start. It is zero
-after reset and keeps its value while switching is stopped. The compensator
+holds the new value from the 29th clock after the period start. When a restart
+brings the next period start early, its following clock starts the
+division again and the old value stays, unless that clock is the 28th after
+the first period start, the division's last, where the result still lands. The value is zero after reset and is kept while switching is
+stopped. The compensator
 takes ``phase_comp_resume`` with each token on the clock the token enters,
 as it takes ``phase_comp_entry``, and uses it only on the first token after
 diode emulation, clamped to the integrator limits of that token's bank.
@@ -412,10 +415,11 @@ charge for periods after a load step. The ideal duty leaves out the
 resistive drop, which at 8 A and 0.5 mOhm is 0.5% of the on-time, and the
 integrator takes that up.
 
-The resume is not a bumpless switch. After a load step the error and its difference are large at
-the exit, and solving for the integrator that keeps u would write the D term
-into the integrator, where Ki needs tens of periods to remove it, and the
-output would go on rising for that long after the exit. A preset clears the light-load state, so soft start never leaves
+The resume is not a bumpless switch. After a load step the error and its
+difference are large at the exit, and solving for the integrator that keeps
+u would write the D term into the integrator, where Ki needs tens of
+periods to remove it, and the output would go on rising for that long after
+the exit. A preset clears the light-load state, so soft start never leaves
 diode emulation through this path.
 
 ``test-top_phase_light_loop`` compares each step in diode emulation with
