@@ -133,8 +133,9 @@ module wv_phase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     resume_land_q |-> phase_comp_resume == resume_land_want_q);
 
+  // The clock after a reset compares with a value sampled in reset
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    $changed(phase_comp_resume) |-> resume_land_q);
+    $past(rst_n) && $changed(phase_comp_resume) |-> resume_land_q);
 
 endmodule
 

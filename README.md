@@ -186,25 +186,39 @@ PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
 whole design, or one unit with the same `PNR_TOP`.
 
-`make ci` runs the tests on all but three cores (`CI_TEST_JOBS`) beside
-the mutants on three (`CI_MUTANT_JOBS`) and, at a lower priority, lint and
-elab and the proofs, and prints their output after the tests'. Every top-level
-test is in one Verilator binary, `build/top/tb`, and picks its test at run
-time (`+test=NAME`). The binary is built first, with `CI_TOP_VJOBS`
-compile jobs (all cores by default) of its own outside the job server of
-the test run, and the top-level tests start as soon
-as it exists, the slowest first (`TESTS_FIRST` in `dv/top/test.mk`). Each
-result line gives the test's wall time, and the summary lists the ten
-slowest.
+`make ci` takes its job counts from the core count (`nproc`). Above four
+cores it runs the tests on all but three cores (`CI_TEST_JOBS`) beside three
+mutants (`CI_MUTANT_JOBS`) and three proofs (`CI_FORMAL_JOBS`); on two cores
+it runs two test jobs, one mutant and one proof. Lint, elab and the proofs
+run at a lower priority, and their output is printed after the tests'.
+Every top-level test is in one Verilator binary, `build/top/tb`, and picks
+its test at run time (`+test=NAME`). The binary is built first, with
+`CI_TOP_VJOBS` compile jobs (all cores by default) of its own outside the
+job server of the test run, and the top-level tests start as soon as it
+exists, the slowest first (`TESTS_FIRST` in `dv/top/test.mk`). Each result
+line gives the test's wall time, and the summary lists the ten slowest.
 
-`.ci/run` from a clean clone on an 8-core machine with 23 GB took 41
-minutes of wall time and 236 CPU minutes of `make ci`, while a gate-level
-build of the whole design shared the machine for its first 20 minutes.
-The top-level binary was ready after 33 minutes, most of the wait being
-one large file of the fast path at -O2, and the top-level tests then took
-8 minutes, the slowest 166 s (`test-top_bal_share_p256`). The same build
-took 11 minutes on the quiet machine. The run's CPU time keeps it above
-the half-hour aim on 8 cores.
+Three things keep the run short. The files that hold only the testbench's
+initial-block coroutines, into which Verilator inlines every task they
+call, are compiled at -O0 (`dv/scripts/verilated_opt.mk`). They were most
+of the compile time at -O2 and take about 2% of the run time. The
+Verilator runtime is compiled at -O2, because every assertion calls its
+assertion-control check in every clock. The mutant copies share one ccache,
+so a mutant recompiles only the files its line changes (a distributor
+mutant in 17 s of CPU against 87 s in full). The top-level build fell from
+45 to about 15 CPU minutes and a distributor unit build from 301 to 87 s.
+
+| run | cores | wall | CPU (user + sys) | command |
+|---|---|---|---|---|
+| `.ci/run` on a clean clone, empty HOME | 2 (cores 0 and 1, the rest of the machine busy with other builds) | 66 minutes | 121 minutes | `taskset -c 0,1 bash .ci/run` |
+
+No 8-core run was timed on this tree. The two-core run was taken on the tree before the output-stage proof, the
+request spacing rule and the light-load resume were merged. Those add five
+proof tasks of about 9 CPU minutes together and three top-level tests of a
+few minutes. It gave the same results as the 8-core runs: 129 tests
+passed and the 3 listed ones failed, 44 of 44 mutants killed, every proof
+as listed, and coverage of 99.1% of lines, 99.2% of branches and 90 of 90
+cover points. Its slowest top-level test took 224 s (`test-top_bal_share_p256`).
 
 Tasks in the testbench wait on a change of a shared variable and test
 their condition after it, because a wait on an expression of a
@@ -410,6 +424,14 @@ Failing tests stay in the suite and are listed, with their reasons, in
   it is not in. The ripple table's learning step is rounded, because a
   truncated step left every entry up to 2^shift - 1 sixteenths of an LSB
   below its value.
+- With the diode-emulation levels of the boundary rule (1.24 and 1.86 A
+  at P = 64), the light-load loop at 1 A and P = 64 leaves diode emulation
+  and enters it again during the steady state, so `test-top_phase_light_loop`
+  fails there (mean Vout 2.62 mV high, u from 462 to 2604), and the P = 256
+  entry step misses by 5 uV with its peak before the entry. An exit level at
+  the boundary itself (2.48 A) was tried in the test and still failed. The
+  on-time exit compares the light-load bank's u, which grows with the root
+  of the current, so a small overshoot of u after entry crosses it.
 - Each phase current is moved to the midpoint of its pulse with `I_SLOPE`
   (sense notes). A pulse that starts with an On plan has no planned end and
   keeps its sample at half its previous on-time, uncorrected, and a phase
