@@ -808,3 +808,27 @@ The test plan for them holds these cases:
 * An undershoot at N = 2, P = 64 one tick after phase 0 turns off. Phase 0
   has no second on edge within P ticks of its first, and the shed phases
   turn on within a few ticks.
+
+Unit boundaries and timing
+--------------------------
+
+``make pnr`` lays out one unit at a time with ``syn/constraint.sdc``, so the
+delays on a unit's ports stand for the neighbouring unit's part of each
+unit-to-unit path. The contract is this.
+
+* Every delay on a synchronous port is taken from the clock at one register
+  clock pin of the unit itself (``-reference_pin``), not from the ideal clock
+  at the ``clk`` port. The neighbour sits on the same clock tree, so its
+  launch and capture carry the insertion delay that this unit's registers
+  see. Before the tree is built the pin has no latency, and the delays are
+  those of the ideal clock.
+* Maximum: 30% of the period on each side. A path that is registered at
+  both ends uses little of it, and a path that is combinational on one side
+  still fits the period when the two sides are joined.
+* Minimum: 0 on both sides. No unit output may change before the clock edge
+  at the registers, and no unit input is counted on to hold after that
+  edge. Hold uncertainty is 0.1 ns (setup 0.3 ns); it covers the variation
+  inside a unit and the skew between two units on the tree.
+
+Which unit-to-unit paths are registered at both ends has not been listed
+unit by unit yet; the contract above does not rely on it.
