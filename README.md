@@ -364,8 +364,21 @@ period, so the timebase strobes only select results on their way to the
 stage registers (`make sta PNR_TOP=wv_dpwm`: worst stage-register path
 +7.31 ns before, +7.64 ns after).
 
+The port delays of a unit laid out alone are taken from the clock at one of
+its own register clock pins, so that the neighbouring unit, on the same clock
+tree, carries the same insertion delay; the minimum delays are 0 on both sides
+of a unit boundary, and hold has an uncertainty of 0.1 ns against 0.3 ns for
+setup (syn/constraint.sdc, doc/architecture.rst). Before the tree is built
+this is the ideal clock, so the `make sta` figures above hold under it. Under
+the earlier contract, whose delays were taken from the ideal clock at the
+`clk` port with a minimum input delay of 0.5 ns, a minimum output delay of
+-0.5 ns and 0.3 ns of hold uncertainty, the DPWM stopped at clock tree
+synthesis: hold repair at its several hundred ports needed more buffers
+than the flow's limit of 20% of the cells.
+
 Layout has run on the balance unit alone (`make pnr PNR_TOP=wv_bal`, whose
-balance RTL, package and constraints are those of this version). Global
+balance RTL and package are those of this version, under the earlier port
+contract). Global
 routing keeps room on Metal2 and Metal3, which carry the cells' pin access,
 and pushes long nets up to Metal4 and Metal5 (syn/fastroute.tcl). Detailed
 routing then went from 11,582 violations after its first pass to none after
@@ -374,10 +387,14 @@ its fifth. `make pnr-report` gives:
 | unit | routed | router DRC violations | setup slow | hold slow | setup fast | hold fast | cells | cell area |
 |---|---|---|---|---|---|---|---|---|
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 |
+| wv_dpwm | yes | 0 | +0.86 ns | +0.47 ns | +2.54 ns | +0.14 ns | 8,054 | 0.122 mm2 |
 
 The fast-corner hold slack is the one figure missed. The flow repairs hold
 before routing, and with the routed parasitics the worst hold path is 0.04 ns short at
-the fast corner. The other units have not been laid out.
+the fast corner. The DPWM row is under the present port contract (`make pnr
+PNR_TOP=wv_dpwm` on this version): clock tree synthesis inserted 1,230 hold
+buffers, 19.8% of the cells, and detailed routing went from 1,656 violations
+to none in three passes. The other units have not been laid out under it.
 
 `make pnr-report` reads every `make pnr` run under build/pnr into one table
 of routing, router DRC violations, worst setup and hold slack at the slow
