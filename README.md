@@ -389,7 +389,7 @@ its fifth. `make pnr-report` gives:
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 |
 | wv_dpwm | yes | 0 | +0.86 ns | +0.47 ns | +2.54 ns | +0.14 ns | 8,054 | 0.122 mm2 |
 
-The fast-corner hold slack is the one figure missed. The flow repairs hold
+The balance unit misses one figure, its fast-corner hold slack. The flow repairs hold
 before routing, and with the routed parasitics the worst hold path is 0.04 ns short at
 the fast corner. The DPWM row is under the present port contract (`make pnr
 PNR_TOP=wv_dpwm` on this version): clock tree synthesis inserted 1,230 hold
