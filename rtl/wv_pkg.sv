@@ -12,13 +12,12 @@ package wv_pkg;
   localparam int unsigned LeadW = 7;  // V request lead in ticks
 
   // Register copies of N for the units that decode it into wide selects
-  localparam int unsigned CountCopies = 6;
+  localparam int unsigned CountCopies = 5;
   localparam int unsigned CopySense = 0;  // V scheduler and pairing
-  localparam int unsigned CopyEdges = 1;  // sense edge map
-  localparam int unsigned CopyPhase = 2;  // phase manager
-  localparam int unsigned CopyDpwm = 3;
-  localparam int unsigned CopyCurrent = 4;  // current sampler
-  localparam int unsigned CopyLight = 5;  // light-load select of the total current
+  localparam int unsigned CopyPhase = 1;  // phase manager
+  localparam int unsigned CopyDpwm = 2;
+  localparam int unsigned CopyCurrent = 3;  // current sampler
+  localparam int unsigned CopyLight = 4;  // light-load select of the total current
 
   // ON-TIME AND COMMAND (fine LSB = 1/512 tick)
   localparam int unsigned FineFracW = 9;

@@ -12,7 +12,6 @@ module wv_sense_edges
     input tick_t tb_tick,
     input phase_t tb_subcycle,
     input logic tb_sub_start,
-    input count_t tb_count,
     input count_t tb_count_next,
     input tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts,
     input edge_t [NumPhases-1:0] dpwm_sense_pending,
@@ -41,27 +40,21 @@ module wv_sense_edges
     distance = (a ^ b ^ c) + carry;
   endfunction
 
-  // ROW OF THE START TABLE
-  phase_t row;
-  tick_t  present_start;
-  tick_t  next_start;
-
-  assign row = phase_t'(tb_count - count_t'(1));
-  assign present_start = tb_starts[row][tb_subcycle];
-
   // COUNT COPIES
-  // Each upcoming start reads N and its table row from a copy of its own,
-  // registered from the timebase's next count, so every copy equals tb_count
-  // on every clock. A single copy drives a few hundred table selects, which
-  // costs about 10 ns before placement.
+  // The present start and each upcoming start read N and their table row
+  // from a copy of their own, registered from the timebase's next count, so
+  // every copy equals the timebase's count on every clock. A single copy
+  // drives a few hundred table selects, which costs about 10 ns before
+  // placement, and a copy taken across the unit boundary leaves the table
+  // select too little of the clock.
   typedef struct packed {
     count_t count;
     phase_t row;
   } count_copy_t;
 
-  count_copy_t [StartsAhead:1] count_copy_q;
+  count_copy_t [StartsAhead:0] count_copy_q;
 
-  for (genvar m = 1; m <= StartsAhead; m++) begin : g_count_copy
+  for (genvar m = 0; m <= StartsAhead; m++) begin : g_count_copy
     (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -73,6 +66,12 @@ module wv_sense_edges
       end
     end
   end
+
+  // ROW OF THE START TABLE
+  tick_t present_start;
+  tick_t next_start;
+
+  assign present_start = tb_starts[count_copy_q[0].row][tb_subcycle];
 
   // UPCOMING SUBCYCLE STARTS
   logic [StartsAhead:1] start_seen;
@@ -98,8 +97,8 @@ module wv_sense_edges
     end
   end
 
-  assign next_start = (CountW'(tb_subcycle) + CountW'(1) < tb_count)
-                    ? tb_starts[row][tb_subcycle+phase_t'(1)]
+  assign next_start = (CountW'(tb_subcycle) + CountW'(1) < count_copy_q[0].count)
+                    ? tb_starts[count_copy_q[0].row][tb_subcycle+phase_t'(1)]
                     : period;
 
   // OFF EDGES OF THE PRESENT AND NEXT PLANS

@@ -246,10 +246,10 @@ module wv_timebase
   end
 
   // COUNT COPIES
-  // The sense unit (two, one for its edge map), the phase manager and the
-  // DPWM take their own copies of N, because each decodes it into hundreds
-  // of table and queue selects. The edge map registers further copies of its
-  // own from tb_count_next.
+  // The sense unit (three, for its scheduler, current sampler and light-load
+  // select), the phase manager and the DPWM take their own copies of N,
+  // because each decodes it into hundreds of table and queue selects. The
+  // edge map registers copies of its own from tb_count_next.
   assign tb_count_next = count_next;
 
   // The copies are kept through synthesis, which would merge them back into

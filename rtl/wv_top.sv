@@ -328,7 +328,6 @@ module wv_top
       .tb_period_start       (tb_period_start),
       .tb_period             (tb_period),
       .tb_count              (tb_count_copy[CopySense]),
-      .tb_edges_count        (tb_count_copy[CopyEdges]),
       .tb_edges_count_next   (tb_count_next),
       .tb_current_count      (tb_count_copy[CopyCurrent]),
       .tb_light_count        (tb_count_copy[CopyLight]),

@@ -142,7 +142,6 @@ module tb_sense;
       .tb_period_start       (tb_period_start),
       .tb_period             (cfg.period),
       .tb_count              (tb_count),
-      .tb_edges_count        (tb_count),
       .tb_edges_count_next   (tb_count_next),
       .tb_current_count      (tb_count),
       .tb_light_count        (tb_count),
