@@ -148,6 +148,10 @@ module wv_ref
 
   // SOFT START SEQUENCE
   ss_state_e state_q;
+  ss_state_e state_next;
+  logic switching_q;
+  logic settled_q;
+  logic soft_start_q;
   logic start_sample;
   ref_t start_volt;
   ref_t start_q;
@@ -235,39 +239,54 @@ module wv_ref
   assign preset_next = (vin_q == '0) ? '0 :
       (|quotient[DividendW-1:OnTimeW]) ? '1 : quotient[OnTimeW-1:0];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= SsIdle;
-    end else if (!run) begin
-      state_q <= SsIdle;
+  // The mode flags leave the unit as registers decoded from the next state,
+  // because each of them fans out to most units of the loop.
+  always_comb begin
+    state_next = state_q;
+    if (!run) begin
+      state_next = SsIdle;
     end else begin
       unique case (state_q)
-        SsIdle: state_q <= SsWait;
+        SsIdle: state_next = SsWait;
         SsWait: begin
           if (start_take) begin
-            state_q <= SsScale;
+            state_next = SsScale;
           end
         end
-        SsScale: state_q <= SsDivide;
+        SsScale: state_next = SsDivide;
         SsDivide: begin
           if (divide_last) begin
-            state_q <= SsPreset;
+            state_next = SsPreset;
           end
         end
-        SsPreset: state_q <= SsSettle;
+        SsPreset: state_next = SsSettle;
         SsSettle: begin
           if (settle_count_q == $clog2(SettleClocks)'(SettleClocks - 1)) begin
-            state_q <= SsRamp;
+            state_next = SsRamp;
           end
         end
         SsRamp: begin
           if (ramp_q == ramp_target) begin
-            state_q <= SsRegulate;
+            state_next = SsRegulate;
           end
         end
-        SsRegulate: state_q <= SsRegulate;
-        default: state_q <= SsIdle;
+        SsRegulate: state_next = SsRegulate;
+        default: state_next = SsIdle;
       endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= SsIdle;
+      switching_q  <= 1'b0;
+      settled_q    <= 1'b0;
+      soft_start_q <= 1'b0;
+    end else begin
+      state_q      <= state_next;
+      switching_q  <= state_next == SsRamp || state_next == SsRegulate;
+      settled_q    <= state_next == SsRegulate;
+      soft_start_q <= state_next != SsIdle && state_next != SsRegulate;
     end
   end
 
@@ -342,9 +361,9 @@ module wv_ref
   assign ref_comp_preset_value = preset_value_q;
   assign ref_comb_start        = comb_start_q;
   assign ref_comb_start_value  = preset_value_q;
-  assign ref_switching         = state_q == SsRamp || state_q == SsRegulate;
-  assign ref_settled           = state_q == SsRegulate;
-  assign ref_soft_start        = state_q != SsIdle && state_q != SsRegulate;
+  assign ref_switching         = switching_q;
+  assign ref_settled           = settled_q;
+  assign ref_soft_start        = soft_start_q;
 
   // RAMP
   logic ramp_moving;

@@ -16,7 +16,11 @@ module wv_ref_chk
     input logic        ramp_moving,
     input logic        ref_comp_preset,
     input logic        ref_switching,
-    input logic        ref_settled
+    input logic        ref_settled,
+    input logic        ref_soft_start,
+    input logic        state_switching,
+    input logic        state_settled,
+    input logic        state_soft_start
 );
 
   // POWER-UP
@@ -59,22 +63,32 @@ module wv_ref_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ref_settled |-> ref_switching);
 
+  // MODE FLAGS
+  // The registered flags must equal the decode of the present state.
+  assert property (@(posedge clk) disable iff (!reset_seen)
+    ref_switching == state_switching && ref_settled == state_settled
+    && ref_soft_start == state_soft_start);
+
 endmodule
 
 bind wv_ref wv_ref_chk u_ref_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .rst_req        (rst_req),
-    .cmd_valid      (cmd_valid),
-    .cmd_ready      (cmd_ready),
-    .tb_apply_done  (tb_apply_done),
-    .target_written (cfg.target_written),
-    .loaded         (loaded_q),
-    .target_req     (target_req_q),
-    .ramp           (ramp_q),
-    .ramp_target    (ramp_target),
-    .ramp_moving    (ramp_moving),
-    .ref_comp_preset(ref_comp_preset),
-    .ref_switching  (ref_switching),
-    .ref_settled    (ref_settled)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rst_req         (rst_req),
+    .cmd_valid       (cmd_valid),
+    .cmd_ready       (cmd_ready),
+    .tb_apply_done   (tb_apply_done),
+    .target_written  (cfg.target_written),
+    .loaded          (loaded_q),
+    .target_req      (target_req_q),
+    .ramp            (ramp_q),
+    .ramp_target     (ramp_target),
+    .ramp_moving     (ramp_moving),
+    .ref_comp_preset (ref_comp_preset),
+    .ref_switching   (ref_switching),
+    .ref_settled     (ref_settled),
+    .ref_soft_start  (ref_soft_start),
+    .state_switching (state_q == SsRamp || state_q == SsRegulate),
+    .state_settled   (state_q == SsRegulate),
+    .state_soft_start(state_q != SsIdle && state_q != SsRegulate)
 );
