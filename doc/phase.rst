@@ -24,13 +24,16 @@ comparison to hold at ``DWELL`` consecutive period starts, and it moves N by
 one.
 
 At every ``tb_period_start`` while switching, with ``i`` the total current
-(``sense_total_current``, 1/16 I-ADC LSB) in that clock and ``s`` the
+(``sense_total_current``, 1/16 I-ADC LSB) of the clock before and ``s`` the
 ``FILTER_SHIFT`` field::
 
    f     = f + (((i << 12) - f) >>> s)          f is 31 bits signed
    level = f >>> 12                             19 bits signed
 
-``f`` is zero after reset and while switching is stopped. On the clock after
+``f`` is zero after reset and while switching is stopped. The current is
+registered on its way in, because its select in the sense unit follows the
+diode-emulation output of this unit, and that loop and the filter add do not
+fit one clock together. On the clock after
 the update, with N the count in force (``tb_count``), ``hi`` the legal
 POPULATED value and ``lo = min(max(MIN_COUNT, 1), hi)``::
 
@@ -248,12 +251,23 @@ Across the range of diode emulation the poles stay inside a radius of 0.92:
 The last row is ``DIODE_EXIT`` at P = 256 (Thresholds, below), the highest
 load the bank is left to run at that period.
 
-Because ``a`` grows with the square root of I * P, the same poles hold at
-another period when Kp and Ki are scaled by sqrt(256 / P), which gives
-105472 and 10548 at P = 64. Kd is zero, because there is no resonance to
-damp. The integrator limits of the bank reset to 0 and 131071 (a whole
-period at P = 256), and the output clamp of the token's period applies as
-always.
+The table is for the reset Kp and Ki at every P, and we program one bank at
+every P: ``PH_LIGHT_KP`` 52736 and ``PH_LIGHT_KI`` 5274 (the reset values),
+``PH_LIGHT_KD`` 39552, and the reset shift and limits. Scaling Kp and Ki by
+sqrt(256 / P), which keeps the poles of P = 256, does not work at P = 64,
+because there the on-time for 1 A (about 1840 fine LSB) lies just above the
+minimum on time of 3 ticks (1536 fine LSB), below which a pulse is skipped
+and the next one carries its residue, so the charge per period jumps by a
+factor of two across it. The scaled bank (105472 and 10548) moved u by 412
+fine LSB per LSB of error, u hopped across that jump and past the exit
+on-time, and the loop left and entered diode emulation during the steady
+state. Kd, three quarters of Kp, has no part in the model above, but in the
+simulated loop it makes the 1 to 8 A exit step shallower at both periods.
+Without it that step at P = 64 came out close to the same step in continuous
+conduction, and deeper at some plant draws. The suite measures the bank
+at P = 64 and 256 only, and P = 100 and 128 take the same bank. The
+integrator limits of the bank reset to 0 and 131071 (a whole period at
+P = 256), and the output clamp of the token's period applies as always.
 
 The settled band of the compensator applies here too, but a quiet token of
 this bank keeps P, at 1/32 of its gain and on the error filtered over about
@@ -264,12 +278,13 @@ output by more than one ADC LSB at 1 A (about 1.4 LSB at P = 256 and 2.9
 LSB at P = 64), so u cannot rest on one value and the mean output depends
 on how u alternates between neighbouring values. The settled P damps that
 motion, and the filter keeps code flicker from reaching u. The settled P
-moves u by Kp / 32 fine LSB per LSB of filtered error, which is 6.4 at
-P = 256 and 12.9 at P = 64 with the banks above. In
-``test-top_phase_light_loop`` at 1 A the mean output is within 0.13 mV of
-the reference at P = 256 and 0.08 mV at P = 64, with u within 1 LSB at both.
-An earlier run at P = 64 left the band during the measurement, so that
-steady state has not been shown to be robust.
+moves u by Kp / 32 fine LSB per LSB of filtered error, which is 6.4 with
+the bank above. At P = 64 and 1 A the loop can settle on either side of the
+minimum on time, with u near 1850 and a pulse in every period or with u near
+1310 and every second pulse skipped, and both deliver the load. In
+``test-top_phase_light_loop`` at 1 A the mean output is within 0.08 mV of
+the reference at P = 256 and 0.02 mV at P = 64, with u constant at both
+(1307 at P = 64, the skipping side).
 
 DC accuracy in diode emulation needs ripple learning. The output ripple at
 1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple
@@ -424,10 +439,9 @@ diode emulation through this path.
 
 ``test-top_phase_light_loop`` compares each step in diode emulation with
 the same step with diode emulation off, on the same plant, at N = 1 with
-ripple learning at its reset value. The figures below were measured with
-``DIODE_ENTER`` at 3 A and ``DIODE_EXIT`` at 5 A at both periods and with
-the resume at the last u before entry. They have not been measured again
-with the thresholds and the resume stated above.
+ripple learning at its reset value and the bank above. The entry step
+starts from 4 A at P = 64 and from the boundary current of 9.96 A at
+P = 256, because 4 A lies below ``DIODE_ENTER`` there.
 
 .. list-table::
    :header-rows: 1
@@ -438,24 +452,25 @@ with the thresholds and the resume stated above.
      - off
    * - 64
      - 4 to 1 A (entry)
-     - 6.12 mV
-     - 6.12 mV
+     - 5.73 mV
+     - 6.08 mV
    * - 64
      - 1 to 8 A (exit)
-     - 9.88 mV
-     - 13.48 mV
+     - 7.46 mV
+     - 13.46 mV
    * - 256
-     - 4 to 1 A (entry)
-     - 13.0897 mV
-     - 13.0891 mV
+     - 9.96 to 1 A (entry)
+     - 35.7334 mV
+     - 35.7328 mV
    * - 256
      - 1 to 8 A (exit)
-     - 18.77 mV
-     - 32.14 mV
+     - 13.24 mV
+     - 32.06 mV
 
-The entry at P = 256 misses by 0.6 uV. Its peak comes before the entry, and
-the two runs differ there only in their soft start, which the run with
-diode emulation holds in diode emulation.
+The entry at P = 256 misses by 0.6 uV. Its peak comes before the entry and
+does not move with the light-load bank, and the two runs differ there only
+in their soft start, which the run with diode emulation holds in diode
+emulation.
 
 The compensator must know the mode of the period each token plans. The
 manager gives it ``phase_comp_light``, the value that the diode-emulation

@@ -95,9 +95,23 @@ module wv_phase
   filter_t    filter_next;
   logic       evaluate_q;  // clock after a filter update
 
+  // The total current is registered on its way in, so the filter takes the
+  // value of the clock before the period start. The select of that current
+  // in the sense unit depends on this unit's diode-emulation output, and the
+  // loop through both units and the filter add does not fit one clock.
+  cur_total_t total_current_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      total_current_q <= '0;
+    end else begin
+      total_current_q <= sense_total_current;
+    end
+  end
+
   // Give the scaled current a signed type of its own width before widening it,
   // because the concatenation is unsigned and would be zero-extended.
-  assign filter_input = {sense_total_current, FilterFracW'(0)};
+  assign filter_input = {total_current_q, FilterFracW'(0)};
   assign input_shifted = filter_input >>> cfg_phase.filter_shift;
   assign filter_shifted = filter_q >>> cfg_phase.filter_shift;
   assign low_mask = shift_low_t'((ShiftLowW + 1)'(1) << cfg_phase.filter_shift) - shift_low_t'(1);

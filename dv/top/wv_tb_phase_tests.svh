@@ -137,6 +137,7 @@ bit ph_model_on = 0;
 bit ph_model_primed = 0;
 int ph_counts_seen[$];
 int ph_bank_changes;
+int ph_current_before;  // the filter takes the total current of the clock before a period start
 int ph_bank_steps;  // u steps across a bank change
 int ph_u_prev;
 int ph_bank_prev;
@@ -152,11 +153,12 @@ always @(posedge clk) begin
         compare_level(int'(dut.phase_level), wvm_phase_level());
         compare_target(int'(dut.phase_count), wvm_phase_target());
       end
-      void'(wvm_phase_period(int'(dut.sense_total_current), int'(dut.tb_count),
+      void'(wvm_phase_period(ph_current_before, int'(dut.tb_count),
                              int'(!dut.ref_soft_start)));
       ph_model_primed = 1;
     end
   end
+  ph_current_before = int'(dut.sense_total_current);
   if (dut.run && (ph_counts_seen.size() == 0 || ph_counts_seen[$] != int'(dut.tb_count)))
     ph_counts_seen.push_back(int'(dut.tb_count));
 
@@ -672,16 +674,36 @@ task automatic light_step(input real amps, input int periods, output real deviat
            (power.wvp_stats_min() - expected) * 1.0e3, (power.wvp_stats_max() - expected) * 1.0e3);
 endtask
 
-// The loop gain in diode emulation grows with the square root of P, so the
-// reset bank (P = 256) is scaled by sqrt(256 / P) for the same poles.
+// One light-load bank serves every P. A plusarg such as +light_kd64=
+// overrides one value at one period, for sweeps.
 task automatic light_bank(input int period);
   int kp;
   int ki;
-  kp = int'(52736.0 * $sqrt(256.0 / real'(period)) + 0.5);
-  ki = int'(5274.0 * $sqrt(256.0 / real'(period)) + 0.5);
+  int kd;
+  int shift;
+  int int_min;
+  int int_max;
+  kp = 52736;
+  ki = 5274;
+  kd = 39552;
+  shift = 8;
+  int_min = 0;
+  int_max = 131071;
+  void'($value$plusargs($sformatf("light_kp%0d=%%d", period), kp));
+  void'($value$plusargs($sformatf("light_ki%0d=%%d", period), ki));
+  void'($value$plusargs($sformatf("light_kd%0d=%%d", period), kd));
   reg_write(AddrPhLightKp, 32'(kp));
   reg_write(AddrPhLightKi, 32'(ki));
-  wvm_comp_light_bank(kp, ki, 0, 8, 0, 131071);
+  reg_write(AddrPhLightKd, 32'(kd));
+  if ($value$plusargs($sformatf("light_shift%0d=%%d", period), shift))
+    reg_write(AddrPhLightShift, 32'(shift));
+  if ($value$plusargs($sformatf("light_min%0d=%%d", period), int_min))
+    reg_write(AddrPhLightIntMin, 32'(int_min));
+  if ($value$plusargs($sformatf("light_max%0d=%%d", period), int_max))
+    reg_write(AddrPhLightIntMax, 32'(int_max));
+  $display("INFO p=%0d light-load bank kp %0d ki %0d kd %0d shift %0d limits %0d to %0d", period,
+           kp, ki, kd, shift, int_min, int_max);
+  wvm_comp_light_bank(kp, ki, kd, shift, int_min, int_max);
 endtask
 
 // Continuous conduction before the entry step, 4 A or the boundary of

@@ -160,10 +160,11 @@ module tb_phase;
   endtask
 
   // MODEL
-  // Cycle model of the spec: filter at each period start, decision on the
-  // next clock, diode emulation at period starts, restart a clock after the
-  // undershoot.
+  // Cycle model of the spec: filter at each period start on the current of
+  // the clock before, decision on the next clock, diode emulation at period
+  // starts, restart a clock after the undershoot.
   longint m_filter;
+  cur_total_t m_current_before;  // total current of the previous clock
   int m_target;
   int m_dwell;
   bit m_dwell_up;
@@ -286,10 +287,11 @@ module tb_phase;
     if (!switching) m_filter = 0;
     else if (period_start) begin
       longint target_value;
-      target_value = longint'(current) <<< FilterFracW;
+      target_value = longint'(m_current_before) <<< FilterFracW;
       m_filter = m_filter + ((target_value - m_filter) >>> cfg_phase.filter_shift);
     end
     m_evaluate = switching && period_start;
+    m_current_before = current;
     m_restart = request;
     if (!switching || apply_done) m_populated = legal(int'(cfg_populated));
     m_last_count = n;
@@ -383,6 +385,18 @@ module tb_phase;
   // Stimulus moves on falling edges only, away from the flops
   task automatic wait_periods(input int count);
     repeat (count * Period) @(negedge clk);
+  endtask
+
+  // The filter takes the current of the clock before a period start. This
+  // sets it there and returns on the falling edge before that start, where a
+  // current set in the clock of the start would wait for the next one.
+  task automatic current_at_start(input cur_total_t value);
+    @(posedge period_start);
+    @(negedge clk);
+    repeat (Period - 1) @(negedge clk);
+    current = value;
+    @(posedge period_start);
+    @(negedge clk);
   endtask
 
   task automatic set_thresholds();
@@ -571,6 +585,7 @@ module tb_phase;
     m_exit_before = '{0, 0};
     m_gain_before = '{0, 0};
     m_filter = 0;
+    m_current_before = '0;
     m_target = 1;
     m_dwell = 0;
     m_dwell_up = 0;
@@ -680,16 +695,14 @@ module tb_phase;
     current = 16'sd100;
     wait_periods(8);
     check(phase_diode, "diode emulation at light load with a dwell of 4");
-    @(posedge period_start);
-    @(negedge clk);
-    current = 16'sd1500;
+    current_at_start(16'sd1500);
     @(posedge period_start);
     @(negedge clk);
     check(phase_diode, "diode emulation left before the level passed the exit level");
     @(posedge period_start);
     @(negedge clk);
     check(!phase_diode, "diode emulation kept at the first period start above the exit level");
-    current = 16'sd100;
+    current_at_start(16'sd100);
     repeat (4) begin
       @(posedge period_start);
       @(negedge clk);
@@ -855,6 +868,7 @@ module tb_phase;
     @(negedge clk);
     rst_n = 1'b0;
     m_filter = 0;
+    m_current_before = '0;
     m_target = 1;
     m_dwell = 0;
     m_evaluate = 0;
