@@ -19,8 +19,8 @@ JOBS      ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
-.PHONY: all ci lint lint-verilator lint-slang lint-regs test elab formal mutants synth sta pnr clean \
-        pnr-report gl gl-reset gl-regulation coverage
+.PHONY: all ci lint lint-verilator lint-slang lint-regs test elab unit-ports unit-ports-update formal mutants synth sta \
+        pnr pnr-retime clean pnr-report gl gl-reset gl-regulation coverage
 all: lint test elab
 
 # What CI runs. Every step runs, and the first failure fails the run. The
@@ -107,9 +107,30 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TESTS) || true
 	@dv/scripts/summarize.sh $(patsubst test-%,%,$(TESTS))
 
+# Elaboration, then the unit port budget. A feedthrough over the budget
+# (exit code 2) passes as known only while unit_ports is listed as a known
+# issue, and any other failure of the check fails elab.
+UNIT_PORTS = python3 syn/unit_ports.py --work $(BUILD)/unit_ports
+
 elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@known=$$(grep "^unit_ports " dv/known_issues.txt); log=$(BUILD)/elab/unit_ports.log; \
+	  $(UNIT_PORTS) >$$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ]; then echo "PASS unit_ports"; \
+	    [ -z "$$known" ] || echo "NOTE unit_ports passes but is listed as a known issue"; \
+	  elif [ $$rc -eq 2 ] && [ -n "$$known" ]; then \
+	    echo "KNOWN $$(tail -n 1 $$log), log $$log"; \
+	  else cat $$log; echo "FAIL unit_ports"; exit 1; fi
+
+# Register ends and port budget of every unit-to-unit path, for layout unit
+# by unit. syn/unit_budget.tcl and doc/unit_ports.rst are generated and
+# committed, so a stale copy fails here and unit-ports-update rewrites both.
+unit-ports:
+	$(UNIT_PORTS)
+
+unit-ports-update:
+	$(UNIT_PORTS) --update >/dev/null || [ $$? -eq 2 ]
 
 # SymbiYosys proofs, one run per file and task, the longest first; a failed
 # or undecided proof or an unreached cover fails, unless the run is a known
@@ -153,13 +174,24 @@ $(SYNTH_NETLIST):
 
 sta: $(SYNTH_NETLIST)
 	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 STA_TOP=$(PNR_TOP) \
-	  openroad -no_splash -exit syn/sta.tcl | tee $(STA_LOG)
+	  WV_ROOT=$(CURDIR) openroad -no_splash -exit syn/sta.tcl | tee $(STA_LOG)
 	@test "$$(grep -c '^worst slack max' $(STA_LOG))" -eq 2
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(BUILD)/pnr
 	$(ORFS)
+
+# Final timing of a finished make pnr run again under the present SDC: the
+# routed layout is kept, and only the flow's final report step runs, which
+# also rewrites the corner slacks that make pnr-report reads
+PNR_RESULTS = $(BUILD)/pnr/results/ihp-sg13g2/$(PNR_NAME)/base
+
+pnr-retime:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -f $(PNR_RESULTS)/6_1_fill.odb || { echo "no finished make pnr run in $(PNR_RESULTS)"; exit 1; }
+	cp syn/constraint.sdc $(PNR_RESULTS)/6_1_fill.sdc
+	$(ORFS) do-6_report
 
 # Table of the make pnr runs under build/pnr. A missing report or an unparsed
 # line fails it.

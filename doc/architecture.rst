@@ -822,13 +822,49 @@ unit-to-unit path. The contract is this.
   launch and capture carry the insertion delay that this unit's registers
   see. Before the tree is built the pin has no latency, and the delays are
   those of the ideal clock.
-* Maximum: 30% of the period on each side. A path that is registered at
-  both ends uses little of it, and a path that is combinational on one side
-  still fits the period when the two sides are joined.
+* Maximum: every bit of a unit-to-unit bus is split at a time A after the
+  clock, by which the source unit must drive it. A is 20% of the period when
+  the bit comes from a register, 70% when the source has logic and every
+  destination registers the bit, and 45% when both ends have logic. The
+  source bit gets an output delay of 1 - A and every destination bit an
+  input delay of A plus 10%, which is kept for the gates of ``wv_top`` and
+  the wire between the units. An input bit fed by several source bits
+  through gates of ``wv_top`` takes the largest of their delays. Bits that
+  reach only top-level pins keep 30%, and so does every port of ``wv_top``
+  laid out whole.
 * Minimum: 0 on both sides. No unit output may change before the clock edge
   at the registers, and no unit input is counted on to hold after that
   edge. Hold uncertainty is 0.1 ns (setup 0.3 ns); it covers the variation
   inside a unit and the skew between two units on the tree.
 
-Which unit-to-unit paths are registered at both ends has not been listed
-unit by unit yet; the contract above does not rely on it.
+``make unit-ports`` derives the budget and writes every port with a bit that
+differs from 30% to ``syn/unit_budget.tcl``, which ``syn/constraint.sdc`` reads
+for the unit named by the current design. A port whose bits share one delay
+has that delay, and any other port has a list of bit ranges, each with its
+delay, which the SDC sets bit by bit. A bit that no path can time (an input
+without a load, an output tied to a constant) takes the delay of the bit
+below it, so that it does not split a range. It reads the design with Yosys after ``proc``,
+``flatten`` and ``opt``, with each unit of ``wv_top`` kept whole. A unit
+output is registered when a flop drives it with no gate between, and a unit
+input when every load is the data, enable or synchronous reset pin of a
+flop. SG13G2 has no enable flop, so an enable or a synchronous reset later
+becomes one gate in front of the flop. A unit output that is a plain wire
+from one of its inputs counts as logic. The table has one row per unit pair
+and budget, and each bus appears in one row of its unit pair. A bus whose
+bits fall under more than one budget is listed under the budget of most of
+its bits, and the number of bits under each other budget follows it in
+parentheses (``regs_ext_bus`` from ``wv_regs`` is an example). The fourth
+column says which end is registered for every bit of the row's buses. It
+reads "one end" when each bus has a register at one end but not all at the
+same end, and a bus whose ends differ from its row's has them in
+parentheses. ``wv_top`` stands for the flops of the top level itself
+(``utok_epoch_q`` and the observed values).
+
+The pairwise budget does not cover a unit with a path through gates from an
+input bit to an output bit, because that path joins three units. The two bit
+delays must leave the unit at least 10% of the period, so ``make
+unit-ports`` fails when they add up to more than 90% for any such pair of
+bits. The table of these feedthroughs follows the table of unit pairs, with
+one row per pair of ports and the worst pair of bits.
+
+.. include:: unit_ports.rst

@@ -1,6 +1,8 @@
 # The whole design is past what one layout run takes, so make pnr takes one
 # unit at a time (PNR_TOP=wv_sense and so on) from this file and the same SDC
 PNR_TOP ?= wv_top
+# The SDC reads the unit port budget from the repository
+export WV_ROOT
 export DESIGN_NAME     = $(PNR_TOP)
 export DESIGN_NICKNAME = $(if $(filter wv_top,$(PNR_TOP)),wehrlite_vr,wehrlite_vr_$(PNR_TOP))
 export PLATFORM        = ihp-sg13g2
@@ -17,6 +19,14 @@ export CORE_UTILIZATION = 35
 export PLACE_DENSITY    = 0.60
 export HOLD_SLACK_MARGIN = 0.2
 export TNS_END_PERCENT  = 100
+
+# The sense unit's edge map and sample trims are dense in wiring: at the
+# common density detailed routing stalls on a few tiles, so its cells are
+# spread over a larger core
+ifeq ($(PNR_TOP),wv_sense)
+export CORE_UTILIZATION = 28
+export PLACE_DENSITY    = 0.45
+endif
 export USE_FILL = 1
 
 # Routing layer use, see the script

@@ -16,11 +16,10 @@ set_clock_uncertainty -hold 0.1 [get_clocks clk]
 # pins (-reference_pin) rather than from the ideal clock at the clk port: the
 # neighbour's launch and capture carry the same insertion delay as this unit's.
 # Before the tree is built that pin has no latency, which is the ideal clock.
-# Maximum: 30% of the period on each side of a unit-to-unit path, so that an
-# unregistered path split between two units still fits the period.
-# Minimum: 0 on both sides, that is, no unit output may change before the clock
-# edge at the registers, and no unit counts on its input holding after that
-# edge. The hold uncertainty above covers the skew between the two units.
+# Every port starts at 30% of the period, which is what a top-level pin keeps.
+# Minimum delays are 0 on both sides: no unit output may change before the
+# clock edge at the registers, and no unit counts on its input holding after
+# that edge. The hold uncertainty above covers the skew between the two units.
 set io_ref [lindex [all_registers -clock_pins] 0]
 set sync_inputs [all_inputs -no_clocks]
 set_input_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $io_ref $sync_inputs
@@ -28,11 +27,65 @@ set_input_delay -min 0.0 -clock clk -reference_pin $io_ref $sync_inputs
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk -reference_pin $io_ref [all_outputs]
 set_output_delay -min 0.0 -clock clk -reference_pin $io_ref [all_outputs]
 
+# UNIT PORT BUDGET
+# Each bit of a unit-to-unit bus is split at the time A after the clock by
+# which the source unit must drive it: 20% of the period from a register,
+# 70% from logic into registers only, and 45% from logic into logic. The
+# source bit gets 1 - A as output delay and every destination bit A plus 10%
+# as input delay, the 10% being kept for the gates of wv_top and the wire
+# between the units. make unit-ports writes the ports with a bit that differs
+# from 30% to unit_budget.tcl, as one delay or as ranges of bits. WV_ROOT
+# must be set, because a unit timed without its budget would pass paths that
+# do not compose.
+if {![info exists ::env(WV_ROOT)]} {
+  error "WV_ROOT is not set, so syn/unit_budget.tcl cannot be read"
+}
+source $::env(WV_ROOT)/syn/unit_budget.tcl
+set design [current_design]
+if {[dict exists $unit_budget $design]} {
+  dict for {port shares} [dict get $unit_budget $design] {
+    set budget_ports [get_ports -quiet $port]
+    if {[llength $budget_ports] == 0} {
+      error "$design has no port $port of the unit budget"
+    }
+    set direction [get_property [lindex $budget_ports 0] direction]
+
+    # Ranges of bits
+    if {[llength $shares] == 1} {
+      set groups [list $shares $budget_ports]
+    } else {
+      set groups {}
+      foreach {first last share} $shares {
+        set bits {}
+        for {set bit $first} {$bit <= $last} {incr bit} {
+          set bit_port [get_ports -quiet "$port\[$bit\]"]
+          if {[llength $bit_port] != 1} {
+            error "$design has no port bit $port\[$bit\] of the unit budget"
+          }
+          lappend bits $bit_port
+        }
+        lappend groups $share $bits
+      }
+    }
+
+    foreach {share bits} $groups {
+      set delay [expr {$share * $clk_period}]
+      if {$direction == "input"} {
+        set_input_delay -max $delay -clock clk -reference_pin $io_ref $bits
+      } else {
+        set_output_delay -max $delay -clock clk -reference_pin $io_ref $bits
+      }
+    }
+  }
+}
+
 # ASYNCHRONOUS INPUTS
 # These pass through two-flop synchronizers or are asynchronous resets, so no
 # timing relation to clk exists. Their delays are set only to keep every port
-# constrained.
-set async_inputs [get_ports -quiet {rst_n presetn stage_fault_n* ring_out}]
+# constrained. The core_rst_n input of wv_regs stays timed, because the APB
+# response also reads it as data to refuse an access while the core is in
+# reset.
+set async_inputs [get_ports -quiet -filter "direction == input" {rst_n presetn apb_rst_n stage_fault_n* ring_out}]
 set_input_delay -max 0.0 -clock clk $async_inputs
 set_input_delay -min 0.0 -clock clk $async_inputs
 set_false_path -from $async_inputs
