@@ -119,7 +119,9 @@ header, so the script is run again after every change to the header.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on the shipped file list, and the register package against the header |
-| `make elab` | Yosys elaboration: no latch, initial value, loop, undriven or multiply driven net |
+| `make elab` | Yosys elaboration: no latch, initial value, loop, undriven or multiply driven net, then `make unit-ports` |
+| `make unit-ports` | which end of every unit-to-unit path is registered, the port delay budget of every unit and the feedthroughs, failing on a feedthrough over the budget or on a stale `syn/unit_budget.tcl` or `doc/unit_ports.rst` |
+| `make unit-ports-update` | writes `syn/unit_budget.tcl` and `doc/unit_ports.rst` again |
 | `make test` | unit and top-level tests, then a summary line |
 | `make mutants` | the planted-fault table against its tests |
 | `make formal` | SymbiYosys proofs of the distributor and the timebase, a bounded check of both with the DPWM at the pins, and a cover run of what that bound reaches (doc/formal.rst) |
@@ -128,6 +130,7 @@ header, so the script is run again after every change to the header.
 | `make synth`, `make pnr` | OpenROAD flow on IHP SG13G2, outside CI (needs FLOW_HOME) |
 | `make sta` | setup timing of the synthesized netlist at the slow corner, before placement, as synthesized and after fanout repair |
 | `make pnr-report` | one table of every `make pnr` run under build/pnr |
+| `make pnr-retime` | the final timing of a finished `make pnr` run again under the present SDC |
 | `make gl` | gate-level reset from X (Icarus) and one regulation point (Verilator) on the whole-design synthesis netlist, outside CI |
 
 Coverage is taken with Verilator's own line and branch coverage and the
@@ -184,7 +187,16 @@ The whole design is well above the 40,000 cells that one layout run is
 sized for, so `make pnr` takes it one unit at a time (`make pnr
 PNR_TOP=wv_sense`, then `wv_comp`, `wv_dist` and so on), each from the same
 `syn/config.mk` and `syn/constraint.sdc`. `make synth` and `make sta` take the
-whole design, or one unit with the same `PNR_TOP`.
+whole design, or one unit with the same `PNR_TOP`. A unit laid out alone
+has a maximum delay on each bit of a unit-to-unit port from a budget that splits
+every path between its two units, so that units laid out alone compose. `make
+unit-ports` derives the budget from which end of each path is registered and
+writes it to `syn/unit_budget.tcl`, which the SDC reads through `WV_ROOT`
+(doc/architecture.rst, Unit boundaries and timing). It takes about 6 s and
+runs inside `make elab`, where its feedthroughs over the budget are a known
+issue for now. `make pnr-retime PNR_TOP=wv_xxx` times a finished layout
+again under the present SDC, and `make pnr-report` then reads its new
+slacks.
 
 `make ci` takes its job counts from the core count (`nproc`). Above four
 cores it runs the tests on all but three cores (`CI_TEST_JOBS`) beside three
@@ -266,9 +278,9 @@ less and nothing at 0 V. Targets are the customer's.
 | mean Vout after a restart at N = 1 and 4, P = 256 | within 0.5 mV | +0.07 mV and +0.01 mV | `test-top_review_8` |
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
-| light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.013 A worst, 0.007 A at 4.5 A | `test-top_phase_light_current` |
-| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.13 mV and 1 LSB at P = 256, 0.08 mV and 1 LSB at P = 64 | `test-top_phase_light_loop` |
-| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off on the same plant | no deeper | 13.0897 against 13.0891 mV and 18.8 against 32.1 mV at P = 256, 6.12 against 6.12 mV and 9.9 against 13.5 mV at P = 64 (unmet at the P = 256 entry) | `test-top_phase_light_loop` |
+| light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.040 A worst (at 4.5 A), 0.016 A at 1 A | `test-top_phase_light_current` |
+| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.08 mV and 0 LSB at P = 256, 0.02 mV and 0 LSB at P = 64 | `test-top_phase_light_loop` |
+| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off on the same plant | no deeper | 35.7334 against 35.7328 mV (from 9.96 A) and 13.24 against 32.06 mV at P = 256, 5.73 against 6.08 mV and 7.46 against 13.46 mV at P = 64 (unmet at the P = 256 entry) | `test-top_phase_light_loop` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 42 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 | within 1 LSB | 0.61 LSB worst | `test-top_cal_linearity_p64` |
@@ -338,24 +350,28 @@ buffers, about 0.1 ns each.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 326,345, of which 152,980 are single buffers | `make synth` |
-| cell area | (none stated) | 3.556 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -1.10 ns, total -44.6 ns (unmet) | `make sta` |
-| the same after fanout repair | 0 ns or more | +0.03 ns | `make sta` |
-| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.87 ns | `make sta` |
+| cells | (none stated) | 342,263, of which 159,583 are single buffers | `make synth` |
+| cell area | (none stated) | 3.699 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -3.50 ns, total -1,272 ns (unmet) | `make sta` |
+| the same after fanout repair | 0 ns or more | -0.03 ns, total -0.03 ns (unmet) | `make sta` |
+| worst setup slack from an input port, after fanout repair | 0 ns or more | +0.74 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-Every path that fails as synthesized passes after fanout repair. The worst
-path after repair runs from the reference ramp's state into the phase
-manager's current filter (+0.03 ns), and the next ones are in the
-distributor's per-phase stage (+1.11 ns) and the current sampler's trim
-stage (+1.26 ns). The trim stage selects the phase's gain and midpoint
-correction in the clock of the ADC strobe, so its own clock holds only the
-multiply and the add. Taken alone (`make sta PNR_TOP=wv_sense`), the sense
-unit has -0.48 ns as synthesized and after fanout repair, on paths from its
-`tb_edges_count` input into the edge map. That input is a register of the
-timebase in the whole design, and the unit's input delay of 30% of the clock
-is what leaves those paths short.
+After fanout repair one path is left 0.03 ns short. It runs from the
+reference's switching flag through the distributor's select of the new
+scale into the multiplier of its fine stage, and two of its nets, the
+switching flag and that select, each drive a few hundred loads on one
+buffer tree of the wire-load model. The next paths have +0.50 ns. Two
+longer paths were removed in the RTL. The reference's switching, settled
+and soft-start flags were decodes of its state and now leave the unit as
+registers loaded from the next state. The total current reached the phase
+manager's filter through the sense unit's light-load select, which follows
+the manager's own diode-emulation output, and the manager now registers
+that current on its way in (doc/phase.rst). Taken alone (`make sta PNR_TOP=wv_sense`), the sense
+unit has +0.99 ns as synthesized and +1.00 ns after fanout repair. Its edge
+map reads the present row of the start table, like the upcoming ones, from a
+register copy of N taken from the timebase's next count, so no path runs
+from a count input through the table select.
 
 The DPWM compares the plan's period number with its stored count
 and that count's neighbours, takes the due test at a subcycle start from a
@@ -364,37 +380,62 @@ period, so the timebase strobes only select results on their way to the
 stage registers (`make sta PNR_TOP=wv_dpwm`: worst stage-register path
 +7.31 ns before, +7.64 ns after).
 
-The port delays of a unit laid out alone are taken from the clock at one of
-its own register clock pins, so that the neighbouring unit, on the same clock
+The port delays of a unit laid out alone follow the unit port budget and
+are taken from the clock at one of its own register clock pins, so that the neighbouring unit, on the same clock
 tree, carries the same insertion delay; the minimum delays are 0 on both sides
 of a unit boundary, and hold has an uncertainty of 0.1 ns against 0.3 ns for
 setup (syn/constraint.sdc, doc/architecture.rst). Before the tree is built
-this is the ideal clock, so the `make sta` figures above hold under it. Under
-the earlier contract, whose delays were taken from the ideal clock at the
-`clk` port with a minimum input delay of 0.5 ns, a minimum output delay of
--0.5 ns and 0.3 ns of hold uncertainty, the DPWM stopped at clock tree
-synthesis: hold repair at its several hundred ports needed more buffers
-than the flow's limit of 20% of the cells.
+this is the ideal clock.
 
-Layout has run on the balance unit alone (`make pnr PNR_TOP=wv_bal`, whose
-balance RTL and package are those of this version, under the earlier port
-contract). Global
-routing keeps room on Metal2 and Metal3, which carry the cells' pin access,
-and pushes long nets up to Metal4 and Metal5 (syn/fastroute.tcl). Detailed
-routing then went from 11,582 violations after its first pass to none after
-its fifth. `make pnr-report` gives:
+Global routing keeps room on Metal2 and Metal3, which carry the cells' pin
+access, and pushes long nets up to Metal4 and Metal5 (syn/fastroute.tcl).
+The sense unit is spread over a larger core (28% utilization, density
+0.45, syn/config.mk), because at the common density detailed routing
+stalled on a few tiles. Every unit below routes with no DRC violation.
 
-| unit | routed | router DRC violations | setup slow | hold slow | setup fast | hold fast | cells | cell area |
-|---|---|---|---|---|---|---|---|---|
-| wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 |
-| wv_dpwm | yes | 0 | +0.86 ns | +0.47 ns | +2.54 ns | +0.14 ns | 8,054 | 0.122 mm2 |
+Most rows come from layouts run with 30% of the period on every port and
+then timed again, as routed, under the present budget (`make pnr-retime
+PNR_TOP=<unit>`, then `make pnr-report`). The retime loads the routed
+database and runs the flow's final report with the present SDC, and with
+the SDC of the run itself it gives the run's own slacks. A layout run under
+the budget from the start can resize and buffer against it, so a retimed
+row is the worse of the two. The last column says which.
 
-The balance unit misses one figure, its fast-corner hold slack. The flow repairs hold
-before routing, and with the routed parasitics the worst hold path is 0.04 ns short at
-the fast corner. The DPWM row is under the present port contract (`make pnr
-PNR_TOP=wv_dpwm` on this version): clock tree synthesis inserted 1,230 hold
-buffers, 19.8% of the cells, and detailed routing went from 1,656 violations
-to none in three passes. The other units have not been laid out under it.
+| unit | routed | router DRC violations | setup slow | hold slow | setup fast | hold fast | cells | cell area | port delays |
+|---|---|---|---|---|---|---|---|---|---|
+| wv_comp | yes | 0 | +1.06 ns | +0.48 ns | +2.10 ns | +0.14 ns | 20,956 | 0.297 mm2 | budget, retimed |
+| wv_dist | yes | 0 | -4.18 ns (unmet) | +0.46 ns | -2.79 ns (unmet) | +0.13 ns | 33,413 | 0.429 mm2 | budget, retimed |
+| wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | budget |
+| wv_phase | yes | 0 | -2.60 ns (unmet) | +0.50 ns | +0.23 ns | +0.13 ns | 15,438 | 0.176 mm2 | budget, retimed |
+| wv_prot | yes | 0 | -3.41 ns (unmet) | +0.55 ns | +0.09 ns | +0.16 ns | 23,660 | 0.338 mm2 | budget, retimed |
+| wv_regs | yes | 0 | -0.30 ns (unmet) | +0.41 ns | +1.11 ns | +0.11 ns | 12,090 | 0.194 mm2 | budget, retimed |
+| wv_sense | yes | 0 | -3.78 ns (unmet) | +0.40 ns | -2.63 ns (unmet) | +0.11 ns | 48,620 | 0.643 mm2 | budget, retimed |
+| wv_telem | yes | 0 | -1.77 ns (unmet) | +0.43 ns | +0.55 ns | +0.16 ns | 10,580 | 0.151 mm2 | budget, retimed |
+| wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 | earlier contract |
+| wv_dpwm | yes | 0 | +0.86 ns | +0.47 ns | +2.54 ns | +0.14 ns | 8,054 | 0.122 mm2 | 30% |
+
+Under 30% on every port the distributor, phase manager, protection,
+register file, sense and telemetry units met every figure (+0.62, +1.21,
++0.49, +2.97, +1.13 and +1.92 ns of setup slack at the slow corner). Under the budget their setup fails. In the
+telemetry unit the worst path is the read of its register window, from
+`regs_ext_bus[84]`, a register of `wv_regs` with 30% of the period, to
+`regs_telem_rsp[26]`, which goes on into the read mux of `wv_regs` and has
+55%. The pair adds up to 0.85 and passes the feedthrough check, but the
+layout has 3.8 ns of gates between the two ports against the 2.3 ns that
+15% of the period leaves. The distributor keeps `run` to
+`dist_comb_residue` as a feedthrough past the check's limit (Known
+issues). In the sense unit the worst path under the budget runs from a
+register to the `sense_v_unexpected` output, which the budget gives 20% of
+the period because a register drives it, across a core spread for routing.
+The balance row is from the earlier contract, whose delays were
+taken from the ideal clock with a minimum input delay of 0.5 ns, and misses
+fast-corner hold by 0.04 ns. Under that contract the DPWM stopped at clock
+tree synthesis, because hold repair at its several hundred ports needed
+more buffers than the flow's limit of 20% of the cells. The DPWM row is
+under 30% on every port with the present clock reference: clock tree
+synthesis inserted 1,230 hold buffers, 19.8% of the cells. The balance
+and DPWM rows have not been timed under the budget. The reference,
+calibration, comb, timebase and reset units have not been laid out.
 
 `make pnr-report` reads every `make pnr` run under build/pnr into one table
 of routing, router DRC violations, worst setup and hold slack at the slow
@@ -406,18 +447,17 @@ models, where every control output must be known for 512 clocks after
 reset, and through one regulation point in Verilator (N = 4, P = 64, 8 A,
 `RIPPLE` at reset, mean Vout within 0.5 mV), with the cells read from
 Liberty. On the whole-design netlist of this version `make gl-reset`
-passes in 86 s, with `rst_n` held 80 clocks at power-up.
+passes in 33 s, with `rst_n` held 80 clocks at power-up.
 With a 16-clock pulse the netlist of an earlier version left 82 output
 bits X for all 512 clocks, because the reset request latch reads the core
 reset, which is X until the first core reset, and four-state gates never
 resolve it, where real flops take either value and reset. The short
 power-up pulse runs in RTL from random state
-(`test-top_short_reset_powerup`). `make gl-regulation` has not run to its
-end, so it gives no DC error yet. Yosys reads the cells from Liberty and
-flattens the netlist, and Verilator takes the result without an error, but
-its frontend grows to 7.7 GB in about 8 minutes and keeps that memory
-while the 97 C++ files of the model compile. The build was stopped early
-in that compile because the machine ran short of memory.
+(`test-top_short_reset_powerup`). `make gl-regulation` passes on the
+same netlist in 16 minutes: the regulation point settles 0.16 mV low. Yosys
+reads the cells from Liberty and flattens the netlist, and the Verilator
+front end then grows to 8.4 GB, so nothing else large should run beside
+it.
 
 ## Known issues
 
@@ -441,14 +481,15 @@ Failing tests stay in the suite and are listed, with their reasons, in
   it is not in. The ripple table's learning step is rounded, because a
   truncated step left every entry up to 2^shift - 1 sixteenths of an LSB
   below its value.
-- With the diode-emulation levels of the boundary rule (1.24 and 1.86 A
-  at P = 64), the light-load loop at 1 A and P = 64 leaves diode emulation
-  and enters it again during the steady state, so `test-top_phase_light_loop`
-  fails there (mean Vout 2.62 mV high, u from 462 to 2604), and the P = 256
-  entry step misses by 5 uV with its peak before the entry. An exit level at
-  the boundary itself (2.48 A) was tried in the test and still failed. The
-  on-time exit compares the light-load bank's u, which grows with the root
-  of the current, so a small overshoot of u after entry crosses it.
+- In `test-top_phase_light_loop` the step into diode emulation at P = 256
+  starts from the boundary current of 9.96 A and deviates 35.7334 mV with
+  diode emulation against 35.7328 mV without. Its peak comes before the
+  entry and does not move with the light-load bank, so the two runs differ
+  there only in their soft start. Every other target of the test is met
+  with the light-load bank of doc/phase.rst. The bank scaled by
+  sqrt(256 / P) left and entered diode emulation during the steady state at
+  P = 64, because u crossed the minimum on time, where pulse skipping
+  doubles the charge per period.
 - Each phase current is moved to the midpoint of its pulse with `I_SLOPE`
   (sense notes). A pulse that starts with an On plan has no planned end and
   keeps its sample at half its previous on-time, uncorrected, and a phase
@@ -494,19 +535,30 @@ Failing tests stay in the suite and are listed, with their reasons, in
   previous high time, but `test-top_cal_drift` ends before a whole block has
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
-- Setup timing at 64 MHz at the slow corner before placement is met after
-  fanout repair with only 0.03 ns to spare, and fails as synthesized by
-  1.10 ns (Measured results). Only the balance unit has been laid out. It
-  routes with no DRC violation and meets setup at both corners, but misses
-  hold at the fast corner by 0.04 ns. `make gl-regulation` has not run
-  to its end on the whole-design netlist, because its Verilator build
-  needs more memory and time than the machine had free.
+- Setup timing of the whole design at 64 MHz at the slow corner before
+  placement misses by 0.03 ns after fanout repair, on the reference's
+  switching flag into the distributor's fine-stage scale select, and by
+  3.50 ns as synthesized (`make sta`). Under the unit port budget the
+  distributor, phase manager, protection, register file, sense and
+  telemetry units miss setup at the slow corner as routed (-4.18, -2.60,
+  -3.41, -0.30, -3.78 and -1.77 ns), the distributor and sense unit also at the fast corner, and the balance unit's row, from
+  the earlier contract, misses fast-corner hold by 0.04 ns (Layout). The
+  reference, calibration, comb, timebase and reset units have not been
+  laid out.
 - `make formal` proves the distributor and the timebase separately by
   induction, and checks them together with the DPWM at the pins only to 11
   clocks. Its cover run shows that this bound reaches no N change, no shed
   phase, no second period and no complete stop, so `formal_pins_reach` is a
   known issue (doc/formal.rst). The pin rules over longer runs are the
   assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
+- `make unit-ports` finds 78 feedthroughs, unit ports joined by gates inside
+  the unit, and 12 of them add up to 1.10 of the period on some pair of bits
+  under the unit port budget, past the limit of 0.90. They are
+  `dpwm_sense_on_edge[0]` from the force, stop and reset inputs of `wv_dpwm`,
+  the status bits that the windows of `wv_regs_cal`, `wv_regs_nlt` and
+  `wv_regs_phase` read into their responses, `dist_comb_residue`,
+  `sense_total_current` and `tb_count_next`. `make elab` reports them as known
+  and fails on any other failure of the check.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
@@ -517,15 +569,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   the present reference and Vin, with P and D on the present error. Both
   thresholds follow from the boundary of continuous conduction at each P
   (doc/phase.rst). A 1 to 8 A step in diode emulation at N = 1,
-  with ripple learning at its reset value, deviates 9.9 mV at P = 64 and
-  18.8 mV at P = 256, against 13.5 and 32.1 mV with diode emulation off on
-  the same plant (`test-top_phase_light_loop`). These figures were taken
-  with the earlier thresholds and resume and have not been measured again. When the exit waited for
+  with ripple learning at its reset value, deviates 7.46 mV at P = 64 and
+  13.24 mV at P = 256, against 13.46 and 32.06 mV with diode emulation off
+  on the same plant (`test-top_phase_light_loop`). When the exit waited for
   the filtered level and handed back to the u before entry without a step,
-  the same step at P = 64 overshot by 87.1 mV. The entry at P = 256 still
-  deviates 13.0897 against 13.0891 mV. Its peak comes before the entry, and
-  the two runs differ there only in their soft start, which in the run
-  with diode emulation is held in diode emulation.
+  the same step at P = 64 overshot by 87.1 mV.
 - After OVP has held every phase low, a soft start waits until the output is
   at rest, because the current still circulating in the inductors would
   otherwise lift the output past the OVP level. Applied to every soft start,
