@@ -809,6 +809,47 @@ The test plan for them holds these cases:
   has no second on edge within P ticks of its first, and the shed phases
   turn on within a few ticks.
 
+Register file
+-------------
+
+``wv_regs`` is the APB4 completer. It holds the local registers (control,
+staging copies, counters and observed values) and reaches the registers of
+the other units through one 64-word window per unit. Each window is a
+module of its own (``wv_regs_cal``, ``wv_regs_phase`` and so on) that sits
+with its unit, and it answers on a ``regrsp_t`` port with mapped, read-only,
+staging and the read data. A transfer taken in its setup phase runs in three
+clocks:
+
+* Setup phase. We register the address, write data and strobes, and one copy
+  of the word address per window (``regs_ext_bus.setup_hit`` and
+  ``setup_word``), so no single flop drives the read decode of every unit.
+* Wait state. Each window decodes its own copy and drives its response from
+  its registers and the status of its unit. ``wv_regs`` reads its local word
+  from its own copy of the address. On the edge that ends the wait state we
+  register the local word with its decode and, beside it, every window
+  response as it arrives.
+* Last access clock. The registered response of the selected window is
+  ORed with the local word into the read data and the error terms, which
+  drive ``prdata``, ``pslverr`` and the write. A write acts on the edge that
+  ends this clock.
+
+The window responses go into flops with no gate between the port and the
+flop and no enable, so they load on every clock and only the value taken at
+the end of the wait state is used. A read therefore returns the register as
+it was in the wait-state clock, for a window as for a local register, and
+the select behind the flops adds no wait state.
+
+We register the responses at this end for the unit port budget. A window
+that reads a status bit from logic of its unit into its response would
+otherwise be a feedthrough between two logic ends (0.55 + 0.55 of the
+period). With the response registered at ``wv_regs`` every response port
+gets 70% of the period, so such a path sums to 0.85, and the window read
+from ``regs_ext_bus`` to the response port keeps 40% of the period
+(6.25 ns) for its gates. The price is one flop per response bit, 35 for
+each of the eight windows with the spare one included, and the read select
+sits in the last access clock between these flops and ``prdata``,
+``pslverr`` and the write bus.
+
 Unit boundaries and timing
 --------------------------
 

@@ -189,8 +189,9 @@ module wv_regs
   word_addr_t                              local_addr_q;  // local read decode
   logic       [ExtSlots-1:0]               ext_select_q;
   logic       [ExtSlots-1:0][ExtWordW-1:0] ext_word_q;
-  decode_t                                 decode_q;
-  logic       [        31:0]               rdata_q;
+  decode_t                                 local_decode_q;
+  logic       [        31:0]               local_rdata_q;
+  regrsp_t    [ExtSlots-1:0]               window_rsp_q;
 
   // READ MUX
   function automatic logic [31:0] read_word(input word_addr_t addr);
@@ -285,10 +286,11 @@ module wv_regs
 
   // APB PHASES
   // Every transfer taken in its setup phase has one wait state. The setup
-  // phase registers the address and the write data, the wait state decodes
-  // the address and reads the register, and the write of the last access
-  // clock acts from flops alone. Each read mux has its own copy of the
-  // address, so no flop drives the read decode of every unit.
+  // phase registers the address and the write data, and the wait state
+  // decodes the address and registers the local word and every window
+  // response. The last access clock selects among those flops for the
+  // response and the write. Each read mux has its own copy of the address,
+  // so no flop drives the read decode of every unit.
   logic                setup_phase;
   logic                access_phase;
   logic                wait_phase;
@@ -354,38 +356,58 @@ module wv_regs
   end
 
   // READ IN THE WAIT STATE
-  regrsp_t read_rsp;
-  decode_t local_decode;
-  decode_t read_decode;
+  decode_t        local_decode;
+  logic    [31:0] local_rdata;
 
   always_comb begin
-    read_rsp = '0;
-    for (int slot = 0; slot < ExtSlots; slot++) begin
-      read_rsp = read_rsp | (ext_select_q[slot] ? regs_ext_rsp[slot] : '0);
-    end
     if (local_select_q) begin
-      local_decode   = decode(local_addr_q);
-      read_rsp.rdata = read_rsp.rdata | read_word(local_addr_q);
+      local_decode = decode(local_addr_q);
+      local_rdata  = read_word(local_addr_q);
     end else begin
       local_decode = '0;
+      local_rdata  = '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      local_decode_q <= '0;
+      local_rdata_q  <= '0;
+    end else if (wait_phase) begin
+      local_decode_q <= local_decode;
+      local_rdata_q  <= local_rdata;
+    end
+  end
+
+  // The window responses go straight into flops, with no enable, so that no
+  // gate sits between a response port and its flop. Only the value taken on
+  // the edge that ends the wait state is used, in the clock after it.
+  always_ff @(posedge clk or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      window_rsp_q <= '0;
+    end else begin
+      window_rsp_q <= regs_ext_rsp;
+    end
+  end
+
+  // READ SELECT
+  regrsp_t        window_rsp;
+  decode_t        read_decode;
+  logic    [31:0] read_data;
+
+  always_comb begin
+    window_rsp = '0;
+    for (int slot = 0; slot < ExtSlots; slot++) begin
+      window_rsp = window_rsp | (ext_select_q[slot] ? window_rsp_q[slot] : '0);
     end
   end
 
   assign read_decode = '{
-          mapped: local_decode.mapped | read_rsp.mapped,
-          read_only: local_decode.read_only | read_rsp.read_only,
-          staging: local_decode.staging | read_rsp.staging
+          mapped: local_decode_q.mapped | window_rsp.mapped,
+          read_only: local_decode_q.read_only | window_rsp.read_only,
+          staging: local_decode_q.staging | window_rsp.staging
       };
-
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
-      decode_q <= '0;
-      rdata_q  <= '0;
-    end else if (wait_phase) begin
-      decode_q <= read_decode;
-      rdata_q  <= read_rsp.rdata;
-    end
-  end
+  assign read_data = local_rdata_q | window_rsp.rdata;
 
   // APB RESPONSE
   // An access phase without a taken setup phase (APB reset, or no setup
@@ -399,9 +421,9 @@ module wv_regs
   logic [31:0] byte_mask;
   logic [31:0] write_word;
 
-  assign transfer_error = ~core_rst_n | ~decode_q.mapped
-                        | (write_q & decode_q.read_only)
-                        | (write_q & decode_q.staging & apply_pending_q);
+  assign transfer_error = ~core_rst_n | ~read_decode.mapped
+                        | (write_q & read_decode.read_only)
+                        | (write_q & read_decode.staging & apply_pending_q);
   assign access_error = ~setup_q | transfer_error;
 
   assign pready = access_phase & (ready_q | ~setup_q);
@@ -409,7 +431,7 @@ module wv_regs
 
   assign write_en = ready_q & write_q & ~transfer_error;
   assign read_en = pready & ~write_q & ~access_error;
-  assign prdata = read_en ? rdata_q : '0;
+  assign prdata = read_en ? read_data : '0;
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -417,9 +439,10 @@ module wv_regs
     end
   end
 
-  // rdata_q holds the register as read in the wait state. Only APB writes
-  // change RW fields, so it is also the old value for the byte merge.
-  assign write_word = (rdata_q & ~byte_mask) | (wdata_q & byte_mask);
+  // In the last access clock read_data is the register as read in the wait
+  // state. Only APB writes change RW fields, so it is also the old value for
+  // the byte merge.
+  assign write_word = (read_data & ~byte_mask) | (wdata_q & byte_mask);
 
   // CONTROL AND APPLY
   logic apply_write;

@@ -416,14 +416,17 @@ row is the worse of the two. The last column says which.
 
 Under 30% on every port the distributor, phase manager, protection,
 register file, sense and telemetry units met every figure (+0.62, +1.21,
-+0.49, +2.97, +1.13 and +1.92 ns of setup slack at the slow corner). Under the budget their setup fails. In the
-telemetry unit the worst path is the read of its register window, from
-`regs_ext_bus[84]`, a register of `wv_regs` with 30% of the period, to
-`regs_telem_rsp[26]`, which goes on into the read mux of `wv_regs` and has
-55%. The pair adds up to 0.85 and passes the feedthrough check, but the
-layout has 3.8 ns of gates between the two ports against the 2.3 ns that
-15% of the period leaves. The distributor keeps `run` to
-`dist_comb_residue` as a feedthrough past the check's limit (Known
++0.49, +2.97, +1.13 and +1.92 ns of setup slack at the slow corner). Under
+the budget their setup fails. The telemetry row was retimed while the read
+mux of `wv_regs` took the window responses through gates, which gave
+`regs_telem_rsp` 55% of the period. Its worst path is the read of its
+register window, from `regs_ext_bus[84]`, a register of `wv_regs` with 30%,
+to `regs_telem_rsp[26]`, with 3.8 ns of gates against the 2.3 ns that 15% of
+the period leaves. `wv_regs` registers every window response straight from
+its port (doc/architecture.rst, Register file), so the present budget gives
+`regs_telem_rsp` 30% and that path 40% of the period (6.25 ns). The
+telemetry unit has not been retimed under it. The distributor keeps `run`
+to `dist_comb_residue` as a feedthrough past the check's limit (Known
 issues). In the sense unit the worst path under the budget runs from a
 register to the `sense_v_unexpected` output, which the budget gives 20% of
 the period because a register drives it, across a core spread for routing.
@@ -552,13 +555,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   known issue (doc/formal.rst). The pin rules over longer runs are the
   assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
 - `make unit-ports` finds 78 feedthroughs, unit ports joined by gates inside
-  the unit, and 12 of them add up to 1.10 of the period on some pair of bits
+  the unit, and 8 of them add up to 1.10 of the period on some pair of bits
   under the unit port budget, past the limit of 0.90. They are
   `dpwm_sense_on_edge[0]` from the force, stop and reset inputs of `wv_dpwm`,
-  the status bits that the windows of `wv_regs_cal`, `wv_regs_nlt` and
-  `wv_regs_phase` read into their responses, `dist_comb_residue`,
-  `sense_total_current` and `tb_count_next`. `make elab` reports them as known
-  and fails on any other failure of the check.
+  `dist_comb_residue`, `sense_total_current` and `tb_count_next`. `make
+  elab` reports them as known and fails on any other failure of the check.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
