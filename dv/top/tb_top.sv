@@ -1364,6 +1364,71 @@ module tb_top;
     expect_true(dut.ref_switching === 1'b1, "switching dropped across presetn");
 
     access_after_reset(0);
+    window_read_after_reset();
+  endtask
+
+  // Window reads around the end of each reset, in the last transfer that the
+  // reset refuses and the first that the port takes (edges 3 and 4, as in
+  // access_after_reset). The regulator stays disabled, so every word still
+  // holds its reset value.
+  typedef struct {
+    logic [11:0] address;
+    logic [31:0] reset;
+  } window_word_t;
+
+  task automatic window_read_after_reset();
+    window_word_t words[$];
+    logic [31:0] value;
+    bit error;
+    bit good;
+
+    words = '{
+        '{AddrCalWindow, CalWindowReset},
+        '{AddrNltTime, NltTimeReset},
+        '{AddrNltStatus, NltStatusReset},
+        '{AddrPhTiming, PhTimingReset},
+        '{AddrPhStatus, PhStatusReset},
+        '{AddrBalClip, BalClipReset},
+        '{AddrProtVolt, ProtVoltReset},
+        '{AddrPgWindow, PgWindowReset}
+    };
+    for (int kind = 0; kind < 2; kind++) begin
+      foreach (words[k]) begin
+        for (int j = 3; j <= 4; j++) begin
+          if (kind == 0) begin
+            rst_n = 0;
+            ticks(80);
+          end else begin
+            presetn = 0;
+            ticks(8);
+          end
+          fork
+            begin
+              ticks(2);
+              @(negedge clk);
+              rst_n   = 1;
+              presetn = 1;
+            end
+            begin
+              ticks(j - 1);
+              apb.read(words[k].address, value, error);
+            end
+          join
+          good = (j <= 3) ? error && value == 0 : !error && value == words[k].reset;
+          checks++;
+          if (!good)
+            fail($sformatf(
+                 "%s: read of 0x%03h ending on edge %0d after release: err %0d data 0x%08h",
+                 kind == 0 ? "rst_n" : "presetn",
+                 words[k].address,
+                 j,
+                 error,
+                 value
+                 ));
+          ticks(4);
+        end
+      end
+    end
   endtask
 
   // APB REGISTER FILE
