@@ -409,7 +409,7 @@ the last N::
    sum    = sum + u - h[N-1]
    shift u into h[0]
    y      = (sum * recip(N) + 2^19) >> 20
-   c      = y + r
+   c      = y + (run ? r : 0)
    y_last = y
 
 recip(N) is round(2^20/N), held in wv_pkg. The product is formed as a sum of
@@ -418,6 +418,13 @@ signed-digit form, in a carry-save tree that also takes the rounding constant
 and ``r << 20``. The largest relative error of recip(N) against 1/N is
 2.9e-6 (N = 7), below 2^-16. The comb comes out of the core reset with h,
 sum and y_last at zero.
+
+r is the distributor's ``dist_comb_residue`` in the clock where the token is
+in clock 7. ``run`` is low one clock before ``ref_switching`` falls, so a
+command formed in that clock reaches the distributor while stopped, and the
+comb adds no residue to it. The comb reads ``run`` itself and masks the
+residue in front of its tree, because the same gate at the distributor's
+output would be a path from ``run`` through that unit to the comb.
 
 Every start of switching goes through a soft start, and at each one the
 comb is refilled from the value the integrator is preset to. The reference
@@ -626,7 +633,12 @@ name. They are part of the specification and keep their names.
      - plan before dither (end of clock 10)
    * - dist_comb_residue
      - residue_t
-     - residue after the latest plan
+     - residue after the latest plan, zero while switching is low and
+       until the plan of the first token after a stop or restart
+   * - observe.residue
+     - residue_t
+     - residue the comb adds in this clock, which is also what RESIDUE
+       reads (zero while ``run`` is low)
    * - dpwm_edge_write
      - logic
      - high on the clock edge that writes the pending edge registers

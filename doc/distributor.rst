@@ -290,17 +290,21 @@ The comb adds the residue it reads in the clock before a token arrives, and
 a token that takes a restart must carry none of the old residue. So
 ``dist_comb_residue`` reads zero in these clocks:
 
-* every clock with ``restart`` high, ``switching`` low or ``run`` low,
+* every clock with ``restart`` high or ``switching`` low,
 * every clock in which a restart is pending,
 * every clock in which a restarted token is in clocks 8 to 10.
 
-``run`` low tells the distributor that ``switching`` is low in the next
-clock (the reference leaves regulation on the clock after ``run`` falls), so
-the token whose command is formed in the last clock before a stop, and which
-arrives while stopped, also gets c = y. The last two terms come from a
-register loaded from the next state of the pending flag and of the restart
-bits of clocks 8 to 10, so no valid bit of the distributor's pipeline reaches
-the comb. ``dist_comp_saturated`` is low in the clocks of that register.
+The last two terms come from a register loaded from the next state of the
+pending flag and of the restart bits of clocks 8 to 10, so no valid bit of
+the distributor's pipeline reaches the comb. ``dist_comp_saturated`` is low
+in the clocks of that register.
+
+The token whose command is formed in the last clock before a stop arrives
+while stopped, and it must also get c = y. The comb masks that clock itself
+with ``run``, which is low one clock before ``switching`` falls (see the
+comb in the microarchitecture notes). The distributor does not read
+``run``, because a gate on its residue output would join ``run`` to the
+comb through this unit, which the unit port budget cannot meet.
 
 A token that takes a restart and is forced stores r = 0 and saturated low.
 It was planned with r = 0, and a forced token otherwise holds r, so without
@@ -334,10 +338,6 @@ Ports
      - in
      - logic
      - low while switching is stopped
-   * - run
-     - in
-     - logic
-     - low when ``switching`` is low in the next clock
    * - restart
      - in
      - logic

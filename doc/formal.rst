@@ -136,7 +136,8 @@ the other units:
   period (2 or 3) is chosen freely with its first token and armed in the
   timebase. Tokens are at least five clocks apart.
 * The comb output y of every token is free from 0 to P - min_off ticks, and
-  the comb adds the residue it reads in the clock before the token. Trims
+  the comb adds the residue it reads in the clock before the token, or zero
+  when ``run`` is low in that clock, as ``wv_comb`` does. Trims
   are free over the whole ``trim_t`` range.
 * Switching is enabled and stopped at any clock, and so is protection's
   stop, with block only under stop. ``ref_switching`` falls in the clock

@@ -964,7 +964,7 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - RO
      - 0
      - 
-     - Distributor residue, fine LSB.
+     - Residue that the comb adds to the next command, fine LSB.
    * - 0x350
      - CURRENT
      - [31:0]
@@ -1535,6 +1535,10 @@ phase manager and light load notes give the rules behind the fields.
 Notes on the fields:
 
 * VOLT, RESIDUE and CURRENT are signed and read sign-extended to 32 bits.
+* RESIDUE reads the distributor's residue of the latest plan as the comb
+  adds it. It reads zero while switching is stopped or stops in the next
+  clock, and after a start or a grid restart until the plan of the first
+  token after it.
   Signed configuration fields (V_OFFSET, I_OFFSET, KP, KI, KD, INT_MIN,
   INT_MAX and their PH_LIGHT counterparts) read back as written, with the reserved bits above them at zero.
 * The six counters at 0x300 belong to their units. They count from zero

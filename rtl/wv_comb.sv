@@ -4,6 +4,7 @@ module wv_comb
 (
     input  logic     clk,
     input  logic     rst_n,
+    input  logic     run,                   // low: switching is low next clock
     input  utok_t    comp_comb_utok,
     input  logic     ref_comb_start,
     input  ontime_t  ref_comb_start_value,
@@ -197,6 +198,7 @@ module wv_comb
   redundant_t                 level4;
   redundant_t                 level5;
   redundant_t                 level6;
+  residue_t                   residue_added;
   logic       [    TreeW-1:0] residue_wide;
 
   // The fraction bits below 2^20 only produce the carry into y and c.
@@ -206,8 +208,14 @@ module wv_comb
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign sum_wide = TreeW'(sum_s6);
+
+  // A command formed in the clock before a stop reaches the distributor
+  // while stopped, so it must carry no residue. The mask sits here, because
+  // at the distributor output it would join run to this input through gates
+  // of that unit.
+  assign residue_added = run ? dist_comb_residue : '0;
   assign residue_wide = {
-    {(CmdW - ResidueW) {dist_comb_residue[ResidueW-1]}}, dist_comb_residue, {RecipFracW{1'b0}}
+    {(CmdW - ResidueW) {residue_added[ResidueW-1]}}, residue_added, {RecipFracW{1'b0}}
   };
 
   always_comb begin

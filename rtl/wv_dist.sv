@@ -6,7 +6,6 @@ module wv_dist
     input  logic                     rst_n,
     input  cfg_t                     cfg,
     input  logic                     switching,
-    input  logic                     run,                  // low: switching is low next clock
     input  logic                     restart,
     input  ctok_t                    comb_dist_ctok,
     input  trim_t    [NumPhases-1:0] bal_dist_trim,
@@ -491,10 +490,9 @@ module wv_dist
 
   // The registered mask is one clock late for the clock of the event itself,
   // where the comb can be forming the command of the token that will take
-  // the restart, so the event also masks the residue directly. A token whose
-  // command is formed in the last clock before a stop arrives while stopped,
-  // which run low announces one clock ahead.
-  assign dist_comb_residue   = (clear_q || restart_event || !run) ? '0 : residue_q;
+  // the restart, so the event also masks the residue directly. The clock
+  // before a stop is masked in the comb, which reads run itself.
+  assign dist_comb_residue   = (clear_q || restart_event) ? '0 : residue_q;
   assign dist_comp_saturated = !clear_q && saturated_q;
 
   // Only the timing fields of the configuration are read here.

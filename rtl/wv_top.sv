@@ -493,6 +493,7 @@ module wv_top
   wv_comb u_comb (
       .clk                 (clk),
       .rst_n               (core_rst_n),
+      .run                 (run),
       .comp_comb_utok      (comp_comb_utok),
       .ref_comb_start      (ref_comb_start),
       .ref_comb_start_value(ref_comb_start_value),
@@ -559,7 +560,6 @@ module wv_top
       .rst_n              (core_rst_n),
       .cfg                (regs_cfg),
       .switching          (ref_switching),
-      .run                (run),
       .restart            (dist_restart),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (bal_dist_trim),
@@ -693,10 +693,12 @@ module wv_top
   assign observe.volt      = observe_volt_q;
   assign observe.ontime    = observe_ontime_q;
   assign observe.ref_value = ref_comp_reference;
-  assign observe.residue   = dist_comb_residue;
   assign observe.current   = sense_total_current;
   assign observe.vin       = sense_vin;
   assign observe.temp      = sense_temp;
+
+  // RESIDUE reads the residue as the comb adds it, so zero while run is low
+  assign observe.residue   = run ? dist_comb_residue : '0;
 
   // TELEMETRY
   wv_telem u_telem (

@@ -177,8 +177,8 @@ module wv_dist_chk
 
   // RESTART
   // A restart is pending from a clock with the restart input high or
-  // switching low until the next token takes it. In every such clock the comb
-  // reads a zero residue, the event clock included.
+  // switching low until the next token takes it. In every such clock the
+  // residue output is zero, the event clock included.
   logic pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -11,7 +11,7 @@ module wv_start_chk
     input ontime_t  ref_comb_start_value,
     input utok_t    comp_comb_utok,
     input ctok_t    comb_dist_ctok,
-    input residue_t dist_comb_residue,
+    input residue_t comb_residue,          // residue the comb adds
     input plan_t    dist_dpwm_plan,
     input logic     dpwm_edge_write
 );
@@ -44,17 +44,17 @@ module wv_start_chk
   assign restart_due = low_seen_q || !ref_switching || (comb_dist_ctok.tag.epoch != epoch_q);
 
   // RESIDUE
-  // The comb adds the residue it reads in the clock before the token reaches
-  // the distributor. A restarted token must carry none of the old one.
+  // The comb adds the residue of the clock before the token reaches the
+  // distributor. A restarted token must carry none of the old one.
   comb_zero_residue_at_restart :
   assert property (@(posedge clk) disable iff (!core_rst_n || !started)
                    comb_dist_ctok.valid && restart_due |-> $past(
-      dist_comb_residue
+      comb_residue
   ) == '0);
 
   comb_zero_residue_while_stopped :
   assert property (@(posedge clk) disable iff (!core_rst_n || !started)
-                   !ref_switching || !run |-> dist_comb_residue == '0);
+                   !ref_switching || !run |-> comb_residue == '0);
 
   // COMB AT A START
   // The first u token after a start sees a comb that holds the integrator
@@ -92,7 +92,7 @@ module wv_start_chk
       expect_q             <= {expect_q[0], first_token};
       expect_output_next_q <= first_output;
       expect_output_q      <= expect_output_next_q;
-      residue_q            <= dist_comb_residue;
+      residue_q            <= comb_residue;
     end
   end
 
@@ -127,7 +127,7 @@ bind wv_top wv_start_chk u_wv_start_chk (
     .ref_comb_start_value(ref_comb_start_value),
     .comp_comb_utok      (comp_comb_utok),
     .comb_dist_ctok      (comb_dist_ctok),
-    .dist_comb_residue   (dist_comb_residue),
+    .comb_residue        (observe.residue),
     .dist_dpwm_plan      (dist_dpwm_plan),
     .dpwm_edge_write     (dpwm_edge_write)
 );

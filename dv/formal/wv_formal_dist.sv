@@ -137,7 +137,6 @@ module wv_formal_dist
       .rst_n              (rst_n),
       .cfg                (cfg),
       .switching          (switching),
-      .run                (1'b1),
       .restart            (1'b0),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (trim),

@@ -299,13 +299,16 @@ module wv_formal_pins
 
   // COMB STAGE
   // The comb adds the residue it reads in the clock before the token reaches
-  // the distributor, and the first token of a new epoch restarts it.
+  // the distributor, or zero with run low, and the first token of a new
+  // epoch restarts it.
   ctok_t    comb_dist_ctok;
   residue_t dist_comb_residue;
+  residue_t comb_residue;  // the residue the comb adds
   logic     token_epoch_q;
   logic     dist_restart;
 
   assign dist_restart = token && epoch_q != token_epoch_q;
+  assign comb_residue = run ? dist_comb_residue : '0;
 
   always_ff @(posedge clk) begin
     if (first) begin
@@ -322,7 +325,7 @@ module wv_formal_pins
       comb_dist_ctok.tag.sublen <= token_sublen;
       comb_dist_ctok.tag.epoch <= epoch_q;
       comb_dist_ctok.tag.period <= token_period;
-      comb_dist_ctok.command <= cmd_t'(command_in) + cmd_t'(dist_comb_residue);
+      comb_dist_ctok.command <= cmd_t'(command_in) + cmd_t'(comb_residue);
     end
   end
 
@@ -348,7 +351,6 @@ module wv_formal_pins
       .rst_n              (rst_n),
       .cfg                (cfg),
       .switching          (switching_q),
-      .run                (run),
       .restart            (dist_restart),
       .comb_dist_ctok     (comb_dist_ctok),
       .bal_dist_trim      (trim),
@@ -510,7 +512,7 @@ module wv_formal_pins
     end else begin
       flight_q[0].valid   <= token;
       flight_q[0].command <= wide_t'(command_in);
-      flight_q[0].added   <= wide_t'(dist_comb_residue);
+      flight_q[0].added   <= wide_t'(comb_residue);
       flight_q[0].restart <= restart_due;
       flight_q[0].stopped <= 1'b0;
       for (int i = 1; i < 5; i++) flight_q[i] <= flight_q[i-1];

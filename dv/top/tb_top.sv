@@ -204,7 +204,7 @@ module tb_top;
       .comp_comb_utok    (dut.comp_comb_utok),
       .comb_dist_ctok    (dut.comb_dist_ctok),
       .dist_dpwm_plan    (dut.dist_dpwm_plan),
-      .dist_comb_residue (dut.dist_comb_residue),
+      .comb_residue      (dut.observe.residue),
       .dpwm_edge_write   (dut.dpwm_edge_write),
       .dpwm_sense_pending(dut.dpwm_sense_pending),
       .tb_sub_start      (dut.tb_sub_start),
@@ -232,7 +232,7 @@ module tb_top;
       .tb_subcycle      (dut.tb_subcycle),
       .comb_dist_ctok   (dut.comb_dist_ctok),
       .dist_dpwm_plan   (dut.dist_dpwm_plan),
-      .dist_comb_residue(dut.dist_comb_residue),
+      .comb_residue     (dut.observe.residue),
       .high_ticks_sum   (high_ticks_sum)
   );
 
@@ -2096,8 +2096,8 @@ module tb_top;
         active_last = 0;
         continue;
       end
-      if (dut.dist_comb_residue != residue_last && forced_last) nlt_residue_moves++;
-      residue_last = dut.dist_comb_residue;
+      if (dut.observe.residue != residue_last && forced_last) nlt_residue_moves++;
+      residue_last = dut.observe.residue;
       if (dut.comb_dist_ctok.valid) begin
         forced_last = dut.nlt_force_on || dut.nlt_force_off;
         on_last = dut.nlt_force_on;

@@ -14,7 +14,7 @@ module wv_tb_invariants
     input phase_t                   tb_subcycle,
     input ctok_t                    comb_dist_ctok,
     input plan_t                    dist_dpwm_plan,
-    input residue_t                 dist_comb_residue,
+    input residue_t                 comb_residue,       // residue the comb adds
     input real                      high_ticks_sum
 );
 
@@ -294,7 +294,7 @@ module wv_tb_invariants
   function automatic void conservation_edge();
     if (residue_wait) begin
       residue_wait = 0;
-      plan_waiting.delivered -= longint'(dist_comb_residue);
+      plan_waiting.delivered -= longint'(comb_residue);
       if (plan_waiting.late) begin
         // dropped on arrival by the output stage
       end else if (plan_queue.size() >= 2) begin

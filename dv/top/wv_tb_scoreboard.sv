@@ -21,7 +21,7 @@ module wv_tb_scoreboard
     input utok_t                    comp_comb_utok,
     input ctok_t                    comb_dist_ctok,
     input plan_t                    dist_dpwm_plan,
-    input residue_t                 dist_comb_residue,
+    input residue_t                 comb_residue,        // residue the comb adds
     input logic                     dpwm_edge_write,
     input edge_t    [NumPhases-1:0] dpwm_sense_pending,
     input logic                     tb_sub_start,
@@ -428,7 +428,7 @@ module wv_tb_scoreboard
     tap_fine = 12.2;
     clear_measurements();
     reset_models();
-    compare("residue width", $bits(dist_comb_residue), ResidueBits);
+    compare("residue width", $bits(comb_residue), ResidueBits);
   end
 
   // Nothing is checked before the first core reset, because the flops come
@@ -583,7 +583,7 @@ module wv_tb_scoreboard
   end
 
   // RESIDUE
-  // The comb reads the residue of the latest plan from its clock 11, or zero
+  // The comb adds the residue of the latest plan from its clock 11, or zero
   // in every clock with switching or run low, a restart pending or a token
   // that took a restart in clocks 8 to 10. The restart input of a new epoch
   // is raised somewhere between the token's compensator output and its
@@ -593,7 +593,7 @@ module wv_tb_scoreboard
     logic [ResidueBits-1:0] held;
     logic [ResidueBits-1:0] expected;
     bit took;
-    seen = dist_comb_residue;
+    seen = comb_residue;
     held = ResidueBits'(residue_visible);
     if (int'($signed(held)) != residue_visible)
       fail($sformatf("model residue %0d outside %0d bits", residue_visible, ResidueBits));

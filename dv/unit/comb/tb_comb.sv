@@ -19,6 +19,7 @@ module tb_comb;
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  logic run;
   utok_t comp_comb_utok;
   logic ref_comb_start;
   ontime_t ref_comb_start_value;
@@ -30,6 +31,7 @@ module tb_comb;
   wv_comb dut (
       .clk              (clk),
       .rst_n            (rst_n),
+      .run              (run),
       .comp_comb_utok      (comp_comb_utok),
       .ref_comb_start      (ref_comb_start),
       .ref_comb_start_value(ref_comb_start_value),
@@ -61,6 +63,7 @@ module tb_comb;
   int resets_in_traffic = 0;
   int starts_seen = 0;
   int starts_with_token = 0;
+  int stops_with_token = 0;
   int previous_count = 0;
   int count_seen[NumPhases+1];
 
@@ -114,18 +117,22 @@ module tb_comb;
         expected.pop_front();
       end
 
+      // With run low the comb adds no residue
       if (token_s6.valid) begin
         expect_t item;
+        int residue_used;
+        residue_used = run ? int'(dist_comb_residue) : 0;
         item.due = cycle + 1;
         item.command = wvm_comb_step(
           int'(token_s6.ontime),
           int'(token_s6.tag.count),
-          int'(dist_comb_residue)
+          residue_used
         );
         item.output_value = wvm_comb_last_output();
         item.tag = token_s6.tag;
-        last_residue_used = int'(dist_comb_residue);
+        last_residue_used = residue_used;
         tokens_seen++;
+        if (!run && dist_comb_residue != '0) stops_with_token++;
         if (token_s6.tag.hold) holds_seen++;
         if (int'(token_s6.tag.count) != previous_count) refills_seen++;
         previous_count = int'(token_s6.tag.count);
@@ -183,11 +190,19 @@ module tb_comb;
 
   bit random_residue = 1'b1;
   bit random_start = 1'b0;
+  bit random_run = 1'b0;
 
   // Starts of switching at random clocks, with a token or without
   always @(negedge clk) begin
     ref_comb_start <= random_start && draw_range(0, 63) == 0;
     ref_comb_start_value <= ontime_t'(draw_ontime());
+  end
+
+  // Clocks before a stop, with run low for one clock or several
+  always @(negedge clk) begin
+    if (!random_run) run <= 1'b1;
+    else if (run) run <= draw_range(0, 15) != 0;
+    else run <= draw_range(0, 3) == 0;
   end
   int fixed_residue = 0;
 
@@ -394,6 +409,7 @@ module tb_comb;
     comp_comb_utok = '0;
     ref_comb_start = 1'b0;
     ref_comb_start_value = '0;
+    run = 1'b1;
     dist_comb_residue = '0;
     output_seen = 1'b0;
     wvm_comb_reset();
@@ -406,18 +422,22 @@ module tb_comb;
       directed_counts();
       rounding_edges();
       random_start = 1'b1;
+      random_run = 1'b1;
       random_traffic(30000);
       random_start = 1'b0;
+      random_run = 1'b0;
       apply_reset(3);
       idle(1);
       directed_counts();
       $display("%0d tokens, %0d held, %0d refills, %0d resets in traffic, %0d starts (%0d with a token)",
                tokens_seen, holds_seen, refills_seen, resets_in_traffic, starts_seen,
                starts_with_token);
+      $display("%0d tokens with run low and a residue", stops_with_token);
       check(holds_seen > 0 && refills_seen > 0 && resets_in_traffic > 0,
             "traffic missed holds, refills or resets");
       check(starts_with_token > 0 && starts_seen > starts_with_token,
             "traffic missed starts with and without a token");
+      check(stops_with_token > 0, "traffic missed tokens with run low and a residue");
       for (int n = 1; n <= NumPhases; n++)
       check(count_seen[n] > 0, $sformatf("N=%0d never seen", n));
     end

@@ -58,7 +58,6 @@ module tb_dist;
       .rst_n              (rst_n),
       .cfg                (cfg),
       .switching          (switching),
-      .run                (1'b1),
       .restart            (restart),
       .comb_dist_ctok     (ctok),
       .bal_dist_trim      (trim),

@@ -422,9 +422,7 @@ telemetry unit the worst path is the read of its register window, from
 `regs_telem_rsp[26]`, which goes on into the read mux of `wv_regs` and has
 55%. The pair adds up to 0.85 and passes the feedthrough check, but the
 layout has 3.8 ns of gates between the two ports against the 2.3 ns that
-15% of the period leaves. The distributor keeps `run` to
-`dist_comb_residue` as a feedthrough past the check's limit (Known
-issues). In the sense unit the worst path under the budget runs from a
+15% of the period leaves. In the sense unit the worst path under the budget runs from a
 register to the `sense_v_unexpected` output, which the budget gives 20% of
 the period because a register drives it, across a core spread for routing.
 The balance row is from the earlier contract, whose delays were
@@ -551,13 +549,13 @@ Failing tests stay in the suite and are listed, with their reasons, in
   phase, no second period and no complete stop, so `formal_pins_reach` is a
   known issue (doc/formal.rst). The pin rules over longer runs are the
   assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
-- `make unit-ports` finds 78 feedthroughs, unit ports joined by gates inside
-  the unit, and 12 of them add up to 1.10 of the period on some pair of bits
+- `make unit-ports` finds 77 feedthroughs, unit ports joined by gates inside
+  the unit, and 11 of them add up to 1.10 of the period on some pair of bits
   under the unit port budget, past the limit of 0.90. They are
   `dpwm_sense_on_edge[0]` from the force, stop and reset inputs of `wv_dpwm`,
   the status bits that the windows of `wv_regs_cal`, `wv_regs_nlt` and
-  `wv_regs_phase` read into their responses, `dist_comb_residue`,
-  `sense_total_current` and `tb_count_next`. `make elab` reports them as known
+  `wv_regs_phase` read into their responses, `sense_total_current` and
+  `tb_count_next`. `make elab` reports them as known
   and fails on any other failure of the check.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
