@@ -248,6 +248,13 @@ the high time are also copied with every token of subcycle 0, which is how
 the measured values of the calibration engine reach the plan at a period
 boundary.
 
+A token takes the new scale and high time straight from the inputs only
+with ``tag.apply`` or as a tracked token of subcycle 0, never because
+``switching`` is low. A token that arrives while stopped plans every phase
+Off and reads no tap count, so its plan is the same either way. This keeps
+``switching``, which drives a few hundred loads, off the path through the
+scale select into the multipliers of clock 8.
+
 Limits
 ~~~~~~
 

@@ -45,8 +45,12 @@ module wv_dist
   assign token_config = !switching || comb_dist_ctok.tag.apply;
   assign load_config = !switching || (comb_dist_ctok.valid && comb_dist_ctok.tag.apply);
 
-  // Measured calibration values move in at every period boundary
-  assign token_cal = token_config || (cal_dist_track && comb_dist_ctok.tag.subcycle == '0);
+  // Measured calibration values move in at every period boundary. The scale
+  // and high time select leaves out switching, to keep that wide net off the
+  // path into the fine products. A token that arrives while stopped plans
+  // every phase Off and reads no tap count, so no plan changes.
+  assign token_cal = comb_dist_ctok.tag.apply
+                   || (cal_dist_track && comb_dist_ctok.tag.subcycle == '0);
   assign load_cal = load_config
                   || (cal_dist_track && comb_dist_ctok.valid && comb_dist_ctok.tag.subcycle == '0);
 

@@ -350,19 +350,24 @@ buffers, about 0.1 ns each.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 342,263, of which 159,583 are single buffers | `make synth` |
-| cell area | (none stated) | 3.699 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -3.50 ns, total -1,272 ns (unmet) | `make sta` |
-| the same after fanout repair | 0 ns or more | -0.03 ns, total -0.03 ns (unmet) | `make sta` |
-| worst setup slack from an input port, after fanout repair | 0 ns or more | +0.74 ns | `make sta` |
+| cells | (none stated) | 341,405, of which 159,413 are single buffers | `make synth` |
+| cell area | (none stated) | 3.692 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.88 ns, total -73.5 ns (unmet) | `make sta` |
+| the same after fanout repair | 0 ns or more | +0.80 ns | `make sta` |
+| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.36 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-After fanout repair one path is left 0.03 ns short. It runs from the
-reference's switching flag through the distributor's select of the new
-scale into the multiplier of its fine stage, and two of its nets, the
-switching flag and that select, each drive a few hundred loads on one
-buffer tree of the wire-load model. The next paths have +0.50 ns. Two
-longer paths were removed in the RTL. The reference's switching, settled
+After fanout repair every path meets the clock. The worst runs from a
+configuration register of the register file into the phase manager's exit
+radicand (`u_phase.exit_radicand_q`), and as synthesized the same path is
+the worst, because that register drives 175 loads from one flop. Three
+longer paths were removed in the RTL. The distributor selected the new
+delay-line scale and high time with the reference's switching flag, so that
+flag and the select, each with a few hundred loads, lay on one path into
+the multipliers of its fine stage, which missed by 0.03 ns after fanout
+repair. The select now leaves the switching flag out, because a token that
+arrives while stopped reads no tap count (doc/distributor.rst), and that
+path has +4.82 ns after fanout repair. The reference's switching, settled
 and soft-start flags were decodes of its state and now leave the unit as
 registers loaded from the next state. The total current reached the phase
 manager's filter through the sense unit's light-load select, which follows
@@ -534,9 +539,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
 - Setup timing of the whole design at 64 MHz at the slow corner before
-  placement misses by 0.03 ns after fanout repair, on the reference's
-  switching flag into the distributor's fine-stage scale select, and by
-  3.50 ns as synthesized (`make sta`). Under the unit port budget the
+  placement misses by 0.88 ns as synthesized, before fanout repair, and
+  meets it after (`make sta`). Under the unit port budget the
   distributor, phase manager, protection, register file, sense and
   telemetry units miss setup at the slow corner as routed (-4.18, -2.60,
   -3.41, -0.30, -3.78 and -1.77 ns), the distributor and sense unit also at the fast corner, and the balance unit's row, from
