@@ -9,7 +9,6 @@ set unit_budget {
     bal_dpwm_cut   0.80
     bal_prot_limit 0.80
     bal_regs_irq   {0 0 0.55 1 1 0.80}
-    bal_regs_rsp   0.55
     regs_bal_bus   {0 5 0.55 6 32 0.80 33 42 0.30 43 61 0.55 62 99 0.30}
   }
   wv_cal {
@@ -20,6 +19,7 @@ set unit_budget {
   wv_comb {
     comb_dist_ctok    0.80
     dist_comb_residue 0.55
+    run               0.55
   }
   wv_comp {
     comp_comb_utok      0.80
@@ -37,7 +37,6 @@ set unit_budget {
     dpwm_dist_high      0.80
     nlt_dist_force_off  0.55
     nlt_dist_force_on   0.55
-    run                 0.55
   }
   wv_dpwm {
     dpwm_guard_corrections 0.55
@@ -88,13 +87,11 @@ set unit_budget {
     sense_total_current 0.55
   }
   wv_prot {
-    log_regs_rsp             0.55
     prot_dpwm_block          0.55
     prot_dpwm_low            0.80
     prot_dpwm_stop           0.55
     prot_ref_rest            0.80
     prot_regs_irq            {0 1 0.55 2 3 0.80 4 5 0.55 6 7 0.80}
-    prot_regs_rsp            0.55
     prot_stop                0.55
     prot_telem_fault         0.80
     ref_prot_ramp_down       0.55
@@ -126,15 +123,14 @@ set unit_budget {
     regs_cfg         0.80
     regs_ext_bus     {0 5 0.55 6 32 0.30 33 42 0.80 43 43 0.55 44 85 0.80 86 91 0.30
                       92 98 0.80 99 99 0.30}
-    regs_ext_rsp     {0 31 0.55 32 32 0.30 33 62 0.55 63 66 0.30 67 101 0.55 102 102 0.30
-                      103 171 0.55 172 172 0.30 173 241 0.55 242 242 0.30 243 244 0.55
+    regs_ext_rsp     {0 31 0.80 32 32 0.30 33 62 0.80 63 66 0.30 67 101 0.80 102 102 0.30
+                      103 171 0.80 172 172 0.30 173 241 0.80 242 242 0.30 243 244 0.80
                       245 279 0.30}
     status           {0 15 0.30 16 31 0.55 32 114 0.30}
   }
   wv_regs_cal {
     cal_status   {0 63 0.30 64 64 0.55}
     regs_cal_cfg 0.80
-    regs_cal_rsp 0.55
     regs_ext_bus {0 5 0.55 6 32 0.80 33 42 0.30 43 43 0.55 44 99 0.30}
   }
   wv_regs_nlt {
@@ -142,13 +138,11 @@ set unit_budget {
     nlt_under_active 0.55
     regs_ext_bus     {0 5 0.55 6 32 0.80 33 42 0.30 43 49 0.55 50 99 0.30}
     regs_nlt_cfg     0.80
-    regs_nlt_rsp     0.55
   }
   wv_regs_phase {
     cfg_phase             0.80
     phase_status          {0 116 0.30 117 117 0.55 118 125 0.30}
     regs_ext_bus          {0 5 0.55 6 32 0.80 33 42 0.30 43 55 0.55 56 99 0.30}
-    regs_ext_rsp          0.55
     regs_sense_diode_drop 0.80
   }
   wv_reset_ctrl {
@@ -181,7 +175,6 @@ set unit_budget {
   }
   wv_telem {
     regs_ext_bus               {0 5 0.55 6 32 0.80 33 42 0.30 43 79 0.55 80 99 0.30}
-    regs_telem_rsp             0.55
     sense_telem_current        0.55
     sense_telem_current_update 0.80
     telem_regs_irq             {0 5 0.80 6 7 0.55}

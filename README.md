@@ -350,19 +350,24 @@ buffers, about 0.1 ns each.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 342,263, of which 159,583 are single buffers | `make synth` |
-| cell area | (none stated) | 3.699 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -3.50 ns, total -1,272 ns (unmet) | `make sta` |
-| the same after fanout repair | 0 ns or more | -0.03 ns, total -0.03 ns (unmet) | `make sta` |
-| worst setup slack from an input port, after fanout repair | 0 ns or more | +0.74 ns | `make sta` |
+| cells | (none stated) | 341,405, of which 159,413 are single buffers | `make synth` |
+| cell area | (none stated) | 3.692 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.88 ns, total -73.5 ns (unmet) | `make sta` |
+| the same after fanout repair | 0 ns or more | +0.80 ns | `make sta` |
+| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.36 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-After fanout repair one path is left 0.03 ns short. It runs from the
-reference's switching flag through the distributor's select of the new
-scale into the multiplier of its fine stage, and two of its nets, the
-switching flag and that select, each drive a few hundred loads on one
-buffer tree of the wire-load model. The next paths have +0.50 ns. Two
-longer paths were removed in the RTL. The reference's switching, settled
+After fanout repair every path meets the clock. The worst runs from a
+configuration register of the register file into the phase manager's exit
+radicand (`u_phase.exit_radicand_q`), and as synthesized the same path is
+the worst, because that register drives 175 loads from one flop. Three
+longer paths were removed in the RTL. The distributor selected the new
+delay-line scale and high time with the reference's switching flag, so that
+flag and the select, each with a few hundred loads, lay on one path into
+the multipliers of its fine stage, which missed by 0.03 ns after fanout
+repair. The select now leaves the switching flag out, because a token that
+arrives while stopped reads no tap count (doc/distributor.rst), and that
+path has +4.82 ns after fanout repair. The reference's switching, settled
 and soft-start flags were decodes of its state and now leave the unit as
 registers loaded from the next state. The total current reached the phase
 manager's filter through the sense unit's light-load select, which follows
@@ -425,9 +430,7 @@ to `regs_telem_rsp[26]`, with 3.8 ns of gates against the 2.3 ns that 15% of
 the period leaves. `wv_regs` registers every window response straight from
 its port (doc/architecture.rst, Register file), so the present budget gives
 `regs_telem_rsp` 30% and that path 40% of the period (6.25 ns). The
-telemetry unit has not been retimed under it. The distributor keeps `run`
-to `dist_comb_residue` as a feedthrough past the check's limit (Known
-issues). In the sense unit the worst path under the budget runs from a
+telemetry unit has not been retimed under it. In the sense unit the worst path under the budget runs from a
 register to the `sense_v_unexpected` output, which the budget gives 20% of
 the period because a register drives it, across a core spread for routing.
 The balance row is from the earlier contract, whose delays were
@@ -539,9 +542,8 @@ Failing tests stay in the suite and are listed, with their reasons, in
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
 - Setup timing of the whole design at 64 MHz at the slow corner before
-  placement misses by 0.03 ns after fanout repair, on the reference's
-  switching flag into the distributor's fine-stage scale select, and by
-  3.50 ns as synthesized (`make sta`). Under the unit port budget the
+  placement misses by 0.88 ns as synthesized, before fanout repair, and
+  meets it after (`make sta`). Under the unit port budget the
   distributor, phase manager, protection, register file, sense and
   telemetry units miss setup at the slow corner as routed (-4.18, -2.60,
   -3.41, -0.30, -3.78 and -1.77 ns), the distributor and sense unit also at the fast corner, and the balance unit's row, from
@@ -554,11 +556,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   phase, no second period and no complete stop, so `formal_pins_reach` is a
   known issue (doc/formal.rst). The pin rules over longer runs are the
   assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
-- `make unit-ports` finds 78 feedthroughs, unit ports joined by gates inside
-  the unit, and 8 of them add up to 1.10 of the period on some pair of bits
+- `make unit-ports` finds 77 feedthroughs, unit ports joined by gates inside
+  the unit, and 7 of them add up to 1.10 of the period on some pair of bits
   under the unit port budget, past the limit of 0.90. They are
   `dpwm_sense_on_edge[0]` from the force, stop and reset inputs of `wv_dpwm`,
-  `dist_comb_residue`, `sense_total_current` and `tb_count_next`. `make
+  `sense_total_current` and `tb_count_next`. `make
   elab` reports them as known and fails on any other failure of the check.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
