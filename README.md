@@ -294,7 +294,7 @@ less and nothing at 0 V. Targets are the customer's.
 | core reset release after a 1-clock rst_n pulse at power-up from random state | third edge after assertion | third edge | `test-top_short_reset_powerup` |
 | DVID ramp rate, eight slew codes | (none stated) | within 0.31% | `test-top_dvid` |
 | soft start into 0.4 and 0.7 V pre-bias, largest dip | (none stated) | 0.01 mV | `test-top_softstart` |
-| residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 20.8 subcycles | `test-top_review_6` |
+| residue peak, full command then N = 4 to 8 at the limit | below the four-period bound | 12.7 subcycles | `test-top_review_6` |
 | on-time imbalance with pulse skipping at N = 2 and 8 | every phase fires | 0.0% | `test-top_review_11` |
 | deepest dip after a load step, path off and on (recommended settings), 1 A to 20 A per phase at N = 2 and 1 A to 15 A at N = 4 and 8, P = 64 | (none stated) | 62.1 to 24.4, 87.7 to 30.4, 163.3 to 42.7 mV | `test-top_transient` |
 | highest peak after the load release, path off and on, N = 2, 4, 8 | (none stated) | 65.2 to 44.2, 87.2 to 48.4, 167.5 to 79.8 mV | `test-top_transient` |
