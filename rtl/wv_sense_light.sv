@@ -59,6 +59,8 @@ module wv_sense_light
   // that starts in diode emulation, because otherwise the low-side FET
   // carries the freewheel current and the conduction is continuous.
   logic edge_q;
+  logic run_q;
+  logic pulse_start;
   period_t since_q;
   logic have_pulse_q;
   pulse_time_t ontime;
@@ -74,16 +76,23 @@ module wv_sense_light
                 + pulse_time_t'((7'(dpwm_sense_active.code) * 7'd3) >> 4);
   assign offset = tick_t'(({1'b0, dpwm_sense_active.off_tick} + (TickW + 1)'(1)) >> 1);
 
-  assign timeout = run && have_pulse_q && (since_q == '1) && !edge_q;
-  assign launch = edge_q && have_pulse_q;
+  assign timeout = run && have_pulse_q && (since_q == '1) && !pulse_start;
+  assign launch = pulse_start && have_pulse_q;
 
+  // The on edge and run are registered apart and joined after the flops,
+  // because the edge is a decode in the DPWM and may meet no gate before a
+  // flop here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       edge_q <= 1'b0;
+      run_q  <= 1'b0;
     end else begin
-      edge_q <= run && dpwm_sense_on_edge;
+      edge_q <= dpwm_sense_on_edge;
+      run_q  <= run;
     end
   end
+
+  assign pulse_start = run_q && edge_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,7 +105,7 @@ module wv_sense_light
     end else if (!run || timeout) begin
       since_q      <= '0;
       have_pulse_q <= 1'b0;
-    end else if (edge_q) begin
+    end else if (pulse_start) begin
       since_q      <= period_t'(1);
       have_pulse_q <= 1'b1;
       ontime_q     <= ontime;
