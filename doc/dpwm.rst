@@ -528,6 +528,10 @@ Ports
    * - tb_count
      - out
      - N of the present period
+   * - tb_count_next, tb_row_next
+     - out
+     - N that ``tb_count`` takes at the next clock, and that N less one,
+       for the registers of the sense edge map
    * - tb_starts
      - out
      - start table, 8 x 8 ticks

@@ -54,9 +54,10 @@ Ports
    * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start, tb_count, tb_starts
      - in
      - timebase (see the DPWM and timebase notes)
-   * - tb_edges_count_next
+   * - tb_edges_count_next, tb_edges_row_next
      - in
-     - N of the next clock, from which the edge map registers its own copies
+     - N of the next clock and its start table row (N - 1), from which the
+       edge map registers its own copies
    * - dpwm_sense_pending, dpwm_sense_active
      - in
      - pending and active edge registers

@@ -13,6 +13,7 @@ module wv_sense_edges
     input phase_t tb_subcycle,
     input logic tb_sub_start,
     input count_t tb_count_next,
+    input phase_t tb_row_next,  // tb_count_next less one
     input tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts,
     input edge_t [NumPhases-1:0] dpwm_sense_pending,
     input edge_t [NumPhases-1:0] dpwm_sense_active,
@@ -42,11 +43,13 @@ module wv_sense_edges
 
   // COUNT COPIES
   // The present start and each upcoming start read N and their table row
-  // from a copy of their own, registered from the timebase's next count, so
-  // every copy equals the timebase's count on every clock. A single copy
-  // drives a few hundred table selects, which costs about 10 ns before
+  // from a copy of their own, registered from the timebase's next count and
+  // row, so every copy equals the timebase's count on every clock. A single
+  // copy drives a few hundred table selects, which costs about 10 ns before
   // placement, and a copy taken across the unit boundary leaves the table
-  // select too little of the clock.
+  // select too little of the clock. The timebase subtracts the one for the
+  // row, because a gate in front of these flops would make its count path a
+  // feedthrough past the unit port budget.
   typedef struct packed {
     count_t count;
     phase_t row;
@@ -62,7 +65,7 @@ module wv_sense_edges
         count_copy_q[m].row   <= '0;
       end else begin
         count_copy_q[m].count <= tb_count_next;
-        count_copy_q[m].row   <= phase_t'(tb_count_next - count_t'(1));
+        count_copy_q[m].row   <= tb_row_next;
       end
     end
   end

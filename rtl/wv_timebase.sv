@@ -19,6 +19,7 @@ module wv_timebase
     output count_t                                  tb_count,
     output count_t [CountCopies-1:0]                tb_count_copy,
     output count_t                                  tb_count_next,
+    output phase_t                                  tb_row_next,
     output tick_t  [  NumPhases-1:0][NumPhases-1:0] tb_starts,
     output logic                                    tb_ready,
     output logic                                    tb_apply_done,
@@ -249,8 +250,10 @@ module wv_timebase
   // The sense unit (three, for its scheduler, current sampler and light-load
   // select), the phase manager and the DPWM take their own copies of N,
   // because each decodes it into hundreds of table and queue selects. The
-  // edge map registers copies of its own from tb_count_next.
+  // edge map registers copies of its own from tb_count_next, and its start
+  // table row from tb_row_next, so that both ports end in flops there.
   assign tb_count_next = count_next;
+  assign tb_row_next   = phase_t'(count_next - count_t'(1));
 
   // The copies are kept through synthesis, which would merge them back into
   // tb_count otherwise.

@@ -188,6 +188,7 @@ module wv_top
   count_t tb_count;
   count_t [CountCopies-1:0] tb_count_copy;
   count_t tb_count_next;
+  phase_t tb_row_next;
   cur_total_t sense_total_current;
   cur_t sense_light_current;
   cfg_t phase_cfg;  // configuration with the manager's N
@@ -288,6 +289,7 @@ module wv_top
       .tb_count            (tb_count),
       .tb_count_copy       (tb_count_copy),
       .tb_count_next       (tb_count_next),
+      .tb_row_next         (tb_row_next),
       .tb_starts           (tb_starts),
       .tb_ready            (tb_ready),
       .tb_apply_done       (tb_apply_done),
@@ -329,6 +331,7 @@ module wv_top
       .tb_period             (tb_period),
       .tb_count              (tb_count_copy[CopySense]),
       .tb_edges_count_next   (tb_count_next),
+      .tb_edges_row_next     (tb_row_next),
       .tb_current_count      (tb_count_copy[CopyCurrent]),
       .tb_light_count        (tb_count_copy[CopyLight]),
       .tb_starts             (tb_starts),

@@ -14,6 +14,8 @@ module wv_timebase_chk
     input logic                                    tb_period_start,
     input count_t                                  tb_count,
     input count_t [CountCopies-1:0]                tb_count_copy,
+    input count_t                                  tb_count_next,
+    input phase_t                                  tb_row_next,
     input tick_t  [  NumPhases-1:0][NumPhases-1:0] tb_starts,
     input logic                                    tb_ready,
     input logic                                    tb_apply_done
@@ -108,6 +110,14 @@ module wv_timebase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_count_copy == {CountCopies{tb_count}});
 
+  // NEXT COUNT AND ROW
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    tb_count_next inside {[1 : NumPhases]} && 32'(tb_row_next) + 1 == 32'(tb_count_next));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 1'b1 |=> tb_count == $past(
+      tb_count_next
+  ));
+
 endmodule
 
 bind wv_timebase wv_timebase_chk u_timebase_chk (
@@ -123,6 +133,8 @@ bind wv_timebase wv_timebase_chk u_timebase_chk (
     .tb_period_start(tb_period_start),
     .tb_count       (tb_count),
     .tb_count_copy  (tb_count_copy),
+    .tb_count_next  (tb_count_next),
+    .tb_row_next    (tb_row_next),
     .tb_starts      (tb_starts),
     .tb_ready       (tb_ready),
     .tb_apply_done  (tb_apply_done)

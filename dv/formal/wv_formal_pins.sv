@@ -183,6 +183,7 @@ module wv_formal_pins
       .tb_count              (tb_count),
       .tb_count_copy         (tb_count_copy),
       .tb_count_next         (tb_count_next),
+      .tb_row_next           (),
       .tb_starts             (tb_starts),
       .tb_ready              (tb_ready),
       .tb_apply_done         (tb_apply_done),

@@ -56,6 +56,8 @@ module wv_formal_timebase
       .tb_period_start       (tb_period_start),
       .tb_count              (tb_count),
       .tb_count_copy         (tb_count_copy),
+      .tb_count_next         (),
+      .tb_row_next           (),
       .tb_starts             (tb_starts),
       .tb_ready              (tb_ready),
       .tb_apply_done         (tb_apply_done),

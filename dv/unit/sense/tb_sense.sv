@@ -143,6 +143,7 @@ module tb_sense;
       .tb_period             (cfg.period),
       .tb_count              (tb_count),
       .tb_edges_count_next   (tb_count_next),
+      .tb_edges_row_next     (tb_row_next),
       .tb_current_count      (tb_count),
       .tb_light_count        (tb_count),
       .tb_starts             (tb_starts),
@@ -242,8 +243,12 @@ module tb_sense;
     end
   end
 
-  // N of the next clock, which the edge map registers its own copies from
+  // N of the next clock and its table row, which the edge map registers its
+  // own copies from
   count_t tb_count_next;
+  phase_t tb_row_next;
+
+  assign tb_row_next = phase_t'(tb_count_next - count_t'(1));
 
   always_comb begin
     bit wrap;
@@ -333,6 +338,7 @@ module tb_sense;
       .tb_count            (rt_count),
       .tb_count_copy       (),
       .tb_count_next       (),
+      .tb_row_next         (),
       .tb_starts           (rt_starts),
       .tb_ready            (rt_ready),
       .tb_apply_done       (rt_apply_done),
