@@ -671,6 +671,13 @@ which ``dpwm_sense_on_edge`` of phase 0 is high. While
 the phase manager reports diode emulation at N = 1, the average replaces the
 midpoint sum on ``sense_total_current`` and ``sense_current_update``.
 
+The select between the two is a register of ``phase_sense_diode`` and
+``tb_light_count``, so it follows the mode one clock late. In the first clock
+of diode emulation the outputs still carry the midpoint sum and its strobe,
+and in the first clock after it ends they still carry the average. The diode
+flag is a decode in the phase manager, and without the register it would
+pass through this unit to the consumers of the total.
+
 Slow channel
 ------------
 

@@ -241,7 +241,7 @@ module wv_sense
   );
 
   // LIGHT LOAD
-  logic light_total;
+  logic light_total_q;
 
   wv_sense_light u_light (
       .clk                  (clk),
@@ -258,10 +258,20 @@ module wv_sense
       .sense_light_update   (sense_light_update)
   );
 
-  // In diode emulation at one phase the rebuilt average stands for the total
-  assign light_total = phase_sense_diode && (tb_light_count == count_t'(1));
-  assign sense_total_current = light_total ? cur_total_t'(sense_light_current) : midpoint_total;
-  assign sense_current_update = light_total ? sense_light_update : midpoint_update;
+  // In diode emulation at one phase the rebuilt average stands for the total.
+  // The select is registered, one clock behind the mode, because the diode
+  // flag is a decode in the phase manager and would otherwise pass through
+  // this unit to its outputs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      light_total_q <= 1'b0;
+    end else begin
+      light_total_q <= phase_sense_diode && (tb_light_count == count_t'(1));
+    end
+  end
+
+  assign sense_total_current  = light_total_q ? cur_total_t'(sense_light_current) : midpoint_total;
+  assign sense_current_update = light_total_q ? sense_light_update : midpoint_update;
 
   // SLOW CHANNEL
   wv_sense_slow u_slow (

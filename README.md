@@ -551,14 +551,12 @@ Failing tests stay in the suite and are listed, with their reasons, in
   phase, no second period and no complete stop, so `formal_pins_reach` is a
   known issue (doc/formal.rst). The pin rules over longer runs are the
   assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
-- `make unit-ports` finds 78 feedthroughs, unit ports joined by gates inside
-  the unit, and 12 of them add up to 1.10 of the period on some pair of bits
-  under the unit port budget, past the limit of 0.90. They are
-  `dpwm_sense_on_edge[0]` from the force, stop and reset inputs of `wv_dpwm`,
-  the status bits that the windows of `wv_regs_cal`, `wv_regs_nlt` and
-  `wv_regs_phase` read into their responses, `dist_comb_residue`,
-  `sense_total_current` and `tb_count_next`. `make elab` reports them as known
-  and fails on any other failure of the check.
+- `make unit-ports` finds 77 feedthroughs, unit ports joined by gates inside
+  the unit, and 5 of them add up to 1.10 of the period on some pair of bits
+  under the unit port budget, past the limit of 0.90. They are the status
+  bits that the windows of `wv_regs_cal`, `wv_regs_nlt` and `wv_regs_phase`
+  read into their responses, and `dist_comb_residue`. `make elab` reports
+  them as known and fails on any other failure of the check.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
