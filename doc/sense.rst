@@ -54,9 +54,10 @@ Ports
    * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start, tb_count, tb_starts
      - in
      - timebase (see the DPWM and timebase notes)
-   * - tb_edges_count_next
+   * - tb_edges_count_next, tb_edges_row_next
      - in
-     - N of the next clock, from which the edge map registers its own copies
+     - N of the next clock and its start table row (N - 1), from which the
+       edge map registers its own copies
    * - dpwm_sense_pending, dpwm_sense_active
      - in
      - pending and active edge registers
@@ -669,6 +670,13 @@ dividers, and ``sense_light_update`` is high 19 clocks after the clock in
 which ``dpwm_sense_on_edge`` of phase 0 is high. While
 the phase manager reports diode emulation at N = 1, the average replaces the
 midpoint sum on ``sense_total_current`` and ``sense_current_update``.
+
+The select between the two is a register of ``phase_sense_diode`` and
+``tb_light_count``, so it follows the mode one clock late. In the first clock
+of diode emulation the outputs still carry the midpoint sum and its strobe,
+and in the first clock after it ends they still carry the average. The diode
+flag is a decode in the phase manager, and without the register it would
+pass through this unit to the consumers of the total.
 
 Slow channel
 ------------

@@ -27,6 +27,7 @@ module wv_sense
     input  tick_t                                      tb_period,
     input  count_t                                     tb_count,
     input  count_t                                     tb_edges_count_next,
+    input  phase_t                                     tb_edges_row_next,
     input  count_t                                     tb_current_count,
     input  count_t                                     tb_light_count,
     input  tick_t      [ NumPhases-1:0][NumPhases-1:0] tb_starts,
@@ -85,6 +86,7 @@ module wv_sense
       .tb_subcycle       (tb_subcycle),
       .tb_sub_start      (tb_sub_start),
       .tb_count_next     (tb_edges_count_next),
+      .tb_row_next       (tb_edges_row_next),
       .tb_starts         (tb_starts),
       .dpwm_sense_pending(dpwm_sense_pending),
       .dpwm_sense_active (dpwm_sense_active),
@@ -239,7 +241,7 @@ module wv_sense
   );
 
   // LIGHT LOAD
-  logic light_total;
+  logic light_total_q;
 
   wv_sense_light u_light (
       .clk                  (clk),
@@ -256,10 +258,20 @@ module wv_sense
       .sense_light_update   (sense_light_update)
   );
 
-  // In diode emulation at one phase the rebuilt average stands for the total
-  assign light_total = phase_sense_diode && (tb_light_count == count_t'(1));
-  assign sense_total_current = light_total ? cur_total_t'(sense_light_current) : midpoint_total;
-  assign sense_current_update = light_total ? sense_light_update : midpoint_update;
+  // In diode emulation at one phase the rebuilt average stands for the total.
+  // The select is registered, one clock behind the mode, because the diode
+  // flag is a decode in the phase manager and would otherwise pass through
+  // this unit to its outputs.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      light_total_q <= 1'b0;
+    end else begin
+      light_total_q <= phase_sense_diode && (tb_light_count == count_t'(1));
+    end
+  end
+
+  assign sense_total_current  = light_total_q ? cur_total_t'(sense_light_current) : midpoint_total;
+  assign sense_current_update = light_total_q ? sense_light_update : midpoint_update;
 
   // SLOW CHANNEL
   wv_sense_slow u_slow (

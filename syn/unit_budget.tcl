@@ -45,7 +45,6 @@ set unit_budget {
     dpwm_rst_safe          0.80
     dpwm_sense_active      0.80
     dpwm_sense_last_ontime 0.80
-    dpwm_sense_on_edge     {0 0 0.55 1 7 0.30}
     dpwm_sense_pending     0.80
     nlt_dpwm_force_off     0.55
     nlt_dpwm_force_on      0.55
@@ -151,7 +150,7 @@ set unit_budget {
   }
   wv_sense {
     cfg                  {0 1375 0.30 1376 1384 0.55}
-    dpwm_sense_on_edge   0.55
+    dpwm_sense_on_edge   0.80
     learn_freeze         0.55
     phase_sense_diode    0.55
     phase_sense_follow   0.55
@@ -171,7 +170,8 @@ set unit_budget {
     sense_v_unblanked    0.80
     sense_v_unexpected   0.80
     sense_vin            0.80
-    tb_edges_count_next  0.55
+    tb_edges_count_next  0.80
+    tb_edges_row_next    0.80
   }
   wv_telem {
     regs_ext_bus               {0 5 0.55 6 32 0.80 33 42 0.30 43 79 0.55 80 99 0.30}
@@ -185,7 +185,6 @@ set unit_budget {
     tb_apply_done   0.80
     tb_count        0.80
     tb_count_copy   0.80
-    tb_count_next   0.55
     tb_period       0.80
     tb_period_start 0.80
     tb_ready        0.55

@@ -193,8 +193,7 @@ every path between its two units, so that units laid out alone compose. `make
 unit-ports` derives the budget from which end of each path is registered and
 writes it to `syn/unit_budget.tcl`, which the SDC reads through `WV_ROOT`
 (doc/architecture.rst, Unit boundaries and timing). It takes about 6 s and
-runs inside `make elab`, where its feedthroughs over the budget are a known
-issue for now. `make pnr-retime PNR_TOP=wv_xxx` times a finished layout
+runs inside `make elab`, which fails on a feedthrough over the budget. `make pnr-retime PNR_TOP=wv_xxx` times a finished layout
 again under the present SDC, and `make pnr-report` then reads its new
 slacks.
 
@@ -556,12 +555,6 @@ Failing tests stay in the suite and are listed, with their reasons, in
   phase, no second period and no complete stop, so `formal_pins_reach` is a
   known issue (doc/formal.rst). The pin rules over longer runs are the
   assertions of `wv_pins_chk` in `test-pins_random` and the top-level tests.
-- `make unit-ports` finds 77 feedthroughs, unit ports joined by gates inside
-  the unit, and 7 of them add up to 1.10 of the period on some pair of bits
-  under the unit port budget, past the limit of 0.90. They are
-  `dpwm_sense_on_edge[0]` from the force, stop and reset inputs of `wv_dpwm`,
-  `sense_total_current` and `tb_count_next`. `make
-  elab` reports them as known and fails on any other failure of the check.
 - The residue bound is shown only in the closed loop (`test-top_review_6`),
   because the distributor alone does not keep it.
 - Diode emulation has its own compensator bank and enters at the on-time
