@@ -31,6 +31,8 @@ module wv_sense_vtrim
   // The marked token is trimmed with the new fields, so clock 0 reads them
   // straight from cfg while the copy is taken. The pick leaves out launch,
   // which comes late from the ADC strobe and is only needed by the copy.
+  // It also leaves out run, which comes late from the other units, and a
+  // stopped loop takes the cfg fields in the last select of clock 0.
   logic copy;
   logic copy_pick;
   logic signed [VOffsetW-1:0] offset_q;
@@ -40,15 +42,17 @@ module wv_sense_vtrim
   logic enable_q;
   logic signed [VOffsetW-1:0] offset_now;
   logic [RippleStepsW-1:0] steps_now;
+  logic [RippleStepsW-1:0] steps_kept;
   logic enable_now;
 
   logic loaded_q;
 
   assign copy = !run || !loaded_q || (launch && launch_tag.apply);
-  assign copy_pick = !run || !loaded_q || launch_tag.apply;
+  assign copy_pick = !loaded_q || launch_tag.apply;
   assign offset_now = copy_pick ? cfg_v_offset : offset_q;
-  assign steps_now = copy_pick ? cfg_ripple_steps : steps_q;
-  assign enable_now = copy_pick ? cfg_ripple_enable : enable_q;
+  assign steps_kept = copy_pick ? cfg_ripple_steps : steps_q;
+  assign steps_now = run ? steps_kept : cfg_ripple_steps;
+  assign enable_now = (copy_pick || !run) ? cfg_ripple_enable : enable_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,16 +91,28 @@ module wv_sense_vtrim
   logic [RippleStepsW-1:0] last_steps_q;
   logic last_epoch_q;
   logic restart;
+  logic restart_kept;  // restart of a running loop without launch
   logic restart_pick;  // restart without launch, for the subtract
+  raw_t raw;
+  raw_t d0_kept;
+  raw_t d0_stopped;
+  raw_t d_kept;
   raw_t d0;
   raw_t d;
 
-  assign restart_pick = !run || !have_last_q
-                      || (launch_tag.count != last_count_q) || (steps_now != last_steps_q)
+  assign restart_kept = !have_last_q
+                      || (launch_tag.count != last_count_q) || (steps_kept != last_steps_q)
                       || (launch_tag.epoch != last_epoch_q);
+  assign restart_pick = !run || restart_kept;
   assign restart = launch && restart_pick;
-  assign d0 = raw_t'({2'b00, launch_data, 4'b0000}) - raw_t'(offset_now);
-  assign d = d0 - (restart_pick ? raw_t'(0) : raw_t'(ripple_q[launch_tag.ripple_offset]));
+
+  // A stopped loop subtracts the cfg offset and no ripple
+  assign raw = raw_t'({2'b00, launch_data, 4'b0000});
+  assign d0_kept = raw - raw_t'(offset_now);
+  assign d0_stopped = raw - raw_t'(cfg_v_offset);
+  assign d_kept = d0_kept - (restart_kept ? raw_t'(0) : raw_t'(ripple_q[launch_tag.ripple_offset]));
+  assign d0 = run ? d0_kept : d0_stopped;
+  assign d = run ? d_kept : d0_stopped;
 
   logic s1_valid_q;
   tag_t s1_tag_q;
