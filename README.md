@@ -371,11 +371,17 @@ and soft-start flags were decodes of its state and now leave the unit as
 registers loaded from the next state. The total current reached the phase
 manager's filter through the sense unit's light-load select, which follows
 the manager's own diode-emulation output, and the manager now registers
-that current on its way in (doc/phase.rst). Taken alone (`make sta PNR_TOP=wv_sense`), the sense
-unit has +0.99 ns as synthesized and +1.00 ns after fanout repair. Its edge
-map reads the present row of the start table, like the upcoming ones, from a
-register copy of N taken from the timebase's next count, so no path runs
-from a count input through the table select.
+that current on its way in (doc/phase.rst).
+
+Taken alone under the unit port budget (`make sta PNR_TOP=wv_sense`), the
+sense unit has +1.64 ns as synthesized and +1.87 ns after fanout repair,
+with the worst path from the `tb_subcycle` input into the edge map's
+upcoming starts. Its edge map reads the present row of the start table, like
+the upcoming ones, from register copies of N and of the row, taken straight
+from the timebase's next count and next row, so no path runs from a count
+input through the table select. The voltage trim selects the stopped loop's
+result after its two subtracts, because `run` arrives late from the other
+units and went through both; that path had -1.39 ns.
 
 The DPWM compares the plan's period number with its stored count
 and that count's neighbours, takes the due test at a subcycle start from a
