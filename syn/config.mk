@@ -27,6 +27,14 @@ ifeq ($(PNR_TOP),wv_sense)
 export CORE_UTILIZATION = 28
 export PLACE_DENSITY    = 0.45
 endif
+
+# The timebase drives its start table, several hundred port bits, straight
+# from flops. Hold repair to the common margin at those ports needs more
+# buffers than the flow allows (20% of the cells), so the margin is smaller
+# here. Signoff still requires no negative hold slack at either corner.
+ifeq ($(PNR_TOP),wv_timebase)
+export HOLD_SLACK_MARGIN = 0.05
+endif
 export USE_FILL = 1
 
 # Routing layer use, see the script
