@@ -530,8 +530,8 @@ state. Four counters count adds, sheds, restarts and diode-emulation entries.
 They stop at 65535 and are cleared only by rst_n. The manager sets two
 interrupt bits:
 
-* IRQ_STATUS bit 12 (``PH_COUNT``), when N in force changes by a decision of
-  the manager or by a restart;
+* IRQ_STATUS bit 12 (``PH_COUNT``), one clock after N in force changes by a
+  decision of the manager or after a restart;
 * IRQ_STATUS bit 13 (``PH_DIODE``), when diode emulation is entered or left.
 
 Automatic shedding, the immediate add and diode emulation are off after

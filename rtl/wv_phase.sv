@@ -17,6 +17,7 @@ module wv_phase
     input  logic              tb_period_start,
     input  logic              tb_apply_done,
     input  count_t            tb_count,
+    input  count_t            tb_light_count,        // copy for the single-phase modes
     input  cur_total_t        sense_total_current,
     input  logic              nlt_phase_undershoot,
     input  logic              nlt_force_on,
@@ -304,7 +305,7 @@ module wv_phase
     if (!rst_n) begin
       light_q       <= 1'b0;
       light_dwell_q <= '0;
-    end else if (!cfg_phase.diode || !switching || (tb_count != count_t'(1))) begin
+    end else if (!cfg_phase.diode || !switching || (tb_light_count != count_t'(1))) begin
       light_q       <= 1'b0;
       light_dwell_q <= '0;
     end else if (tb_period_start) begin
@@ -323,7 +324,7 @@ module wv_phase
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       light_ontime_q <= 1'b0;
-    end else if (!cfg_phase.diode || !switching || (tb_count != count_t'(1))) begin
+    end else if (!cfg_phase.diode || !switching || (tb_light_count != count_t'(1))) begin
       light_ontime_q <= 1'b0;
     end else if (tb_period_start) begin
       light_ontime_q <= ontime_over && !ref_soft_start;
@@ -331,14 +332,15 @@ module wv_phase
   end
 
   assign phase_diode = cfg_phase.diode && switching
-                       && (ref_soft_start || (light_q && (tb_count == count_t'(1))));
+                       && (ref_soft_start || (light_q && (tb_light_count == count_t'(1))));
 
   // The state the next period start will give light_q. The level and the
   // dwell it reads do not move between period starts, so a token entering
   // the compensator after the first clock of a period learns the mode of the
   // period it plans. Soft start keeps the bank of its N.
   assign phase_comp_light = cfg_phase.diode && switching && !ref_soft_start
-                            && (tb_count == count_t'(1)) && (light_turn ? light_next : light_q);
+                            && (tb_light_count == count_t'(1))
+                            && (light_turn ? light_next : light_q);
 
   // ENTRY ON-TIME
   // In diode emulation the charge of one pulse grows with the square of its
@@ -497,7 +499,19 @@ module wv_phase
     end
   end
 
-  assign phase_irq_count = phase_restart || (cfg_phase.auto_count && switching && count_moved);
+  // The N interrupt is registered, because count_moved reads the copy of N
+  // that drives every table select here
+  logic irq_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_count_q <= 1'b0;
+    end else begin
+      irq_count_q <= phase_restart || (cfg_phase.auto_count && switching && count_moved);
+    end
+  end
+
+  assign phase_irq_count = irq_count_q;
   assign phase_irq_diode = phase_diode != diode_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

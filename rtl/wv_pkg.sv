@@ -12,12 +12,13 @@ package wv_pkg;
   localparam int unsigned LeadW = 7;  // V request lead in ticks
 
   // Register copies of N for the units that decode it into wide selects
-  localparam int unsigned CountCopies = 5;
+  localparam int unsigned CountCopies = 6;
   localparam int unsigned CopySense = 0;  // V scheduler and pairing
   localparam int unsigned CopyPhase = 1;  // phase manager
   localparam int unsigned CopyDpwm = 2;
   localparam int unsigned CopyCurrent = 3;  // current sampler
   localparam int unsigned CopyLight = 4;  // light-load select of the total current
+  localparam int unsigned CopyPhaseLight = 5;  // phase manager's single-phase decode
 
   // ON-TIME AND COMMAND (fine LSB = 1/512 tick)
   localparam int unsigned FineFracW = 9;

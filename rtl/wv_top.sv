@@ -216,6 +216,7 @@ module wv_top
       .tb_period_start     (tb_period_start),
       .tb_apply_done       (tb_apply_done),
       .tb_count            (tb_count_copy[CopyPhase]),
+      .tb_light_count      (tb_count_copy[CopyPhaseLight]),
       .sense_total_current (sense_total_current),
       .nlt_phase_undershoot(nlt_phase_undershoot),
       .nlt_force_on        (nlt_force_on),

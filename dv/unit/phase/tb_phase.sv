@@ -87,6 +87,7 @@ module tb_phase;
       .tb_period_start     (period_start),
       .tb_apply_done       (apply_done),
       .tb_count            (tb_count),
+      .tb_light_count      (tb_count),
       .sense_total_current (current),
       .nlt_phase_undershoot(undershoot),
       .nlt_force_on        (1'b0),
