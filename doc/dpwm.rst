@@ -606,7 +606,8 @@ Ports
        the two counters (``cal_status_t``)
    * - cal_reject_event, cal_stop_event
      - out
-     - one clock per rejected check and per stopped ring
+     - one clock per rejected check and per stopped ring, registered, so
+       the interrupt bit is set with the counter
 
 .. list-table:: wv_regs_cal
    :header-rows: 1

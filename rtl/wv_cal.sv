@@ -478,11 +478,26 @@ module wv_cal
     end
   end
 
+  // The events are registered, because the range checks behind them fill the
+  // clock and the interrupt logic follows in the register file
+  logic reject_event_q;
+  logic stop_event_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_event_q <= 1'b0;
+      stop_event_q   <= 1'b0;
+    end else begin
+      reject_event_q <= scale_reject || high_reject;
+      stop_event_q   <= ring_stop && cfg.enable;
+    end
+  end
+
   // OUTPUTS
   assign ring_en                 = ring_en_q;
   assign ring_code               = ring_code_q;
-  assign cal_reject_event        = scale_reject || high_reject;
-  assign cal_stop_event          = ring_stop && cfg.enable;
+  assign cal_reject_event        = reject_event_q;
+  assign cal_stop_event          = stop_event_q;
 
   assign cal_status.valid        = scale_seen_q && high_seen_q;
   assign cal_status.fault        = fault_q;

@@ -10,6 +10,8 @@ module wv_cal_chk
     input cal_status_t            cal_status,
     input logic                   cal_reject_event,
     input logic                   cal_stop_event,
+    input logic                   reject_now,        // a check rejected in this clock
+    input logic                   stop_now,          // the ring stopped in this clock
     input logic                   counting,          // window open
     input logic                   div_start,
     input logic                   div_busy,
@@ -47,7 +49,7 @@ module wv_cal_chk
 
   ring_off_after_stop :
   assert property (@(posedge clk) disable iff (!rst_n || !checking) $past(
-      cal_stop_event
+      stop_now
   ) |-> !ring_en);
 
   // DIVIDER HANDSHAKE
@@ -82,22 +84,22 @@ module wv_cal_chk
   // EVENTS AND COUNTERS
   fault_on_event :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
-    cal_reject_event || cal_stop_event |=> cal_status.fault);
+    reject_now || stop_now |=> cal_status.fault);
 
   ring_stopped_flag :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
-    cal_stop_event |=> cal_status.ring_stopped);
+    stop_now |=> cal_status.ring_stopped);
 
   rejected_counts_events :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
-    (cal_reject_event || cal_stop_event) && cal_status.rejected != '1
+    (reject_now || stop_now) && cal_status.rejected != '1
     |=> cal_status.rejected > $past(
       cal_status.rejected
   ));
 
   rejected_only_on_event :
   assert property (@(posedge clk) disable iff (!rst_n || !checking)
-    !cal_reject_event && !cal_stop_event |=> $stable(
+    !reject_now && !stop_now |=> $stable(
       cal_status.rejected
   ));
 
@@ -107,6 +109,13 @@ module wv_cal_chk
   ) || cal_status.accepted == $past(
       cal_status.accepted
   ) + CalCountW'(1));
+
+  // EVENT OUTPUTS
+  // The event outputs are the engine's events one clock later, so they come
+  // with the counter and flag changes checked above.
+  events_registered :
+  assert property (@(posedge clk) disable iff (!rst_n || !checking)
+    cal_reject_event == $past(reject_now) && cal_stop_event == $past(stop_now));
 
   // Covers
   cover property (@(posedge clk) disable iff (!rst_n) $rose(cal_status.valid));
@@ -125,6 +134,8 @@ bind wv_cal wv_cal_chk u_cal_chk (
     .cal_status      (cal_status),
     .cal_reject_event(cal_reject_event),
     .cal_stop_event  (cal_stop_event),
+    .reject_now      (scale_reject || high_reject),
+    .stop_now        (ring_stop && cfg.enable),
     .counting        (state_q == CalCount),
     .div_start       (div_start),
     .div_busy        (div_busy),

@@ -357,8 +357,6 @@ module tb_cal;
   int m_high_time = 0;
   int m_accepted = 0;
   int m_rejected = 0;
-  bit prev_stop;
-  bit prev_reject;
 
   function automatic void model_reset();
     m_state   = ModelIdle;
@@ -374,8 +372,6 @@ module tb_cal;
     m_high_time = 0;
     m_accepted = 0;
     m_rejected = 0;
-    prev_stop = 1'b0;
-    prev_reject = 1'b0;
     shadow_reset();
   endfunction
 
@@ -398,11 +394,8 @@ module tb_cal;
     int limits[2];
     limits = limits_prev;
     limits_prev = '{shadow[WordScaleLimit], shadow[WordHighLimit]};
-    if (rst_n !== 1'b1) begin
-      prev_stop   = 1'b0;
-      prev_reject = 1'b0;
-    end else begin
-      if (prev_stop) begin
+    if (rst_n === 1'b1) begin
+      if (stop_event) begin
         check(expect_stop, "ring reported stopped while it was running");
         stops_seen++;
         m_rejected++;
@@ -440,8 +433,8 @@ module tb_cal;
           end else if (r.block_end && !high_ok) begin
             reject_count++;
           end
-          check(prev_reject == (reject_count > 0), $sformatf(
-                "reject event %b, expected %0d rejections", prev_reject, reject_count));
+          check(reject_event == (reject_count > 0), $sformatf(
+                "reject event %b, expected %0d rejections", reject_event, reject_count));
           m_rejected += reject_count;
           rejects_seen += reject_count;
           if (reject_count > 0) begin
@@ -476,8 +469,6 @@ module tb_cal;
       check(status.ring_stopped == m_ring_stopped, $sformatf(
             "ring stopped %b, expected %b", status.ring_stopped, m_ring_stopped));
       check(status.busy == (ring_en === 1'b1), "busy differs from ring_en");
-      prev_stop   = stop_event;
-      prev_reject = reject_event;
     end
   end
 
