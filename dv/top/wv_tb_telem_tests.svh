@@ -1126,9 +1126,9 @@ task automatic irq_sweep(input int source, input string name);
     sweep_arm(source, tries);
     pg_rises = 0;
 
-    // The fall of UVLO follows a Vin result of the slow channel, which runs
-    // free of the period grid, so its stream starts from a Vin strobe.
-    if (source == IrqProtUvloClear)
+    // The rise and fall of UVLO follow a Vin result of the slow channel, which
+    // runs free of the period grid, so their streams start from a Vin strobe.
+    if (source inside {IrqProtUvlo, IrqProtUvloClear})
       @(posedge clk iff (sadc_strobe === 1'b1 && sadc_valid === 1'b1 && sadc_channel === 1'b0));
     else sweep_wait_period_start();
     if (source == IrqBalClip) ticks(SweepClipStart);
