@@ -12,9 +12,9 @@ set unit_budget {
     regs_bal_bus   {0 5 0.55 6 32 0.80 33 42 0.30 43 61 0.55 62 99 0.30}
   }
   wv_cal {
-    cal_reject_event 0.55
+    cal_reject_event 0.80
     cal_status       {0 63 0.80 64 64 0.55}
-    cal_stop_event   0.55
+    cal_stop_event   0.80
   }
   wv_comb {
     comb_dist_ctok    0.80
@@ -75,7 +75,7 @@ set unit_budget {
     phase_diode         0.55
     phase_diode_entries 0.80
     phase_follow        0.55
-    phase_irq_count     0.55
+    phase_irq_count     0.80
     phase_irq_diode     0.55
     phase_level         0.80
     phase_restart       0.80
@@ -115,8 +115,8 @@ set unit_budget {
     sense_ref_current_update 0.80
   }
   wv_regs {
-    ext_regs_irq_set {0 1 0.55 2 3 0.30 4 6 0.55 7 7 0.30 8 9 0.55 10 11 0.30 12 13 0.55
-                      14 21 0.30 22 23 0.55}
+    ext_regs_irq_set {0 4 0.30 5 6 0.55 7 7 0.30 8 9 0.55 10 11 0.30 12 13 0.55 14 21 0.30
+                      22 23 0.55}
     observe          {0 23 0.30 24 63 0.55 64 115 0.30}
     regs_apply_req   0.80
     regs_cfg         0.80
