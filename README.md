@@ -349,17 +349,17 @@ buffers, about 0.1 ns each.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 341,405, of which 159,413 are single buffers | `make synth` |
-| cell area | (none stated) | 3.692 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.88 ns, total -73.5 ns (unmet) | `make sta` |
-| the same after fanout repair | 0 ns or more | +0.80 ns | `make sta` |
-| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.36 ns | `make sta` |
+| cells | (none stated) | 339,859, of which 158,759 are single buffers | `make synth` |
+| cell area | (none stated) | 3.691 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -1.49 ns, total -20.8 ns (unmet) | `make sta` |
+| the same after fanout repair | 0 ns or more | +1.09 ns | `make sta` |
+| worst setup slack from an input port, after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-After fanout repair every path meets the clock. The worst runs from a
-configuration register of the register file into the phase manager's exit
-radicand (`u_phase.exit_radicand_q`), and as synthesized the same path is
-the worst, because that register drives 175 loads from one flop. Three
+After fanout repair every path meets the clock. The worst runs through the
+current sampler's gain stage in the sense unit
+(`u_sense.u_isample.sense_phase_current`). As synthesized, before any net
+with a few hundred loads is buffered, setup fails by 1.49 ns. Three
 longer paths were removed in the RTL. The distributor selected the new
 delay-line scale and high time with the reference's switching flag, so that
 flag and the select, each with a few hundred loads, lay on one path into
@@ -381,7 +381,7 @@ the upcoming ones, from register copies of N and of the row, taken straight
 from the timebase's next count and next row, so no path runs from a count
 input through the table select. The voltage trim selects the stopped loop's
 result after its two subtracts, because `run` arrives late from the other
-units and went through both; that path had -1.39 ns.
+units and went through both. That path had -1.39 ns.
 
 The DPWM compares the plan's period number with its stored count
 and that count's neighbours, takes the due test at a subcycle start from a
@@ -403,50 +403,66 @@ The sense unit is spread over a larger core (28% utilization, density
 0.45, syn/config.mk), because at the common density detailed routing
 stalled on a few tiles. Every unit below routes with no DRC violation.
 
-Most rows come from layouts run with 30% of the period on every port and
-then timed again, as routed, under the present budget (`make pnr-retime
-PNR_TOP=<unit>`, then `make pnr-report`). The retime loads the routed
-database and runs the flow's final report with the present SDC, and with
-the SDC of the run itself it gives the run's own slacks. A layout run under
-the budget from the start can resize and buffer against it, so a retimed
-row is the worse of the two. The last column says which.
+The rows marked "budget" come from `make pnr PNR_TOP=<unit>` on this
+version of the unit, with the unit port budget as it stands. The other rows
+come from earlier runs. "Budget, retimed" rows were laid out with 30% of the
+period on every port and then timed again, as routed, under the budget of
+their time (`make pnr-retime PNR_TOP=<unit>`, then `make pnr-report`). The
+retime loads the routed database and runs the flow's final report with the
+present SDC. A layout run under the budget from the start can resize and
+buffer against it, so a retimed row is the worse of the two. "Earlier RTL"
+marks a unit whose RTL has changed since its row was taken, and "earlier
+budget" a layout run under the budget before the register file registered
+the window responses, which left those response ports less of the period.
 
 | unit | routed | router DRC violations | setup slow | hold slow | setup fast | hold fast | cells | cell area | port delays |
 |---|---|---|---|---|---|---|---|---|---|
+| wv_cal | yes | 0 | +1.47 ns | +0.51 ns | +2.26 ns | +0.16 ns | 4,023 | 0.054 mm2 | budget |
+| wv_comb | yes | 0 | +1.69 ns | +0.64 ns | +2.34 ns | +0.20 ns | 5,946 | 0.073 mm2 | budget |
+| wv_ref | yes | 0 | +0.13 ns | +0.57 ns | +1.25 ns | +0.15 ns | 7,050 | 0.095 mm2 | budget |
+| wv_reset_ctrl | yes | 0 | +1.70 ns | +0.63 ns | +2.36 ns | +0.19 ns | 328 | 0.006 mm2 | budget |
+| wv_timebase | yes | 0 | +0.51 ns | +0.31 ns | +1.45 ns | +0.07 ns | 3,417 | 0.068 mm2 | budget |
+| wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | earlier budget |
 | wv_comp | yes | 0 | +1.06 ns | +0.48 ns | +2.10 ns | +0.14 ns | 20,956 | 0.297 mm2 | budget, retimed |
-| wv_dist | yes | 0 | -4.18 ns (unmet) | +0.46 ns | -2.79 ns (unmet) | +0.13 ns | 33,413 | 0.429 mm2 | budget, retimed |
-| wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | budget |
-| wv_phase | yes | 0 | -2.60 ns (unmet) | +0.50 ns | +0.23 ns | +0.13 ns | 15,438 | 0.176 mm2 | budget, retimed |
 | wv_prot | yes | 0 | -3.41 ns (unmet) | +0.55 ns | +0.09 ns | +0.16 ns | 23,660 | 0.338 mm2 | budget, retimed |
-| wv_regs | yes | 0 | -0.30 ns (unmet) | +0.41 ns | +1.11 ns | +0.11 ns | 12,090 | 0.194 mm2 | budget, retimed |
-| wv_sense | yes | 0 | -3.78 ns (unmet) | +0.40 ns | -2.63 ns (unmet) | +0.11 ns | 48,620 | 0.643 mm2 | budget, retimed |
 | wv_telem | yes | 0 | -1.77 ns (unmet) | +0.43 ns | +0.55 ns | +0.16 ns | 10,580 | 0.151 mm2 | budget, retimed |
+| wv_dist | yes | 0 | -4.18 ns (unmet) | +0.46 ns | -2.79 ns (unmet) | +0.13 ns | 33,413 | 0.429 mm2 | budget, retimed, earlier RTL |
+| wv_phase | yes | 0 | -2.60 ns (unmet) | +0.50 ns | +0.23 ns | +0.13 ns | 15,438 | 0.176 mm2 | budget, retimed, earlier RTL |
+| wv_regs | yes | 0 | -0.30 ns (unmet) | +0.41 ns | +1.11 ns | +0.11 ns | 12,090 | 0.194 mm2 | budget, retimed, earlier RTL |
+| wv_sense | yes | 0 | -3.78 ns (unmet) | +0.40 ns | -2.63 ns (unmet) | +0.11 ns | 48,620 | 0.643 mm2 | budget, retimed, earlier RTL |
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 | earlier contract |
 | wv_dpwm | yes | 0 | +0.86 ns | +0.47 ns | +2.54 ns | +0.14 ns | 8,054 | 0.122 mm2 | 30% |
 
-Under 30% on every port the distributor, phase manager, protection,
-register file, sense and telemetry units met every figure (+0.62, +1.21,
-+0.49, +2.97, +1.13 and +1.92 ns of setup slack at the slow corner). Under
-the budget their setup fails. The telemetry row was retimed while the read
-mux of `wv_regs` took the window responses through gates, which gave
-`regs_telem_rsp` 55% of the period. Its worst path is the read of its
-register window, from `regs_ext_bus[84]`, a register of `wv_regs` with 30%,
-to `regs_telem_rsp[26]`, with 3.8 ns of gates against the 2.3 ns that 15% of
-the period leaves. `wv_regs` registers every window response straight from
-its port (doc/architecture.rst, Register file), so the present budget gives
-`regs_telem_rsp` 30% and that path 40% of the period (6.25 ns). The
-telemetry unit has not been retimed under it. In the sense unit the worst path under the budget runs from a
-register to the `sense_v_unexpected` output, which the budget gives 20% of
-the period because a register drives it, across a core spread for routing.
-The balance row is from the earlier contract, whose delays were
-taken from the ideal clock with a minimum input delay of 0.5 ns, and misses
-fast-corner hold by 0.04 ns. Under that contract the DPWM stopped at clock
-tree synthesis, because hold repair at its several hundred ports needed
-more buffers than the flow's limit of 20% of the cells. The DPWM row is
-under 30% on every port with the present clock reference: clock tree
-synthesis inserted 1,230 hold buffers, 19.8% of the cells. The balance
-and DPWM rows have not been timed under the budget. The reference,
-calibration, comb, timebase and reset units have not been laid out.
+The five units laid out on this version meet every figure. The timebase
+drives its start table, several hundred port bits, straight from flops, and
+at the common hold margin of 0.2 ns the flow stopped at clock tree
+synthesis, because hold repair at those ports needed more buffers than its
+limit of 20% of the cells. It is repaired to a margin of 0.05 ns
+(syn/config.mk), and its fast-corner hold slack of +0.07 ns is above zero.
+
+The earlier rows fail setup under the budget on paths that have since been
+changed in the RTL or in the budget, and they have not been laid out again.
+The distributor's worst path ran from `run` to `dist_comb_residue`, a
+feedthrough that the comb now masks. The telemetry unit's worst path was
+the read of its register window, from `regs_ext_bus[84]` to
+`regs_telem_rsp[26]`, with 3.8 ns of gates against 2.3 ns. The register file
+now registers every window response straight from its port
+(doc/architecture.rst, Register file), which gives that path 40% of the
+period (6.25 ns). In the sense unit the worst path ran from a register to
+the `sense_v_unexpected` output, which the budget gives 20% of the period
+because a register drives it, across a core spread for routing. Before
+placement, under the present budget, the phase manager is the one unit that
+still fails (`make sta PNR_TOP=wv_phase`, -1.45 ns): its light-load flag for
+the compensator, `phase_comp_light`, compares the filtered level with the
+diode-emulation levels of its configuration inputs, and that compare
+and the decision behind it do not fit the 15% of the period that the
+feedthrough leaves. The protection and telemetry units meet setup before
+placement (+2.05 and +1.59 ns), and so does the distributor (+1.04 ns).
+The balance row is from the earlier contract, whose delays were taken from
+the ideal clock with a minimum input delay of 0.5 ns, and misses fast-corner
+hold by 0.04 ns. The DPWM row is under 30% on every port with the present
+clock reference: clock tree synthesis inserted 1,230 hold buffers, 19.8% of
+the cells.
 
 `make pnr-report` reads every `make pnr` run under build/pnr into one table
 of routing, router DRC violations, worst setup and hold slack at the slow
@@ -547,14 +563,15 @@ Failing tests stay in the suite and are listed, with their reasons, in
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
 - Setup timing of the whole design at 64 MHz at the slow corner before
-  placement misses by 0.88 ns as synthesized, before fanout repair, and
-  meets it after (`make sta`). Under the unit port budget the
-  distributor, phase manager, protection, register file, sense and
-  telemetry units miss setup at the slow corner as routed (-4.18, -2.60,
-  -3.41, -0.30, -3.78 and -1.77 ns), the distributor and sense unit also at the fast corner, and the balance unit's row, from
-  the earlier contract, misses fast-corner hold by 0.04 ns (Layout). The
-  reference, calibration, comb, timebase and reset units have not been
-  laid out.
+  placement misses by 1.49 ns as synthesized, before fanout repair, and
+  meets it after (`make sta`). The distributor, phase manager, protection,
+  register file, sense and telemetry units miss setup at the slow corner in
+  their last layouts, which are retimed rows from earlier runs, and the
+  distributor and sense unit also at the fast corner (Layout). Of these,
+  only the phase manager still fails before placement under the present
+  budget (-1.45 ns, `make sta PNR_TOP=wv_phase`, on `phase_comp_light`).
+  The balance unit's row, from the earlier contract, misses fast-corner
+  hold by 0.04 ns.
 - `make formal` proves the distributor and the timebase separately by
   induction, and checks them together with the DPWM at the pins only to 11
   clocks. Its cover run shows that this bound reaches no N change, no shed
