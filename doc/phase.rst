@@ -161,6 +161,13 @@ load from changing the mode, because a mode change is itself a load step
 for the loop. An N change or a restart to N above 1 ends diode emulation at
 the boundary where it takes effect.
 
+The diode-emulation decision reads ``DIODE_ENTER``, ``DIODE_EXIT`` and
+``DWELL`` as they stood one clock before. For one clock after
+``PH_DIODE_LEVEL`` or ``PH_TIMING`` changes, a period start and
+``phase_comp_light`` therefore still use the old values. The copies keep
+the register port out of the path to ``phase_comp_light``, which the
+compensator reads in logic. N selection reads ``DWELL`` without the delay.
+
 Exit takes no dwell. A load step out of diode emulation makes the
 light-load bank raise the on-time past the boundary of continuous
 conduction, and on that plant the bank's gain makes the loop oscillate. With
@@ -547,7 +554,8 @@ only with UNDERSHOOT_ADD set, that diode emulation is never on at N
 above 1 outside soft start, that the diode-emulation state taken at a
 period start is the one ``phase_comp_light`` gave in the clock before, and
 that diode emulation ends at a period start that sees the level above
-``DIODE_EXIT`` or a passed on-time comparison. It also checks that
+``DIODE_EXIT`` of the clock before or a passed on-time comparison. It also
+checks that
 ``phase_comp_resume`` on the 29th clock after a period start equals
 ``u_resume`` of the reference, Vin and P taken on the clock after that
 start. The checker ``wv_comp_chk`` checks that the first token after diode
@@ -562,7 +570,9 @@ new current every period without passing it and to settle within one LSB.
 It compares ``phase_comp_light`` and the entry on-time with the model in
 every clock, checks with a ``DWELL`` of 4 that exit comes at the first
 period start above ``DIODE_EXIT`` and entry at the fourth below
-``DIODE_ENTER``, and checks the reset values, widths and access of the
+``DIODE_ENTER``, expects an exit level and a ``DWELL`` written in the clock
+of a period start to take effect at the next period start, and checks the
+reset values, widths and access of the
 light-load registers, with the reset values of ``PH_DIODE_LEVEL``
 computed from the boundary formula. With ``DIODE_EXIT`` at 238 it holds u
 at 2513 and 2514 on either side of the exit on-time, and expects diode

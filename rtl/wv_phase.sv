@@ -294,12 +294,33 @@ module wv_phase
   logic light_turn;
   logic [DwellW-1:0] light_dwell_q;
   logic [DwellW-1:0] light_dwell_next;
+  logic [DiodeLevelW-1:0] diode_enter_q;
+  logic [DiodeLevelW-1:0] diode_exit_q;
+  logic [DwellW-1:0] light_dwell_need_q;
+  logic below_enter;
+  logic within_exit;
 
-  assign light_next = light_q ? (compare_t'(phase_level) <= compare_t'({1'b0, cfg_phase.diode_exit}))
-                                && !light_ontime_q
-                              : (compare_t'(phase_level) < compare_t'({1'b0, cfg_phase.diode_enter}));
+  // The levels and the dwell are compared from copies one clock late,
+  // because a compare from the register port does not fit in front of
+  // phase_comp_light.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      diode_enter_q      <= '0;
+      diode_exit_q       <= '0;
+      light_dwell_need_q <= DwellW'(1);
+    end else begin
+      diode_enter_q      <= cfg_phase.diode_enter;
+      diode_exit_q       <= cfg_phase.diode_exit;
+      light_dwell_need_q <= dwell_need;
+    end
+  end
+
+  assign below_enter = compare_t'(phase_level) < compare_t'({1'b0, diode_enter_q});
+  assign within_exit = compare_t'(phase_level) <= compare_t'({1'b0, diode_exit_q});
+  assign light_next = light_q ? within_exit && !light_ontime_q : below_enter;
   assign light_dwell_next = light_dwell_q + DwellW'(1);
-  assign light_turn = (light_next != light_q) && (light_q || (light_dwell_next >= dwell_need));
+  assign light_turn = (light_next != light_q)
+                      && (light_q || (light_dwell_next >= light_dwell_need_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -82,9 +82,10 @@ module wv_phase_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_period_start && !ref_soft_start |=> light == $past(phase_comp_light));
 
-  // Exit takes no dwell.
+  // Exit takes no dwell. The level is compared with DIODE_EXIT of the clock
+  // before.
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    tb_period_start && light && (level > $signed({3'b000, diode_exit})) |=> !light);
+    tb_period_start && light && (level > $signed({3'b000, $past(diode_exit)})) |=> !light);
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     tb_period_start && light && light_ontime |=> !light);

@@ -196,6 +196,12 @@ module tb_phase;
   int m_exit_before[2];
   int m_gain_before[2];
 
+  // Diode levels and dwell: the diode-emulation decision reads them a clock
+  // after a write
+  int m_diode_enter_before;
+  int m_diode_exit_before;
+  int m_dwell_before;
+
   function automatic int legal(input int value);
     return value < 1 ? 1 : value > NumPhases ? NumPhases : value;
   endfunction
@@ -212,8 +218,8 @@ module tb_phase;
   // Mode that the next period start gives, as the compensator reads it
   function automatic bit model_light_next();
     if (!cfg_phase.diode || !switching || soft_start || tb_count != 1) return 0;
-    return wvm_phase_light(int'(level_of(m_filter)), int'(cfg_phase.diode_enter),
-                           int'(cfg_phase.diode_exit), int'(cfg_phase.dwell), 0) != 0;
+    return wvm_phase_light(int'(level_of(m_filter)), m_diode_enter_before, m_diode_exit_before,
+                           m_dwell_before, 0) != 0;
   endfunction
 
   task automatic model_root();
@@ -252,8 +258,8 @@ module tb_phase;
     // diode emulation, before the filter moves
     if (!cfg_phase.diode || !switching || n != 1) wvm_phase_light_stop();
     else if (period_start) begin
-      void'(wvm_phase_light(int'(level), int'(cfg_phase.diode_enter), int'(cfg_phase.diode_exit),
-                            int'(cfg_phase.dwell), 1));
+      void'(wvm_phase_light(int'(level), m_diode_enter_before, m_diode_exit_before,
+                            m_dwell_before, 1));
       wvm_phase_light_ontime(int'(!soft_start) & wvm_light_over(
                              m_ontime_before, m_exit_before[1], m_gain_before[1], Period));
     end
@@ -262,6 +268,9 @@ module tb_phase;
     m_gain_before[1] = m_gain_before[0];
     m_exit_before[0] = int'(cfg_phase.diode_exit);
     m_gain_before[0] = int'(cfg_phase.light_gain);
+    m_diode_enter_before = int'(cfg_phase.diode_enter);
+    m_diode_exit_before = int'(cfg_phase.diode_exit);
+    m_dwell_before = int'(cfg_phase.dwell);
 
     if (take_up) m_adds++;
     if (take_down) m_sheds++;
@@ -712,6 +721,34 @@ module tb_phase;
     @(posedge period_start);
     @(negedge clk);
     check(phase_diode, "diode emulation not entered after the dwell");
+
+    // A level written in the clock of a period start waits for the next start
+    repeat (Period - 2) @(negedge clk);
+    reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(50), .enter(25)));
+    check(period_start && cfg_phase.diode_exit == 16'd50, "level write in a period start");
+    check(phase_comp_light, "light flag took the exit level of the write clock");
+    @(negedge clk);
+    check(phase_diode && !phase_comp_light, "light flag kept the old exit level");
+    @(posedge period_start);
+    repeat (2) @(negedge clk);
+    check(!phase_diode, "diode emulation kept above the written exit level");
+
+    // The same for a dwell written in the clock of a period start
+    reg_write(AddrPhTiming, ph_timing_word(.filter_shift(0), .dwell(8), .min_count(1)));
+    reg_write(AddrPhDiodeLevel, ph_diode_level_word(.exit(diode_exit_rule(Period)),
+                                                    .enter(diode_enter_rule(Period))));
+    @(posedge period_start);
+    @(negedge clk);
+    repeat (Period - 2) @(negedge clk);
+    reg_write(AddrPhTiming, ph_timing_word(.filter_shift(0), .dwell(1), .min_count(1)));
+    check(period_start && cfg_phase.dwell == 8'd1, "dwell write in a period start");
+    check(!phase_comp_light, "light flag took the dwell of the write clock");
+    @(negedge clk);
+    check(!phase_diode && phase_comp_light, "light flag kept the old dwell");
+    @(posedge period_start);
+    repeat (2) @(negedge clk);
+    check(phase_diode, "diode emulation not entered after the written dwell");
+    reg_write(AddrPhTiming, ph_timing_word(.filter_shift(0), .dwell(4), .min_count(1)));
 
     // Exit on the on-time. An exit level of 238 puts the exit on-time between
     // 2513 and 2514 at the reset gain and P = 64. The first start after the

@@ -450,13 +450,13 @@ now registers every window response straight from its port
 (doc/architecture.rst, Register file), which gives that path 40% of the
 period (6.25 ns). In the sense unit the worst path ran from a register to
 the `sense_v_unexpected` output, which the budget gives 20% of the period
-because a register drives it, across a core spread for routing. Before
-placement, under the present budget, the phase manager is the one unit that
-still fails (`make sta PNR_TOP=wv_phase`, -1.45 ns): its light-load flag for
-the compensator, `phase_comp_light`, compares the filtered level with the
-diode-emulation levels of its configuration inputs, and that compare
-and the decision behind it do not fit the 15% of the period that the
-feedthrough leaves. The protection and telemetry units meet setup before
+because a register drives it, across a core spread for routing. The phase
+manager's worst path ran from its configuration inputs to its light-load flag
+for the compensator, `phase_comp_light`. The flag now compares the filtered
+level with copies of the diode-emulation levels and dwell taken one clock
+late, and the unit meets setup before placement under the present budget
+(`make sta PNR_TOP=wv_phase`, +0.77 ns, from `tb_light_count` to
+`phase_irq_diode`). The protection and telemetry units meet setup before
 placement (+2.05 and +1.59 ns), and so does the distributor (+1.04 ns).
 The balance row is from the earlier contract, whose delays were taken from
 the ideal clock with a minimum input delay of 0.5 ns, and misses fast-corner
@@ -567,11 +567,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   meets it after (`make sta`). The distributor, phase manager, protection,
   register file, sense and telemetry units miss setup at the slow corner in
   their last layouts, which are retimed rows from earlier runs, and the
-  distributor and sense unit also at the fast corner (Layout). Of these,
-  only the phase manager still fails before placement under the present
-  budget (-1.45 ns, `make sta PNR_TOP=wv_phase`, on `phase_comp_light`).
-  The balance unit's row, from the earlier contract, misses fast-corner
-  hold by 0.04 ns.
+  distributor and sense unit also at the fast corner (Layout). Under the
+  present budget none of them fails setup before placement, the phase
+  manager included (+0.77 ns, `make sta PNR_TOP=wv_phase`). The balance
+  unit's row, from the earlier contract, misses fast-corner hold by
+  0.04 ns.
 - `make formal` proves the distributor and the timebase separately by
   induction, and checks them together with the DPWM at the pins only to 11
   clocks. Its cover run shows that this bound reaches no N change, no shed
