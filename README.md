@@ -568,8 +568,11 @@ Failing tests stay in the suite and are listed, with their reasons, in
   register file, sense and telemetry units miss setup at the slow corner in
   their last layouts, which are retimed rows from earlier runs, and the
   distributor and sense unit also at the fast corner (Layout). Under the
-  present budget none of them fails setup before placement, the phase
-  manager included (+0.77 ns, `make sta PNR_TOP=wv_phase`). The balance
+  present budget the distributor, phase manager, protection, sense and
+  telemetry units meet setup before placement (`make sta PNR_TOP=<unit>`,
+  +1.04, +0.77, +2.05, +1.87 and +1.59 ns). For the register file `make
+  sta PNR_TOP=wv_regs` gives -14.74 ns, because fanout repair leaves its
+  timed `core_rst_n` input, with 1,461 loads, unbuffered in that netlist. The balance
   unit's row, from the earlier contract, misses fast-corner hold by
   0.04 ns.
 - `make formal` proves the distributor and the timebase separately by
