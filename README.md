@@ -422,6 +422,7 @@ the window responses, which left those response ports less of the period.
 | wv_ref | yes | 0 | +0.13 ns | +0.57 ns | +1.25 ns | +0.15 ns | 7,050 | 0.095 mm2 | budget |
 | wv_reset_ctrl | yes | 0 | +1.70 ns | +0.63 ns | +2.36 ns | +0.19 ns | 328 | 0.006 mm2 | budget |
 | wv_timebase | yes | 0 | +0.51 ns | +0.31 ns | +1.45 ns | +0.07 ns | 3,417 | 0.068 mm2 | budget |
+| wv_dpwm | yes | 0 | -0.18 ns (unmet) | +0.55 ns | +1.15 ns | +0.16 ns | 8,100 | 0.122 mm2 | budget |
 | wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | earlier budget |
 | wv_comp | yes | 0 | +1.06 ns | +0.48 ns | +2.10 ns | +0.14 ns | 20,956 | 0.297 mm2 | budget, retimed |
 | wv_prot | yes | 0 | -3.41 ns (unmet) | +0.55 ns | +0.09 ns | +0.16 ns | 23,660 | 0.338 mm2 | budget, retimed |
@@ -431,9 +432,15 @@ the window responses, which left those response ports less of the period.
 | wv_regs | yes | 0 | -0.30 ns (unmet) | +0.41 ns | +1.11 ns | +0.11 ns | 12,090 | 0.194 mm2 | budget, retimed, earlier RTL |
 | wv_sense | yes | 0 | -3.78 ns (unmet) | +0.40 ns | -2.63 ns (unmet) | +0.11 ns | 48,620 | 0.643 mm2 | budget, retimed, earlier RTL |
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 | earlier contract |
-| wv_dpwm | yes | 0 | +0.86 ns | +0.47 ns | +2.54 ns | +0.14 ns | 8,054 | 0.122 mm2 | 30% |
 
-The five units laid out on this version meet every figure. The timebase
+Of the six units laid out on this version, all but the DPWM meet every
+figure. The DPWM misses setup at the slow corner by 0.18 ns on the path from
+`rst_req`, which the reset controller drives from a gate and so reaches the
+unit at 55% of the period, through the on-edge decision of a phase to
+`dpwm_sense_on_edge`, which has 30% as output delay. The pair adds up to
+0.85 of the period and passes the feedthrough check, but the gates between
+the two ports take 2.2 ns of the 2.0 ns left after the clock uncertainty.
+Clock tree synthesis inserted 1,210 hold buffers there. The timebase
 drives its start table, several hundred port bits, straight from flops, and
 at the common hold margin of 0.2 ns the flow stopped at clock tree
 synthesis, because hold repair at those ports needed more buffers than its
@@ -460,9 +467,7 @@ late, and the unit meets setup before placement under the present budget
 placement (+2.05 and +1.59 ns), and so does the distributor (+1.04 ns).
 The balance row is from the earlier contract, whose delays were taken from
 the ideal clock with a minimum input delay of 0.5 ns, and misses fast-corner
-hold by 0.04 ns. The DPWM row is under 30% on every port with the present
-clock reference: clock tree synthesis inserted 1,230 hold buffers, 19.8% of
-the cells.
+hold by 0.04 ns.
 
 `make pnr-report` reads every `make pnr` run under build/pnr into one table
 of routing, router DRC violations, worst setup and hold slack at the slow
@@ -564,7 +569,9 @@ Failing tests stay in the suite and are listed, with their reasons, in
   after a step is not checked at the top level.
 - Setup timing of the whole design at 64 MHz at the slow corner before
   placement misses by 1.49 ns as synthesized, before fanout repair, and
-  meets it after (`make sta`). The distributor, phase manager, protection,
+  meets it after (`make sta`). The DPWM, laid out on this version under
+  the budget, misses setup at the slow corner by 0.18 ns from `rst_req` to
+  `dpwm_sense_on_edge` (Layout). The distributor, phase manager, protection,
   register file, sense and telemetry units miss setup at the slow corner in
   their last layouts, which are retimed rows from earlier runs, and the
   distributor and sense unit also at the fast corner (Layout). Under the
