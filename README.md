@@ -349,17 +349,17 @@ buffers, about 0.1 ns each.
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 339,859, of which 158,759 are single buffers | `make synth` |
-| cell area | (none stated) | 3.691 mm2 | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -1.49 ns, total -20.8 ns (unmet) | `make sta` |
-| the same after fanout repair | 0 ns or more | +1.09 ns | `make sta` |
+| cells | (none stated) | 341,778, of which 159,510 are single buffers | `make synth` |
+| cell area | (none stated) | 3.707 mm2 | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.87 ns, total -13.1 ns (unmet) | `make sta` |
+| the same after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack from an input port, after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-After fanout repair every path meets the clock. The worst runs through the
-current sampler's gain stage in the sense unit
-(`u_sense.u_isample.sense_phase_current`). As synthesized, before any net
-with a few hundred loads is buffered, setup fails by 1.49 ns. Three
+After fanout repair every path meets the clock. The worst runs from the
+current ADC's phase input into the first stage of the sense unit's current
+sampler (`u_sense.u_isample.s1_diff_q`). As synthesized, before any net
+with a few hundred loads is buffered, setup fails by 0.87 ns. Three
 longer paths were removed in the RTL. The distributor selected the new
 delay-line scale and high time with the reference's switching flag, so that
 flag and the select, each with a few hundred loads, lay on one path into
@@ -566,7 +566,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
   been measured at the new delay, so the high time of the first whole block
   after a step is not checked at the top level.
 - Setup timing of the whole design at 64 MHz at the slow corner before
-  placement misses by 1.49 ns as synthesized, before fanout repair, and
+  placement misses by 0.87 ns as synthesized, before fanout repair, and
   meets it after (`make sta`). The DPWM, laid out on this version under
   the budget, misses setup at the slow corner by 0.18 ns from `rst_req` to
   `dpwm_sense_on_edge` (Layout). The distributor, phase manager, protection,
