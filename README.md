@@ -422,6 +422,7 @@ the window responses, which left those response ports less of the period.
 | wv_ref | yes | 0 | +0.13 ns | +0.57 ns | +1.25 ns | +0.15 ns | 7,050 | 0.095 mm2 | budget |
 | wv_reset_ctrl | yes | 0 | +1.70 ns | +0.63 ns | +2.36 ns | +0.19 ns | 328 | 0.006 mm2 | budget |
 | wv_timebase | yes | 0 | +0.51 ns | +0.31 ns | +1.45 ns | +0.07 ns | 3,417 | 0.068 mm2 | budget |
+| wv_regs | yes | 0 | +0.57 ns | +0.51 ns | +1.43 ns | +0.15 ns | 12,869 | 0.215 mm2 | budget |
 | wv_sense | yes | 0 | +0.89 ns | +0.36 ns | +2.21 ns | +0.09 ns | 48,078 | 0.636 mm2 | budget |
 | wv_dpwm | yes | 0 | -0.18 ns (unmet) | +0.55 ns | +1.15 ns | +0.16 ns | 8,100 | 0.122 mm2 | budget |
 | wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | earlier budget |
@@ -430,10 +431,9 @@ the window responses, which left those response ports less of the period.
 | wv_telem | yes | 0 | -1.77 ns (unmet) | +0.43 ns | +0.55 ns | +0.16 ns | 10,580 | 0.151 mm2 | budget, retimed |
 | wv_dist | yes | 0 | -4.18 ns (unmet) | +0.46 ns | -2.79 ns (unmet) | +0.13 ns | 33,413 | 0.429 mm2 | budget, retimed, earlier RTL |
 | wv_phase | yes | 0 | -2.60 ns (unmet) | +0.50 ns | +0.23 ns | +0.13 ns | 15,438 | 0.176 mm2 | budget, retimed, earlier RTL |
-| wv_regs | yes | 0 | -0.30 ns (unmet) | +0.41 ns | +1.11 ns | +0.11 ns | 12,090 | 0.194 mm2 | budget, retimed, earlier RTL |
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 | earlier contract |
 
-Of the seven units laid out on this version, all but the DPWM meet every
+Of the eight units laid out on this version, all but the DPWM meet every
 figure. The DPWM misses setup at the slow corner by 0.18 ns on the path from
 `rst_req`, which the reset controller drives from a gate and so reaches the
 unit at 55% of the period, through the on-edge decision of a phase to
@@ -447,22 +447,21 @@ synthesis, because hold repair at those ports needed more buffers than its
 limit of 20% of the cells. It is repaired to a margin of 0.05 ns
 (syn/config.mk), and its fast-corner hold slack of +0.07 ns is above zero.
 
-The earlier rows fail setup under the budget on paths that have since been
-changed in the RTL or in the budget, and they have not been laid out again.
-The distributor's worst path ran from `run` to `dist_comb_residue`, a
+The distributor, phase manager, protection and telemetry rows fail setup
+under the budget and have not been laid out again. The distributor's worst path ran from `run` to `dist_comb_residue`, a
 feedthrough that the comb now masks. The telemetry unit's worst path was
 the read of its register window, from `regs_ext_bus[84]` to
 `regs_telem_rsp[26]`, with 3.8 ns of gates against 2.3 ns. The register file
 now registers every window response straight from its port
 (doc/architecture.rst, Register file), which gives that path 40% of the
-period (6.25 ns). The phase
-manager's worst path ran from its configuration inputs to its light-load flag
+period (6.25 ns). The phase manager's worst path ran from its configuration inputs to its light-load flag
 for the compensator, `phase_comp_light`. The flag now compares the filtered
 level with copies of the diode-emulation levels and dwell taken one clock
 late, and the unit meets setup before placement under the present budget
 (`make sta PNR_TOP=wv_phase`, +0.77 ns, from `tb_light_count` to
 `phase_irq_diode`). The protection and telemetry units meet setup before
 placement (+2.05 and +1.59 ns), and so does the distributor (+1.04 ns).
+The protection unit's routed worst path has not been looked at again.
 The balance row is from the earlier contract, whose delays were taken from
 the ideal clock with a minimum input delay of 0.5 ns, and misses fast-corner
 hold by 0.04 ns.
@@ -569,15 +568,15 @@ Failing tests stay in the suite and are listed, with their reasons, in
   placement misses by 0.87 ns as synthesized, before fanout repair, and
   meets it after (`make sta`). The DPWM, laid out on this version under
   the budget, misses setup at the slow corner by 0.18 ns from `rst_req` to
-  `dpwm_sense_on_edge` (Layout). The distributor, phase manager, protection,
-  register file and telemetry units miss setup at the slow corner in their
-  last layouts, which are retimed rows from earlier runs, and the
+  `dpwm_sense_on_edge` (Layout). The distributor, phase manager, protection
+  and telemetry units miss setup at the slow corner in their last layouts, which are retimed rows from earlier runs, and the
   distributor also at the fast corner (Layout). Under the present budget
   the distributor, phase manager, protection and telemetry units meet
   setup before placement (`make sta PNR_TOP=<unit>`, +1.04, +0.77, +2.05
   and +1.59 ns). For the register file `make
   sta PNR_TOP=wv_regs` gives -14.74 ns, because fanout repair leaves its
-  timed `core_rst_n` input, with 1,461 loads, unbuffered in that netlist. The balance
+  timed `core_rst_n` input, with 1,461 loads, unbuffered in that netlist,
+  while its layout meets every figure. The balance
   unit's row, from the earlier contract, misses fast-corner hold by
   0.04 ns.
 - `make formal` proves the distributor and the timebase separately by
