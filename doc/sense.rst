@@ -666,8 +666,9 @@ sample of phase 0 lies m ticks after its on edge (above), up to half a tick
 off the midpoint, so it is first scaled by t_on / (2 m) to the midpoint of a
 ramp that starts at zero, then multiplied by the conduction ratio
 t_on * Vin / (Vout * T). The two divisions run side by side in restoring
-dividers, and ``sense_light_update`` is high 19 clocks after the clock in
-which ``dpwm_sense_on_edge`` of phase 0 is high. While
+dividers, and ``sense_light_update`` is high 19 clocks after the clock of
+the on edge of phase 0. The DPWM registers ``dpwm_sense_on_edge``, so that
+is 18 clocks after the clock in which it is high. While
 the phase manager reports diode emulation at N = 1, the average replaces the
 midpoint sum on ``sense_total_current`` and ``sense_current_update``.
 

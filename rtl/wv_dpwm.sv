@@ -631,6 +631,18 @@ module wv_dpwm
       end
     end
 
+    // The on edge leaves the unit as a register, because the stop, force and
+    // reset inputs reach on_event through gates late in the clock
+    logic on_edge_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        on_edge_q <= 1'b0;
+      end else begin
+        on_edge_q <= on_event;
+      end
+    end
+
     wv_pwm_edge_cell u_edge_cell (
         .clk    (clk),
         .rst_n  (rst_n),
@@ -641,7 +653,7 @@ module wv_dpwm
 
     assign stage_tri[n] = state_q == StageTri;
     assign dpwm_dist_high[n] = state_q == StageHigh;
-    assign dpwm_sense_on_edge[n] = on_event;
+    assign dpwm_sense_on_edge[n] = on_edge_q;
     assign pwm_oe[n] = oe_q;
     assign stage_en[n] = enable_q;
     assign fine_code[n] = code_q;

@@ -58,7 +58,6 @@ module wv_sense_light
   // falling-edge launch as half a tick. The drop is taken only for a pulse
   // that starts in diode emulation, because otherwise the low-side FET
   // carries the freewheel current and the conduction is continuous.
-  logic edge_q;
   logic run_q;
   logic pulse_start;
   period_t since_q;
@@ -79,20 +78,17 @@ module wv_sense_light
   assign timeout = run && have_pulse_q && (since_q == '1) && !pulse_start;
   assign launch = pulse_start && have_pulse_q;
 
-  // The on edge and run are registered apart and joined after the flops,
-  // because the edge is a decode in the DPWM and may meet no gate before a
-  // flop here.
+  // The DPWM registers the on edge, so it arrives one clock after the pulse
+  // starts, and run is taken from the same clock
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edge_q <= 1'b0;
-      run_q  <= 1'b0;
+      run_q <= 1'b0;
     end else begin
-      edge_q <= dpwm_sense_on_edge;
-      run_q  <= run;
+      run_q <= run;
     end
   end
 
-  assign pulse_start = run_q && edge_q;
+  assign pulse_start = run_q && dpwm_sense_on_edge;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -45,6 +45,7 @@ set unit_budget {
     dpwm_rst_safe          0.80
     dpwm_sense_active      0.80
     dpwm_sense_last_ontime 0.80
+    dpwm_sense_on_edge     {0 0 0.80 1 7 0.30}
     dpwm_sense_pending     0.80
     nlt_dpwm_force_off     0.55
     nlt_dpwm_force_on      0.55
@@ -150,7 +151,6 @@ set unit_budget {
   }
   wv_sense {
     cfg                  {0 1375 0.30 1376 1384 0.55}
-    dpwm_sense_on_edge   0.80
     learn_freeze         0.55
     phase_sense_diode    0.55
     phase_sense_follow   0.55

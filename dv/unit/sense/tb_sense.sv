@@ -111,6 +111,7 @@ module tb_sense;
   logic [15:0] i_unblanked;
   logic sense_fault;
   logic light_on_edge;
+  logic light_on_edge_q;  // registered, as the DPWM drives it
   logic light_diode;
   logic [DiodeDropW-1:0] light_drop;
   cur_t light_current;
@@ -135,7 +136,7 @@ module tb_sense;
       .regs_sense_diode_drop (light_drop),
       .phase_sense_restart   (1'b0),
       .sense_epoch           (),
-      .dpwm_sense_on_edge    (light_on_edge),
+      .dpwm_sense_on_edge    (light_on_edge_q),
       .tb_tick               (tb_tick),
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
@@ -477,6 +478,7 @@ module tb_sense;
   // goes high from low, as the pulse starts in monitor_i. The diode report
   // changes only there, so it is steady from the clock after an on edge.
   always @(posedge clk) begin
+    light_on_edge_q <= light_on_edge;
     light_on_edge <= 1'b0;
     if (!rst_n || !light_mode) begin
       light_diode <= 1'b0;
