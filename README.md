@@ -356,7 +356,10 @@ buffers, about 0.1 ns each.
 | worst setup slack from an input port, after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
-After fanout repair every path meets the clock. The worst runs from the
+These figures were taken just before the flop on the DPWM's on edge moved
+from the sense unit into the DPWM, a move of one flop per phase that leaves
+the paths between flops as they were. After fanout repair every path meets
+the clock. The worst runs from the
 current ADC's phase input into the first stage of the sense unit's current
 sampler (`u_sense.u_isample.s1_diff_q`). As synthesized, before any net
 with a few hundred loads is buffered, setup fails by 0.87 ns. Three
@@ -423,8 +426,8 @@ the window responses, which left those response ports less of the period.
 | wv_reset_ctrl | yes | 0 | +1.70 ns | +0.63 ns | +2.36 ns | +0.19 ns | 328 | 0.006 mm2 | budget |
 | wv_timebase | yes | 0 | +0.51 ns | +0.31 ns | +1.45 ns | +0.07 ns | 3,417 | 0.068 mm2 | budget |
 | wv_regs | yes | 0 | +0.57 ns | +0.51 ns | +1.43 ns | +0.15 ns | 12,869 | 0.215 mm2 | budget |
-| wv_sense | yes | 0 | +0.89 ns | +0.36 ns | +2.21 ns | +0.09 ns | 48,078 | 0.636 mm2 | budget |
-| wv_dpwm | yes | 0 | -0.18 ns (unmet) | +0.55 ns | +1.15 ns | +0.16 ns | 8,100 | 0.122 mm2 | budget |
+| wv_sense | yes | 0 | +0.89 ns | +0.36 ns | +2.21 ns | +0.09 ns | 48,078 | 0.636 mm2 | budget, earlier RTL |
+| wv_dpwm | yes | 0 | +1.36 ns | +0.39 ns | +2.22 ns | +0.13 ns | 7,971 | 0.122 mm2 | budget |
 | wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | earlier budget |
 | wv_comp | yes | 0 | +1.06 ns | +0.48 ns | +2.10 ns | +0.14 ns | 20,956 | 0.297 mm2 | budget, retimed |
 | wv_prot | yes | 0 | -3.41 ns (unmet) | +0.55 ns | +0.09 ns | +0.16 ns | 23,660 | 0.338 mm2 | budget, retimed |
@@ -433,14 +436,17 @@ the window responses, which left those response ports less of the period.
 | wv_phase | yes | 0 | -2.60 ns (unmet) | +0.50 ns | +0.23 ns | +0.13 ns | 15,438 | 0.176 mm2 | budget, retimed, earlier RTL |
 | wv_bal | yes | 0 | +1.67 ns | +0.70 ns | +4.26 ns | -0.04 ns (unmet) | 23,196 | 0.332 mm2 | earlier contract |
 
-Of the eight units laid out on this version, all but the DPWM meet every
-figure. The DPWM misses setup at the slow corner by 0.18 ns on the path from
-`rst_req`, which the reset controller drives from a gate and so reaches the
-unit at 55% of the period, through the on-edge decision of a phase to
-`dpwm_sense_on_edge`, which has 30% as output delay. The pair adds up to
-0.85 of the period and passes the feedthrough check, but the gates between
-the two ports take 2.2 ns of the 2.0 ns left after the clock uncertainty.
-Clock tree synthesis inserted 1,210 hold buffers there. The timebase
+Every unit laid out under the present budget meets every figure. The sense
+row was taken before the flop on the DPWM's on edge moved from the sense
+unit's input into the DPWM. Its worst path, with +0.09 ns, ran from that
+port into that flop, and the unit has not been laid out again since. Before
+that move the DPWM missed setup at the slow corner by 0.18 ns, from
+`rst_req` through the on-edge decision of a phase to `dpwm_sense_on_edge`.
+The pair of port delays added up to 0.85 of the period and passed the
+feedthrough check, but the gates between the two ports took 2.2 ns of the
+2.0 ns left after the clock uncertainty. Clock tree synthesis inserted
+1,264 hold buffers in the DPWM, 15.9% of its cells, where the flow stops at
+20%. The timebase
 drives its start table, several hundred port bits, straight from flops, and
 at the common hold margin of 0.2 ns the flow stopped at clock tree
 synthesis, because hold repair at those ports needed more buffers than its
@@ -566,9 +572,7 @@ Failing tests stay in the suite and are listed, with their reasons, in
   after a step is not checked at the top level.
 - Setup timing of the whole design at 64 MHz at the slow corner before
   placement misses by 0.87 ns as synthesized, before fanout repair, and
-  meets it after (`make sta`). The DPWM, laid out on this version under
-  the budget, misses setup at the slow corner by 0.18 ns from `rst_req` to
-  `dpwm_sense_on_edge` (Layout). The distributor, phase manager, protection
+  meets it after (`make sta`). The distributor, phase manager, protection
   and telemetry units miss setup at the slow corner in their last layouts, which are retimed rows from earlier runs, and the
   distributor also at the fast corner (Layout). Under the present budget
   the distributor, phase manager, protection and telemetry units meet
