@@ -357,8 +357,7 @@ buffers, about 0.1 ns each.
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 
 These figures were taken just before the flop on the DPWM's on edge moved
-from the sense unit into the DPWM, a move of one flop per phase that leaves
-the paths between flops as they were. After fanout repair every path meets
+from the sense unit into the DPWM, and have not been taken again. After fanout repair every path meets
 the clock. The worst runs from the
 current ADC's phase input into the first stage of the sense unit's current
 sampler (`u_sense.u_isample.s1_diff_q`). As synthesized, before any net
