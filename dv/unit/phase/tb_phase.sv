@@ -196,10 +196,9 @@ module tb_phase;
   int m_exit_before[2];
   int m_gain_before[2];
 
-  // Diode levels and dwell: the diode-emulation decision reads them a clock
-  // after a write
+  // Entry level and dwell: the diode-emulation decision reads them, like
+  // the exit level in m_exit_before[0], a clock after a write
   int m_diode_enter_before;
-  int m_diode_exit_before;
   int m_dwell_before;
 
   function automatic int legal(input int value);
@@ -218,7 +217,7 @@ module tb_phase;
   // Mode that the next period start gives, as the compensator reads it
   function automatic bit model_light_next();
     if (!cfg_phase.diode || !switching || soft_start || tb_count != 1) return 0;
-    return wvm_phase_light(int'(level_of(m_filter)), m_diode_enter_before, m_diode_exit_before,
+    return wvm_phase_light(int'(level_of(m_filter)), m_diode_enter_before, m_exit_before[0],
                            m_dwell_before, 0) != 0;
   endfunction
 
@@ -258,7 +257,7 @@ module tb_phase;
     // diode emulation, before the filter moves
     if (!cfg_phase.diode || !switching || n != 1) wvm_phase_light_stop();
     else if (period_start) begin
-      void'(wvm_phase_light(int'(level), m_diode_enter_before, m_diode_exit_before,
+      void'(wvm_phase_light(int'(level), m_diode_enter_before, m_exit_before[0],
                             m_dwell_before, 1));
       wvm_phase_light_ontime(int'(!soft_start) & wvm_light_over(
                              m_ontime_before, m_exit_before[1], m_gain_before[1], Period));
@@ -269,7 +268,6 @@ module tb_phase;
     m_exit_before[0] = int'(cfg_phase.diode_exit);
     m_gain_before[0] = int'(cfg_phase.light_gain);
     m_diode_enter_before = int'(cfg_phase.diode_enter);
-    m_diode_exit_before = int'(cfg_phase.diode_exit);
     m_dwell_before = int'(cfg_phase.dwell);
 
     if (take_up) m_adds++;
