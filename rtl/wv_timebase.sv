@@ -249,10 +249,10 @@ module wv_timebase
   // COUNT COPIES
   // The sense unit (three, for its scheduler, current sampler and light-load
   // select), the phase manager (two, for its tables and its single-phase
-  // modes) and the DPWM take their own copies of N,
-  // because each decodes it into hundreds of table and queue selects. The
-  // edge map registers copies of its own from tb_count_next, and its start
-  // table row from tb_row_next, so that both ports end in flops there.
+  // modes) and the DPWM take their own copies of N, because each decodes it
+  // into hundreds of table and queue selects. The edge map registers copies
+  // of its own from tb_count_next, and its start table row from tb_row_next,
+  // so that both ports end in flops there.
   assign tb_count_next = count_next;
   assign tb_row_next   = phase_t'(count_next - count_t'(1));
 
