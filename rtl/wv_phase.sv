@@ -3,43 +3,43 @@ module wv_phase
   import wv_pkg::*;
   import wv_phase_pkg::*;
 (
-    input  logic              clk,
-    input  logic              rst_n,
+    input logic clk,
+    input logic rst_n,
     // The light-load bank in the phase configuration is the compensator's
     /* verilator lint_off UNUSEDSIGNAL */
-    input  phase_cfg_t        cfg_phase,
+    input phase_cfg_t cfg_phase,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  count_t            cfg_count,             // staged COUNT
-    input  count_t            cfg_populated,         // staged POPULATED
-    input  tick_t             cfg_period,
-    input  logic              switching,
-    input  logic              ref_soft_start,
-    input  logic              tb_period_start,
-    input  logic              tb_apply_done,
-    input  count_t            tb_count,
-    input  count_t            tb_light_count,        // copy for the single-phase modes
-    input  cur_total_t        sense_total_current,
-    input  logic              nlt_phase_undershoot,
-    input  logic              nlt_force_on,
-    input  ontime_t           comp_phase_ontime,     // u of the latest token
-    input  ref_t              ref_phase_reference,
-    input  logic  [SAdcW-1:0] sense_phase_vin,       // averaged Vin code
-    output count_t            phase_count,           // N for the timebase and V scheduler
-    output logic              phase_follow,          // N follows phase_count without an apply
-    output logic              phase_restart,
-    output count_t            phase_restart_count,   // N in force after a restart
-    output logic              phase_diode,
-    output logic              phase_comp_light,      // diode emulation from the next period start
-    output ontime_t           phase_comp_entry,      // on-time at diode-emulation entry
-    output ontime_t           phase_comp_resume,     // on-time at diode-emulation exit
-    output cur_total_t        phase_level,
-    output count_t            phase_target,
-    output logic       [15:0] phase_adds,
-    output logic       [15:0] phase_sheds,
-    output logic       [15:0] phase_restarts,
-    output logic       [15:0] phase_diode_entries,
-    output logic              phase_irq_count,
-    output logic              phase_irq_diode
+    input count_t cfg_count,  // staged COUNT
+    input count_t cfg_populated,  // staged POPULATED
+    input tick_t cfg_period,
+    input logic switching,
+    input logic ref_soft_start,
+    input logic tb_period_start,
+    input logic tb_apply_done,
+    input count_t tb_count,
+    input count_t tb_light_count,  // copy for the single-phase modes
+    input cur_total_t sense_total_current,
+    input logic nlt_phase_undershoot,
+    input logic nlt_force_on,
+    input ontime_t comp_phase_ontime,  // u of the latest token
+    input ref_t ref_phase_reference,
+    input logic [SAdcW-1:0] sense_phase_vin,  // averaged Vin code
+    output count_t phase_count,  // N for the timebase and V scheduler
+    output logic phase_follow,  // N follows phase_count without an apply
+    output logic phase_restart,
+    output count_t phase_restart_count,  // N in force after a restart
+    output logic phase_diode,
+    output logic phase_comp_light,  // diode emulation from the next period start
+    output ontime_t phase_comp_entry,  // on-time at diode-emulation entry
+    output ontime_t phase_comp_resume,  // on-time at diode-emulation exit
+    output cur_total_t phase_level,
+    output count_t phase_target,
+    output logic [15:0] phase_adds,
+    output logic [15:0] phase_sheds,
+    output logic [15:0] phase_restarts,
+    output logic [15:0] phase_diode_entries,
+    output logic phase_irq_count,
+    output logic phase_irq_diode
 );
 
   typedef logic signed [FilterW-1:0] filter_t;
@@ -305,9 +305,9 @@ module wv_phase
   // phase_comp_light.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      diode_enter_q      <= '0;
-      diode_exit_q       <= '0;
-      light_dwell_need_q <= DwellW'(1);
+      diode_enter_q      <= DiodeEnterReset;
+      diode_exit_q       <= DiodeExitReset;
+      light_dwell_need_q <= DwellReset;
     end else begin
       diode_enter_q      <= cfg_phase.diode_enter;
       diode_exit_q       <= cfg_phase.diode_exit;

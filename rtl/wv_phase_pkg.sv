@@ -12,6 +12,31 @@ package wv_phase_pkg;
 
   typedef logic [ThresholdW-1:0] threshold_t;
 
+  // RESET VALUES
+  // One setting: the stage of the phase manager notes, 150 nH per phase,
+  // 2 mF, 12 V in, 0.8 V out, 0.125 A per I-ADC code, freewheeling through a
+  // 0.7 V body diode while it is tri-stated in diode emulation. The phase
+  // manager's delayed copies of the diode levels and the dwell reset to the
+  // same values as the registers they copy.
+  localparam threshold_t AddReset = '1;
+  localparam logic [DwellW-1:0] DwellReset = DwellW'(16);
+  localparam logic [FilterShiftW-1:0] ShiftReset = FilterShiftW'(4);
+
+  // Half and three quarters of the boundary of continuous conduction at P = 64
+  localparam logic [DiodeLevelW-1:0] DiodeEnterReset = DiodeLevelW'(159);
+  localparam logic [DiodeLevelW-1:0] DiodeExitReset = DiodeLevelW'(238);
+
+  // 0.7 V at 4 mV per Vin code
+  localparam logic [DiodeDropW-1:0] DiodeDropReset = DiodeDropW'(175);
+
+  // Light-load bank and entry gain for a 0.7 V freewheel drop
+  localparam logic signed [CoefW-1:0] LightKpReset = CoefW'(52736);
+  localparam logic signed [CoefW-1:0] LightKiReset = CoefW'(5274);
+  localparam logic signed [CoefW-1:0] LightKdReset = CoefW'(39552);
+  localparam logic [ShiftW-1:0] LightShiftReset = ShiftW'(8);
+  localparam logic signed [IntLimW-1:0] LightIntMaxReset = IntLimW'(131071);
+  localparam logic [LightGainW-1:0] LightGainReset = LightGainW'(6635);
+
   typedef struct packed {
     logic auto_count;  // automatic shedding and adding
     logic undershoot_add;

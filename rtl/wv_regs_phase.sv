@@ -36,23 +36,6 @@ module wv_regs_phase
   localparam word_t WordRestarts = 6'h22;
   localparam word_t WordDiodeEntries = 6'h23;
 
-  localparam threshold_t AddReset = '1;
-  localparam logic [DwellW-1:0] DwellReset = DwellW'(16);
-  localparam logic [FilterShiftW-1:0] ShiftReset = FilterShiftW'(4);
-
-  // Half and three quarters of the boundary of continuous conduction at
-  // P = 64, 150 nH, 12 V in, 0.8 V out and 0.125 A per I-ADC code
-  localparam logic [DiodeLevelW-1:0] DiodeEnterReset = DiodeLevelW'(159);
-  localparam logic [DiodeLevelW-1:0] DiodeExitReset = DiodeLevelW'(238);
-
-  // Light-load bank and entry gain for 150 nH, 2 mF, a 0.7 V freewheel drop,
-  // 12 V in and 0.8 V out (phase manager notes)
-  localparam logic signed [CoefW-1:0] LightKpReset = CoefW'(52736);
-  localparam logic signed [CoefW-1:0] LightKiReset = CoefW'(5274);
-  localparam logic [ShiftW-1:0] LightShiftReset = ShiftW'(8);
-  localparam logic signed [IntLimW-1:0] LightIntMaxReset = IntLimW'(131071);
-  localparam logic [LightGainW-1:0] LightGainReset = LightGainW'(6635);
-
   // SETUP DECODE
   logic  setup_hit;
   word_t setup_word;
@@ -153,7 +136,7 @@ module wv_regs_phase
       filter_shift_q   <= ShiftReset;
       diode_enter_q    <= DiodeEnterReset;
       diode_exit_q     <= DiodeExitReset;
-      diode_drop_q     <= '0;
+      diode_drop_q     <= DiodeDropReset;
     end else if (write_hit) begin
       unique case (write_word)
         WordCtrl: begin
@@ -181,7 +164,7 @@ module wv_regs_phase
     if (!rst_n) begin
       light_bank_q.kp      <= LightKpReset;
       light_bank_q.ki      <= LightKiReset;
-      light_bank_q.kd      <= '0;
+      light_bank_q.kd      <= LightKdReset;
       light_bank_q.shift   <= LightShiftReset;
       light_bank_q.int_min <= '0;
       light_bank_q.int_max <= LightIntMaxReset;

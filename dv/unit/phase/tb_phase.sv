@@ -512,7 +512,7 @@ module tb_phase;
     reg_read(AddrPhLightKi, value, mapped, read_only);
     check(mapped && !read_only && value == 32'd5274, "PH_LIGHT_KI reset");
     reg_read(AddrPhLightKd, value, mapped, read_only);
-    check(mapped && !read_only && value == 0, "PH_LIGHT_KD reset");
+    check(mapped && !read_only && value == PhLightKdReset, "PH_LIGHT_KD reset");
     reg_read(AddrPhLightShift, value, mapped, read_only);
     check(mapped && !read_only && value == 32'd8, "PH_LIGHT_SHIFT reset");
     reg_read(AddrPhLightIntMin, value, mapped, read_only);
