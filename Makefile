@@ -19,7 +19,7 @@ JOBS      ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
-.PHONY: all ci lint lint-verilator lint-slang lint-regs test elab unit-ports unit-ports-update formal mutants synth sta \
+.PHONY: all ci lint lint-verilator lint-slang lint-regs lint-format format test elab unit-ports unit-ports-update formal mutants synth sta \
         pnr pnr-retime clean pnr-report gl gl-reset gl-regulation coverage
 all: lint test elab
 
@@ -86,7 +86,20 @@ coverage:
 include $(sort $(wildcard dv/*/test.mk dv/unit/*/test.mk))
 TESTS := $(filter $(TESTS),$(TESTS_FIRST)) $(filter-out $(TESTS_FIRST),$(TESTS))
 
-lint: lint-verilator lint-slang lint-regs
+lint: lint-verilator lint-slang lint-regs lint-format
+
+# Every RTL file is kept in the form that verible-verilog-format gives with
+# its default flags: make format rewrites them, and lint fails on a file that
+# it would change.
+RTL_SV      = $(wildcard rtl/*.sv)
+VERIBLE_FMT = verible-verilog-format
+
+format:
+	$(VERIBLE_FMT) --inplace $(RTL_SV)
+
+lint-format:
+	@rc=0; for f in $(RTL_SV); do $(VERIBLE_FMT) --verify $$f >/dev/null 2>&1 || \
+	  { echo "$$f is not formatted, run make format"; rc=1; }; done; exit $$rc
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall -f $(RTL_F) --top-module wv_top dv/lint/waivers.vlt

@@ -516,7 +516,8 @@ package wv_pkg;
     logic [31:0] rdata;
   } regrsp_t;
 
-  function automatic logic ext_hit(input logic [RegAddrW-1:0] addr, input logic [ExtSlotW-1:0] slot);
+  function automatic logic ext_hit(input logic [RegAddrW-1:0] addr,
+                                   input logic [ExtSlotW-1:0] slot);
     ext_hit = (addr >= ExtBase) && (addr < ExtBase + RegAddrW'(ExtSlots << ExtWordW))
             && (ExtSlotW'((addr - ExtBase) >> ExtWordW) == slot);
   endfunction

@@ -195,13 +195,13 @@ module wv_top
   logic sense_epoch;
 
   wv_regs_phase u_regs_phase (
-      .clk         (clk),
-      .rst_n       (core_rst_n),
-      .regs_ext_bus(regs_ext_bus),
-      .regs_ext_rsp(regs_ext_rsp[SlotPhase]),
-      .cfg_phase   (cfg_phase),
+      .clk                  (clk),
+      .rst_n                (core_rst_n),
+      .regs_ext_bus         (regs_ext_bus),
+      .regs_ext_rsp         (regs_ext_rsp[SlotPhase]),
+      .cfg_phase            (cfg_phase),
       .regs_sense_diode_drop(regs_sense_diode_drop),
-      .phase_status(phase_status)
+      .phase_status         (phase_status)
   );
 
   wv_phase u_phase (
@@ -273,28 +273,28 @@ module wv_top
   assign run = switch_enable & tb_ready;
 
   wv_timebase u_timebase (
-      .clk                 (clk),
-      .rst_n               (core_rst_n),
-      .enable              (switch_enable),
-      .period              (regs_cfg.period),
-      .count               (phase_count),
-      .sense_tb_apply_arm  (sense_tb_apply_arm),
-      .sense_tb_apply_count(sense_tb_apply_count),
-      .sense_tb_apply_full (sense_tb_apply_full),
-      .phase_tb_restart    (phase_restart),
+      .clk                   (clk),
+      .rst_n                 (core_rst_n),
+      .enable                (switch_enable),
+      .period                (regs_cfg.period),
+      .count                 (phase_count),
+      .sense_tb_apply_arm    (sense_tb_apply_arm),
+      .sense_tb_apply_count  (sense_tb_apply_count),
+      .sense_tb_apply_full   (sense_tb_apply_full),
+      .phase_tb_restart      (phase_restart),
       .phase_tb_restart_count(phase_restart_count),
-      .tb_tick             (tb_tick),
-      .tb_subcycle         (tb_subcycle),
-      .tb_sub_start        (tb_sub_start),
-      .tb_period_start     (tb_period_start),
-      .tb_count            (tb_count),
-      .tb_count_copy       (tb_count_copy),
-      .tb_count_next       (tb_count_next),
-      .tb_row_next         (tb_row_next),
-      .tb_starts           (tb_starts),
-      .tb_ready            (tb_ready),
-      .tb_apply_done       (tb_apply_done),
-      .tb_period           (tb_period)
+      .tb_tick               (tb_tick),
+      .tb_subcycle           (tb_subcycle),
+      .tb_sub_start          (tb_sub_start),
+      .tb_period_start       (tb_period_start),
+      .tb_count              (tb_count),
+      .tb_count_copy         (tb_count_copy),
+      .tb_count_next         (tb_count_next),
+      .tb_row_next           (tb_row_next),
+      .tb_starts             (tb_starts),
+      .tb_ready              (tb_ready),
+      .tb_apply_done         (tb_apply_done),
+      .tb_period             (tb_period)
   );
 
   // SENSE FRONT END
@@ -507,8 +507,8 @@ module wv_top
 
   // ACTIVE BALANCE
   trim_t [NumPhases-1:0] bal_dist_trim;
-  logic [NumPhases-1:0] bal_dpwm_cut;
-  logic [NumPhases-1:0] bal_prot_limit;
+  logic  [NumPhases-1:0] bal_dpwm_cut;
+  logic  [NumPhases-1:0] bal_prot_limit;
 
   wv_bal u_bal (
       .clk              (clk),
