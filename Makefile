@@ -2,6 +2,8 @@ SHELL := /bin/bash
 export TMPDIR := /tmp
 
 BUILD     := build
+# The test scripts write their results and coverage files under BUILD
+export BUILD
 RTL_F     := rtl/wv_top.f
 VERILATOR := verilator
 VJOBS     ?= 0
@@ -58,7 +60,7 @@ ci:
 
 # COVERAGE
 # COVERAGE=1 builds every Verilated test with line and cover-property counts,
-# and each test writes build/coverage/<test>.dat. The flag file is rewritten
+# and each test writes $(BUILD)/coverage/<test>.dat. The flag file is rewritten
 # only when the setting changes, so the binaries rebuild exactly then. It is
 # brought up to date when the Makefile is read, for goals that build tests,
 # and not by a forced rule, because make -j holds every target behind a
@@ -170,10 +172,6 @@ formal-%:
 ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
        WV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
 
-synth:
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(BUILD)/pnr
-	$(ORFS) synth
 
 # Slow-corner setup timing of the synthesis result, before placement, of the
 # whole design or of the unit named by PNR_TOP
@@ -182,8 +180,18 @@ PNR_NAME  = $(if $(filter wv_top,$(PNR_TOP)),wehrlite_vr,wehrlite_vr_$(PNR_TOP))
 SYNTH_NETLIST = $(BUILD)/pnr/results/ihp-sg13g2/$(PNR_NAME)/base/1_2_yosys.v
 STA_LOG  = $(BUILD)/pnr/sta_slow$(if $(filter wv_top,$(PNR_TOP)),,_$(PNR_TOP)).log
 
-$(SYNTH_NETLIST):
-	$(MAKE) synth PNR_TOP=$(PNR_TOP)
+# The netlist is rebuilt when an RTL file, the file list or the flow
+# settings change. The flow's own dependencies miss a changed file list, so
+# its first synthesis step is removed to force the run.
+RTL_SOURCES = $(RTL_F) $(shell grep -v '^\s*$$' $(RTL_F)) syn/config.mk syn/constraint.sdc syn/unit_budget.tcl
+
+$(SYNTH_NETLIST): $(RTL_SOURCES)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(BUILD)/pnr
+	rm -f $(dir $@)1_1_yosys_canonicalize.rtlil
+	$(ORFS) synth
+
+synth: $(SYNTH_NETLIST)
 
 sta: $(SYNTH_NETLIST)
 	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 STA_TOP=$(PNR_TOP) \

@@ -100,7 +100,7 @@ def known_issues(path):
 def merge(out, tests):
     files = []
     for test in tests:
-        path = Path("build/coverage") / f"{test}.dat"
+        path = out / f"{test}.dat"
         if not path.is_file():
             raise CoverageError(f"no coverage file for {test} ({path}); its binary was built "
                                 "without COVERAGE=1, or the test did not finish")

@@ -2,16 +2,17 @@
 # Usage: run_test.sh NAME TIMEOUT_SECONDS COMMAND...
 # Runs one test binary and records pass or fail and the wall time. A test
 # passes only when it exits 0 and its log ends with a line "RESULT PASS".
-# A Verilated binary built with coverage writes build/coverage/NAME.dat.
+# A Verilated binary built with coverage writes $BUILD/coverage/NAME.dat.
 set -u
 name=$1
 limit=$2
 shift 2
-dir=build/results
+build=${BUILD:-build}
+dir=$build/results
 mkdir -p "$dir"
 log=$dir/$name.log
-coverage=build/coverage/$name.dat
-mkdir -p build/coverage
+coverage=$build/coverage/$name.dat
+mkdir -p "$build/coverage"
 rm -f "$coverage"
 
 # Only a Verilated binary takes the coverage file option, so it is added

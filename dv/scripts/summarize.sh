@@ -3,7 +3,7 @@
 # Counts results. A failing test listed in dv/known_issues.txt is reported
 # but does not fail the run; any other failure or a missing result does.
 set -u
-dir=build/results
+dir=${BUILD:-build}/results
 known=dv/known_issues.txt
 passed=0
 failed=0
