@@ -51,9 +51,31 @@ Ports
    * - sense_tb_apply_arm, sense_tb_apply_count
      - out
      - one-clock arm of the timebase with the N of the marked period
+   * - sense_tb_apply_full
+     - out
+     - the arm carries an apply, not only an N change of the phase manager
+   * - phase_sense_follow, phase_sense_restart
+     - in
+     - N follows the phase manager without an apply, and a grid restart
+   * - sense_epoch
+     - out
+     - grid epoch, toggled at a restart, for the DPWM's plan check
+   * - phase_sense_diode, regs_sense_diode_drop
+     - in
+     - diode emulation in force, and ``PH_DIODE_DROP`` for the light-load
+       average
+   * - dpwm_sense_on_edge
+     - in
+     - registered on edge of phase 0, which starts a light-load average
    * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start, tb_count, tb_starts
      - in
      - timebase (see the DPWM and timebase notes)
+   * - tb_period
+     - in
+     - P in force
+   * - tb_current_count, tb_light_count
+     - in
+     - copies of N for the total current and for the light-load select
    * - tb_edges_count_next, tb_edges_row_next
      - in
      - N of the next clock and its start table row (N - 1), from which the
@@ -86,6 +108,9 @@ Ports
    * - sense_phase_current, sense_total_current, sense_current_update
      - out
      - trimmed per-phase currents, their sum and its change strobe
+   * - sense_light_current, sense_light_update
+     - out
+     - light-load average of phase 0 and its update strobe
    * - sense_vin, sense_temp
      - out
      - slow-channel averages
@@ -96,7 +121,10 @@ Ports
      - out
      - sense fault, sticky until reset
 
-All outputs are registered.
+Every output is a flop except ``sense_total_current`` and
+``sense_current_update``, which select between two flops (the midpoint sum or
+the light-load average) under a registered select (Light-load average,
+below).
 
 V request scheduling
 --------------------
