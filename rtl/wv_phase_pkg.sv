@@ -29,10 +29,13 @@ package wv_phase_pkg;
   // 0.7 V at 4 mV per Vin code
   localparam logic [DiodeDropW-1:0] DiodeDropReset = DiodeDropW'(175);
 
-  // Light-load bank and entry gain for a 0.7 V freewheel drop
+  // Light-load bank and entry gain for a 0.7 V freewheel drop. Kd resets to
+  // zero, because with it a slow load ramp at P = 256 drives one token past
+  // the exit on-time and the loop leaves diode emulation well below
+  // DIODE_EXIT.
   localparam logic signed [CoefW-1:0] LightKpReset = CoefW'(52736);
   localparam logic signed [CoefW-1:0] LightKiReset = CoefW'(5274);
-  localparam logic signed [CoefW-1:0] LightKdReset = CoefW'(39552);
+  localparam logic signed [CoefW-1:0] LightKdReset = '0;
   localparam logic [ShiftW-1:0] LightShiftReset = ShiftW'(8);
   localparam logic signed [IntLimW-1:0] LightIntMaxReset = IntLimW'(131071);
   localparam logic [LightGainW-1:0] LightGainReset = LightGainW'(6635);

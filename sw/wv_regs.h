@@ -424,7 +424,7 @@
 #define WV_PH_LIGHT_KI                 0x664u
 #define WV_PH_LIGHT_KI_RESET           0x0000149Au
 #define WV_PH_LIGHT_KD                 0x668u
-#define WV_PH_LIGHT_KD_RESET           0x00009A80u
+#define WV_PH_LIGHT_KD_RESET           0x00000000u
 #define WV_PH_LIGHT_SHIFT              0x66Cu
 #define WV_PH_LIGHT_SHIFT_RESET        0x00000008u
 #define WV_PH_LIGHT_INT_MIN            0x670u

@@ -66,7 +66,7 @@ static int64_t efilt;  // filtered fine error, 1/128 LSB
 void wvm_comp_reset(void) {
   static const bank_t cleared = {0, 0, 0, 0, 0, 0};
   for (int b = 0; b < 8; b++) banks[b] = cleared;
-  wvm_comp_light_bank(52736, 5274, 39552, 8, 0, 131071);  // register reset values
+  wvm_comp_light_bank(52736, 5274, 0, 8, 0, 131071);  // register reset values
   ontime_max = 0;
   period = 0;
   min_off = 0;

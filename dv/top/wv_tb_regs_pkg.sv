@@ -984,7 +984,7 @@ package wv_tb_regs_pkg;
   localparam logic [11:0] AddrPhLightKi = 12'h664;
   localparam logic [31:0] PhLightKiReset = 32'h0000_149a;
   localparam logic [11:0] AddrPhLightKd = 12'h668;
-  localparam logic [31:0] PhLightKdReset = 32'h0000_9a80;
+  localparam logic [31:0] PhLightKdReset = 32'h0000_0000;
   localparam logic [11:0] AddrPhLightShift = 12'h66c;
   localparam logic [31:0] PhLightShiftReset = 32'h0000_0008;
   localparam logic [11:0] AddrPhLightIntMin = 12'h670;
