@@ -21,7 +21,7 @@ JOBS      ?= $(shell nproc)
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_UNITS := regs reset_ctrl timebase sense ref comp comb dist dpwm cal bal nlt phase prot telem
 
-.PHONY: all ci lint lint-verilator lint-slang lint-regs lint-format format test elab unit-ports unit-ports-update formal mutants synth sta \
+.PHONY: all ci lint lint-verilator lint-slang lint-regs lint-format format test elab unit-ports formal mutants synth sta \
         pnr pnr-retime clean pnr-report gl gl-reset gl-regulation coverage
 all: lint test elab
 
@@ -122,10 +122,11 @@ test:
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(TESTS) || true
 	@dv/scripts/summarize.sh $(patsubst test-%,%,$(TESTS))
 
-# Elaboration, then the unit port budget. A feedthrough over the budget
-# (exit code 2) passes as known only while unit_ports is listed as a known
-# issue, and any other failure of the check fails elab.
-UNIT_PORTS = python3 syn/unit_ports.py --work $(BUILD)/unit_ports
+# Elaboration, then the feedthroughs of every unit against the unit port
+# budget. A feedthrough over the budget (exit code 2) passes as known only
+# while unit_ports is listed as a known issue, and any other failure of the
+# check fails elab.
+UNIT_PORTS = yosys -q -l $(BUILD)/elab/unit_ports_yosys.log -c syn/unit_ports.tcl
 
 elab:
 	@mkdir -p $(BUILD)/elab
@@ -138,14 +139,11 @@ elab:
 	    echo "KNOWN $$(tail -n 1 $$log), log $$log"; \
 	  else cat $$log; echo "FAIL unit_ports"; exit 1; fi
 
-# Register ends and port budget of every unit-to-unit path, for layout unit
-# by unit. syn/unit_budget.tcl and doc/unit_ports.rst are generated and
-# committed, so a stale copy fails here and unit-ports-update rewrites both.
+# Every feedthrough of every unit with the worst sum of its two port delays
+# from syn/unit_budget.tcl, which is kept by hand
 unit-ports:
+	@mkdir -p $(BUILD)/elab
 	$(UNIT_PORTS)
-
-unit-ports-update:
-	$(UNIT_PORTS) --update >/dev/null || [ $$? -eq 2 ]
 
 # SymbiYosys proofs, one run per file and task, the longest first; a failed
 # or undecided proof or an unreached cover fails, unless the run is a known

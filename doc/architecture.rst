@@ -890,34 +890,33 @@ unit-to-unit path. The contract is this.
   edge. Hold uncertainty is 0.1 ns (setup 0.3 ns); it covers the variation
   inside a unit and the skew between two units on the tree.
 
-``make unit-ports`` derives the budget and writes every port with a bit that
-differs from 30% to ``syn/unit_budget.tcl``, which ``syn/constraint.sdc`` reads
-for the unit named by the current design. A port whose bits share one delay
-has that delay, and any other port has a list of bit ranges, each with its
-delay, which the SDC sets bit by bit. A bit that no path can time (an input
-without a load, an output tied to a constant) takes the delay of the bit
-below it, so that it does not split a range. It reads the design with Yosys after ``proc``,
-``flatten`` and ``opt``, with each unit of ``wv_top`` kept whole. A unit
-output is registered when a flop drives it with no gate between, and a unit
-input when every load is the data, enable or synchronous reset pin of a
-flop. SG13G2 has no enable flop, so an enable or a synchronous reset later
-becomes one gate in front of the flop. A unit output that is a plain wire
-from one of its inputs counts as logic. The table has one row per unit pair
-and budget, and each bus appears in one row of its unit pair. A bus whose
-bits fall under more than one budget is listed under the budget of most of
-its bits, and the number of bits under each other budget follows it in
-parentheses (``regs_ext_bus`` from ``wv_regs`` is an example). The fourth
-column says which end is registered for every bit of the row's buses. It
-reads "one end" when each bus has a register at one end but not all at the
-same end, and a bus whose ends differ from its row's has them in
-parentheses. ``wv_top`` stands for the flops of the top level itself
-(``utok_epoch_q`` and the observed values).
+``syn/unit_budget.tcl`` is kept by hand. It lists every port with a bit that
+differs from 30%, and ``syn/constraint.sdc`` reads it for the unit named by
+the current design. A port whose bits share one delay has that delay, and any
+other port has a list of bit ranges, each with its delay, which the SDC sets
+bit by bit. A bit that no path can time (an input without a load, an output
+tied to a constant) takes the delay of the bit below it, so that it does not
+split a range. The ends are read from the RTL as follows.
+
+* A unit output is registered when a flop drives it with no gate between.
+* A unit input is registered when every load is the data, enable or
+  synchronous reset pin of a flop. SG13G2 has no enable flop, so an enable
+  or a synchronous reset later becomes one gate in front of the flop.
+* A unit output that is a plain wire from one of its inputs counts as
+  logic.
+
+A change to the RTL that moves a register to or from a unit port must come
+with an edit of the budget for that port and for the ports at the other end
+of its bus. No script checks this. The units compose only when the budget
+follows the rules above, and the whole-design ``make sta`` is the run that
+times every unit-to-unit path in one netlist.
 
 The pairwise budget does not cover a unit with a path through gates from an
 input bit to an output bit, because that path joins three units. The two bit
-delays must leave the unit at least 10% of the period, so ``make
-unit-ports`` fails when they add up to more than 90% for any such pair of
-bits. The table of these feedthroughs follows the table of unit pairs, with
-one row per pair of ports and the worst pair of bits.
-
-.. include:: unit_ports.rst
+delays must leave the unit at least 10% of the period. ``make unit-ports``,
+which ``make elab`` runs, asks Yosys for these paths with each unit kept
+whole and flattened below it, and fails when the two delays add up to more
+than 90% for any such pair of bits. It prints one line per pair of ports
+with the worst sum. It also fails on a unit without an entry in the budget,
+on an entry for a unit or port that does not exist, and on bit ranges that
+do not cover their port from bit 0 to the last.

@@ -33,8 +33,8 @@ set_output_delay -min 0.0 -clock clk -reference_pin $io_ref [all_outputs]
 # 70% from logic into registers only, and 45% from logic into logic. The
 # source bit gets 1 - A as output delay and every destination bit A plus 10%
 # as input delay, the 10% being kept for the gates of wv_top and the wire
-# between the units. make unit-ports writes the ports with a bit that differs
-# from 30% to unit_budget.tcl, as one delay or as ranges of bits. WV_ROOT
+# between the units. unit_budget.tcl is kept by hand and lists the ports with
+# a bit that differs from 30%, as one delay or as ranges of bits. WV_ROOT
 # must be set, because a unit timed without its budget would pass paths that
 # do not compose.
 if {![info exists ::env(WV_ROOT)]} {
