@@ -128,10 +128,11 @@ top-level test. Each solver step is half a clock, so the falling-edge launch
 of the edge-combining cell is seen at the pins. The harness stands in for
 the other units:
 
-* A token reaches the distributor a constant lead before its subcycle
-  start, from 4 ticks up to the shortest subcycle plus 3. At 4 ticks every
-  plan arrives in the start clock of its subcycle and is dropped as late,
-  and at every other lead the plans keep the bounds of the pending queue. Its tag follows the grid in
+* Tokens come from the token model ``wv_formal_tokens``. A token reaches the
+  distributor a constant lead before its subcycle start, from 4 ticks up to
+  the shortest subcycle plus 3. At 4 ticks every plan arrives in the start
+  clock of its subcycle and is dropped as late, and at every other lead the
+  plans keep the bounds of the pending queue. Its tag follows the grid in
   force, and past the period end the grid of the next period. The N of each
   period (2 or 3) is chosen freely with its first token and armed in the
   timebase. Tokens are at least five clocks apart.
@@ -216,8 +217,8 @@ Output stage
 The harness ``wv_formal_dpwm`` drives ``wv_dpwm`` and ``wv_timebase`` as
 ``wv_top`` does and checks the pins with ``wv_pins_chk``, as the pin harness
 does. The distributor is left out. Its place is taken by a plan stream whose
-tags and timing come from the token model of the pin harness (a token a
-constant lead before its subcycle start, its plan three clocks later) and
+tags and timing come from the token model of the pin harness
+(``wv_formal_tokens``, with each plan three clocks after its token) and
 whose content is a free input. The force levels, limit cuts, grid restarts,
 stops, blocks and N changes, and with them the shedding of phase 2 at
 N = 2, are free within the interface rules listed for the pin harness. The

@@ -14,9 +14,9 @@ multiclock on
 smtbmc yices
 
 [script]
-p19: read_slang -DFORMAL -G Period=19 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_pins.sv
-p24: read_slang -DFORMAL -G Period=24 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_pins.sv
-reach: read_slang -DFORMAL -DPINS_COVER -G Period=19 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_pins.sv
+p19: read_slang -DFORMAL -G Period=19 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_tokens.sv wv_formal_pins.sv
+p24: read_slang -DFORMAL -G Period=24 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_tokens.sv wv_formal_pins.sv
+reach: read_slang -DFORMAL -DPINS_COVER -G Period=19 --top wv_formal_pins wv_pkg.sv wv_timebase.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_pwm_edge_cell.sv wv_dpwm.sv wv_pins_chk.sv wv_formal_tokens.sv wv_formal_pins.sv
 prep -top wv_formal_pins
 cutpoint wv_formal_pins/w:u_dist.taps_* wv_formal_pins/w:u_dist.falling_*
 opt_clean
@@ -32,4 +32,5 @@ opt_clean
 ../../rtl/wv_dpwm.sv
 ../checkers/wv_pins_chk.sv
 ../checkers/wv_grid.svh
+wv_formal_tokens.sv
 wv_formal_pins.sv

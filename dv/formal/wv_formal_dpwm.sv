@@ -187,104 +187,38 @@ module wv_formal_dpwm
   end
 
   // TOKENS
-  // Tokens are timed and tagged as in the pin harness: lead_q ticks before
-  // the start of their subcycle on the grid in force, or on the grid of the
-  // next period, whose N is chosen and armed with its first token. After a
-  // restart the first tokens are those of the second period of the new
-  // grid, and the epoch toggles. A token stands for the one in the
-  // distributor's first stage, so its plan follows PlanDelay clocks later.
-  period_id_t        period_count_q;
-  period_id_t        period_now;
-  count_t            next_count_q;
-  count_t            next_count;
-  logic              epoch_q;
-  logic              hold_q;  // the restart's own period gets no tokens
-  logic              restart_seen_q;
-  int unsigned       target;
-  logic              target_next;
-  count_t            target_count;
-  tick_t             target_tick;
-  logic              target_start;
-  phase_t            token_subcycle;
-  tick_t             token_sublen;
-  logic              token;
-  logic              decide;
-  period_id_t        token_period;
-  logic        [3:0] spacing_q;  // clocks since the latest token, saturating
+  // Tokens are timed and tagged by the token model of the pin harness. A
+  // token stands for the one in the distributor's first stage, so its plan
+  // follows PlanDelay clocks later.
+  logic       token;
+  count_t     token_count;
+  phase_t     token_subcycle;
+  tick_t      token_sublen;
+  period_id_t token_period;
+  logic       epoch_q;
 
-  typedef tick_t [2:0] grid_t;
-
-  function automatic grid_t grid_starts(input int unsigned n);
-    for (int unsigned j = 0; j < 3; j++)
-    grid_starts[j] = j < n ? subcycle_start(Period, n, j) : tick_t'(Period);
-  endfunction
-
-  function automatic grid_t grid_lengths(input int unsigned n);
-    for (int unsigned j = 0; j < 3; j++)
-    grid_lengths[j] = j < n ? subcycle_length(Period, n, j) : '0;
-  endfunction
-
-  localparam grid_t StartsTwo = grid_starts(2);
-  localparam grid_t StartsThree = grid_starts(3);
-  localparam grid_t LengthsTwo = grid_lengths(2);
-  localparam grid_t LengthsThree = grid_lengths(3);
-
-  assign period_now = period_count_q + period_id_t'(tb_period_start);
-  assign next_count = next_three_in ? count_t'(3) : count_t'(2);
-
-  always_comb begin
-    grid_t starts;
-    grid_t lengths;
-    target         = int'(tb_tick) + int'(lead_q);
-    target_next    = target >= Period;
-    target_count   = target_next ? (target == Period ? next_count : next_count_q) : tb_count;
-    target_tick    = tick_t'(target_next ? target - Period : target);
-    starts         = target_count == count_t'(3) ? StartsThree : StartsTwo;
-    lengths        = target_count == count_t'(3) ? LengthsThree : LengthsTwo;
-    target_start   = 1'b0;
-    token_subcycle = '0;
-    token_sublen   = '0;
-    for (int j = 0; j < 3; j++) begin
-      if (starts[j] == target_tick && starts[j] != tick_t'(Period)) begin
-        target_start   = 1'b1;
-        token_subcycle = phase_t'(j);
-        token_sublen   = lengths[j];
-      end
-    end
-    token = running && !first && !restart_q && target_start && (target_next || !hold_q)
-            && spacing_q >= 4'd5;
-    token_period = period_now + period_id_t'(target_next);
-    decide = running && !first && !restart_q && target == Period;
-    arm = decide && next_count != tb_count;
-    arm_count = next_count;
-  end
-
-  always_ff @(posedge clk) begin
-    if (first) begin
-      period_count_q <= '0;
-      next_count_q   <= count_t'(2);
-      epoch_q        <= 1'b0;
-      hold_q         <= 1'b0;
-      restart_seen_q <= 1'b0;
-      spacing_q      <= '1;
-    end else begin
-      period_count_q <= period_now;
-      restart_seen_q <= restart_q;
-      if (restart_q) begin
-        epoch_q      <= !epoch_q;
-        hold_q       <= 1'b1;
-        next_count_q <= Populated;
-      end else begin
-        if (tb_period_start && !restart_seen_q) hold_q <= 1'b0;
-        if (decide) next_count_q <= next_count;
-      end
-      if (token) begin
-        spacing_q <= 4'd1;
-      end else if (spacing_q != '1) begin
-        spacing_q <= spacing_q + 4'd1;
-      end
-    end
-  end
+  wv_formal_tokens #(
+      .Period   (Period),
+      .Populated(Populated)
+  ) u_tokens (
+      .clk            (clk),
+      .first          (first),
+      .running        (running),
+      .restart        (restart_q),
+      .tb_tick        (tb_tick),
+      .tb_count       (tb_count),
+      .tb_period_start(tb_period_start),
+      .lead           (lead_q),
+      .next_three     (next_three_in),
+      .token          (token),
+      .token_count    (token_count),
+      .token_subcycle (token_subcycle),
+      .token_sublen   (token_sublen),
+      .token_period   (token_period),
+      .epoch          (epoch_q),
+      .arm            (arm),
+      .arm_count      (arm_count)
+  );
 
   // DISTRIBUTOR PIPELINE
   // What the distributor knows of a token: its tag, the epoch, whether it
@@ -326,7 +260,7 @@ module wv_formal_dpwm
       restart_pending_q <= entry_q.valid ? 1'b0 : restart_now;
       entry_q.valid     <= token;
       entry_q.epoch     <= epoch_q;
-      entry_q.count     <= target_count;
+      entry_q.count     <= token_count;
       entry_q.subcycle  <= token_subcycle;
       entry_q.sublen    <= token_sublen;
       entry_q.period    <= token_period;
@@ -656,7 +590,7 @@ module wv_formal_dpwm
     end
     // grid of the timebase, as its own proof establishes it
     if (!first) begin
-      assert (tb_count inside {2, 3} && next_count_q inside {2, 3});
+      assert (tb_count inside {2, 3} && u_tokens.next_count_q inside {2, 3});
       for (int i = 0; i < CountCopies; i++) assert (tb_count_copy[i] == tb_count);
       assert (!u_timebase.armed_q || u_timebase.armed_count_q inside {2, 3});
       assert (running || (tb_tick == '0 && tb_subcycle == '0 && !tb_sub_start && !tb_period_start));
@@ -672,7 +606,7 @@ module wv_formal_dpwm
       assert (running || !enable_q || !tb_ready || !u_timebase.running_q);
       assert (!switching_q || running);
       assert (u_pins_chk.guard_q == u_dpwm.guard_count_q);
-      assert (period_count_q == u_dpwm.number_q);
+      assert (u_tokens.period_count_q == u_dpwm.number_q);
     end
 
     // the start table stays built for the period

@@ -206,97 +206,35 @@ module wv_formal_pins
   end
 
   // TOKENS
-  // A token reaches the distributor lead_q ticks before the start of its
-  // subcycle, on the grid in force or, past the period end, on the grid of
-  // the next period, whose N is chosen and armed with its first token.
-  // After a restart the first tokens are those of the second period of the
-  // new grid, and the epoch toggles.
-  period_id_t  period_count_q;
-  period_id_t  period_now;
-  count_t      next_count_q;
-  count_t      next_count;
-  logic        epoch_q;
-  logic        hold_q;  // the restart's own period gets no tokens
-  logic        restart_seen_q;
-  int unsigned target;
-  logic        target_next;
-  count_t      target_count;
-  tick_t       target_tick;
-  logic        target_start;
-  phase_t      token_subcycle;
-  tick_t       token_sublen;
-  logic        token;
-  logic        recent;  // a token in the last four clocks
-  logic        decide;  // N of the next period chosen now
-  period_id_t  token_period;
+  logic       token;
+  count_t     token_count;
+  phase_t     token_subcycle;
+  tick_t      token_sublen;
+  period_id_t token_period;
+  logic       epoch_q;
 
-  // Starts and lengths of the two grids are constants, so the token logic
-  // holds no divider.
-  typedef tick_t [2:0] grid_t;
-
-  function automatic grid_t grid_starts(input int unsigned n);
-    for (int unsigned j = 0; j < 3; j++)
-    grid_starts[j] = j < n ? subcycle_start(Period, n, j) : tick_t'(Period);
-  endfunction
-
-  function automatic grid_t grid_lengths(input int unsigned n);
-    for (int unsigned j = 0; j < 3; j++) grid_lengths[j] = j < n ? subcycle_length(Period, n, j) : '0;
-  endfunction
-
-  localparam grid_t StartsTwo = grid_starts(2);
-  localparam grid_t StartsThree = grid_starts(3);
-  localparam grid_t LengthsTwo = grid_lengths(2);
-  localparam grid_t LengthsThree = grid_lengths(3);
-
-  assign period_now = period_count_q + period_id_t'(tb_period_start);
-  assign next_count = next_three_in ? count_t'(3) : count_t'(2);
-
-  always_comb begin
-    grid_t starts;
-    grid_t lengths;
-    target         = int'(tb_tick) + int'(lead_q);
-    target_next    = target >= Period;
-    target_count   = target_next ? (target == Period ? next_count : next_count_q) : tb_count;
-    target_tick    = tick_t'(target_next ? target - Period : target);
-    starts         = target_count == count_t'(3) ? StartsThree : StartsTwo;
-    lengths        = target_count == count_t'(3) ? LengthsThree : LengthsTwo;
-    target_start   = 1'b0;
-    token_subcycle = '0;
-    token_sublen   = '0;
-    for (int j = 0; j < 3; j++) begin
-      if (starts[j] == target_tick && starts[j] != tick_t'(Period)) begin
-        target_start   = 1'b1;
-        token_subcycle = phase_t'(j);
-        token_sublen   = lengths[j];
-      end
-    end
-    token = running && !first && !restart_q && target_start && (target_next || !hold_q) && !recent;
-    token_period = period_now + period_id_t'(target_next);
-    decide = running && !first && !restart_q && target == Period;
-    arm = decide && next_count != tb_count;
-    arm_count = next_count;
-  end
-
-  always_ff @(posedge clk) begin
-    if (first) begin
-      period_count_q <= '0;
-      next_count_q   <= count_t'(2);
-      epoch_q        <= 1'b0;
-      hold_q         <= 1'b0;
-      restart_seen_q <= 1'b0;
-    end else begin
-      period_count_q <= period_now;
-      restart_seen_q <= restart_q;
-      if (restart_q) begin
-        epoch_q      <= !epoch_q;
-        hold_q       <= 1'b1;
-        next_count_q <= Populated;
-      end else begin
-        if (tb_period_start && !restart_seen_q) hold_q <= 1'b0;
-        if (decide) next_count_q <= next_count;
-      end
-    end
-  end
+  wv_formal_tokens #(
+      .Period   (Period),
+      .Populated(Populated)
+  ) u_tokens (
+      .clk            (clk),
+      .first          (first),
+      .running        (running),
+      .restart        (restart_q),
+      .tb_tick        (tb_tick),
+      .tb_count       (tb_count),
+      .tb_period_start(tb_period_start),
+      .lead           (lead_q),
+      .next_three     (next_three_in),
+      .token          (token),
+      .token_count    (token_count),
+      .token_subcycle (token_subcycle),
+      .token_sublen   (token_sublen),
+      .token_period   (token_period),
+      .epoch          (epoch_q),
+      .arm            (arm),
+      .arm_count      (arm_count)
+  );
 
   // COMB STAGE
   // The comb adds the residue it reads in the clock before the token reaches
@@ -320,8 +258,8 @@ module wv_formal_pins
       comb_dist_ctok.valid <= token;
       comb_dist_ctok.tag <= '0;
       comb_dist_ctok.tag.sample_ok <= 1'b1;
-      comb_dist_ctok.tag.count <= target_count;
-      comb_dist_ctok.tag.bank <= phase_t'(target_count - 1'b1);
+      comb_dist_ctok.tag.count <= token_count;
+      comb_dist_ctok.tag.bank <= phase_t'(token_count - 1'b1);
       comb_dist_ctok.tag.subcycle <= token_subcycle;
       comb_dist_ctok.tag.sublen <= token_sublen;
       comb_dist_ctok.tag.epoch <= epoch_q;
@@ -523,10 +461,6 @@ module wv_formal_pins
       stored_before_q     <= wide_t'(u_dist.residue_q);
     end
   end
-
-  // Tokens come at least five clocks apart. Only a stop and start within
-  // a few clocks makes two closer, and the later one is then left out.
-  assign recent = flight_q[0].valid || flight_q[1].valid || flight_q[2].valid || flight_q[3].valid;
 
   always_comb begin
     if (!first) begin

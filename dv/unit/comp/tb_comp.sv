@@ -39,6 +39,11 @@ module tb_comp;
     int ontime
   );
   import "DPI-C" function void wvm_comp_resume(int ontime);
+  import "DPI-C" function int wvm_light_resume(
+    int ref_value,
+    int vin,
+    int period
+  );
 
   localparam int unsigned WatchdogCycles = 600_000;
   localparam int unsigned Latency = 4;
@@ -665,14 +670,6 @@ module tb_comp;
   // A preset at the on-time soft start left, light-load tokens at that
   // on-time, then one token outside diode emulation. The integrator must
   // take R * P * 4 / Vin for 0.8 V at 12 V, not the preset.
-  function automatic int resume_rule(input int reference_value, input int period,
-                                     input int vin_value);
-    longint quotient;
-    if (vin_value == 0) return 0;
-    quotient = longint'(reference_value) * longint'(period) * 4 / longint'(vin_value);
-    return quotient > longint'((1 << OnTimeW) - 1) ? (1 << OnTimeW) - 1 : int'(quotient);
-  endfunction
-
   task automatic resume_after_soft_start(input int period, input int soft_start_ontime);
     int want;
     quiet_knobs();
@@ -695,8 +692,8 @@ module tb_comp;
     tokens(4);
     p_light = 0;
     light = 1'b0;
-    want = resume_rule(ref_now, period, 3000);
-    check_int("resume rule against the duty at 0.8 V and 12 V", want,
+    want = wvm_light_resume(ref_now, 3000, period);
+    check_int("resume model against the duty at 0.8 V and 12 V", want,
               longint'($floor(0.8 / 12.0 * real'(period) * 512.0)));
     resume_ontime = OnTimeW'(want);
     send_token();

@@ -1,5 +1,5 @@
 COMP_SOURCES := rtl/wv_pkg.sv rtl/wv_comp.sv dv/checkers/wv_comp_chk.sv dv/unit/comp/tb_comp.sv \
-                dv/model/wv_model_comp.c
+                dv/model/wv_model_comp.c dv/model/wv_model_phase.c
 
 $(BUILD)/comp/tb: $(COMP_SOURCES) $(COVERAGE_FLAG)
 	@mkdir -p $(BUILD)/comp

@@ -29,6 +29,11 @@ module tb_phase;
     input int period
   );
   import "DPI-C" function void wvm_phase_light_ontime(input int over);
+  import "DPI-C" function int wvm_light_resume(
+    input int ref_value,
+    input int vin,
+    input int period
+  );
 
   // CLOCK, RESET AND DUT
   logic clk = 1'b0;
@@ -439,15 +444,6 @@ module tb_phase;
   endfunction
 
   // RESUME ON-TIME
-  // The continuous-conduction on-time R * P * 4 / Vin of the notes
-  function automatic int resume_rule(input int reference_value, input int period,
-                                     input int vin_value);
-    longint quotient;
-    if (vin_value == 0) return 0;
-    quotient = longint'(reference_value) * longint'(period) * 4 / longint'(vin_value);
-    return quotient > longint'((1 << OnTimeW) - 1) ? (1 << OnTimeW) - 1 : int'(quotient);
-  endfunction
-
   // The reference and Vin are held from before a period start. The on-time
   // keeps its old value through the 28th clock after that start and takes
   // the new one on the 29th.
@@ -456,7 +452,7 @@ module tb_phase;
     int want;
     reference = ref_t'(reference_value);
     vin = SAdcW'(vin_value);
-    want = resume_rule(reference_value, Period, vin_value);
+    want = wvm_light_resume(reference_value, vin_value, Period);
     @(negedge clk);
     while (!period_start) @(negedge clk);
     held = int'(phase_comp_resume);
@@ -790,9 +786,9 @@ module tb_phase;
 
     // Resume on-time for continuous conduction: 0.8 V and 1.2 V at 12 V,
     // 0.6 V at 13.2 V, a quotient past 18 bits and a Vin of zero. The duty
-    // in fine LSB is Vout / Vin * P * 512, so the rule must agree with it.
-    check(resume_rule(25600, Period, 3000) == int'($floor(0.8 / 12.0 * Period * 512.0)),
-          "resume rule against the duty at 0.8 V and 12 V");
+    // in fine LSB is Vout / Vin * P * 512, so the model must agree with it.
+    check(wvm_light_resume(25600, 3000, Period) == int'($floor(0.8 / 12.0 * Period * 512.0)),
+          "resume model against the duty at 0.8 V and 12 V");
     check_resume(25600, 3000);
     check_resume(38400, 3000);
     check_resume(19200, 3300);
