@@ -279,6 +279,10 @@ them here so that the composition is read with them:
 The guard count of the output stage is assumed below its saturation at
 65,535 corrections. Past it the pin checker no longer sees a delayed edge
 excused, so the slot rule would fail in the checker and not in the design.
+In simulation ``wv_pins_chk`` asserts instead that the count stays below
+65,535 (``pin_guard_count_below_saturation``, and an immediate twin in
+``test-pins_random``), so a run that reaches it fails there rather than
+judging later edges without their excuse.
 
 What each proof assumes:
 

@@ -363,7 +363,9 @@ follows ``cfg`` in the first clock after reset and in every clock with
   ``v_timeout``, ``v_miss_limit``, ``i_blank``, ``i_offset``, ``i_gain`` and
   ``slow_avg_log2`` are taken in the decision clock of the marked request.
   They act from the marked request's own time-out and from the next request's
-  timing on.
+  timing on. The one exception is the time-out limit of the marked request,
+  which keeps the ``ripple_steps`` of its own placement (Pairing and
+  time-out, below).
 * ``v_offset``, ``v_gain``, ``ripple_steps`` (for the table), ``ripple_shift``
   and ``ripple_enable`` are taken in clock 0 of the marked token, so the
   marked token is the first one trimmed with them.
@@ -838,6 +840,15 @@ note. Every test runs with random initial state and a cycle watchdog.
    * - sense_apply
      - N changes by apply while running, with deferred arms (lead 120 at
        P = 100) and immediate arms, and an apply while stopped
+   * - sense_apply_steps
+     - applies that lower ``ripple_steps`` from 3 to 2 and to 1 at N = 8,
+       P = 128 and at N = 4, P = 64, with ``v_latency`` 6, ``v_timeout`` 7
+       and a lead of 31. The marked request gets no strobe, or one in the
+       second clock after its time-out. It must close at the age 11 of the
+       old M, one clock before the next request at M = 4, or at that
+       request when it comes first at M = 2, and the late strobe must be
+       dropped and counted in ``sense_v_unexpected``. The test fails unless
+       every such apply reaches its case.
    * - sense_reset
      - reset in the middle of traffic, with faults and learning on
    * - sense_timebase

@@ -377,6 +377,22 @@ module wv_pins_chk
 `endif
   end
 
+  // GUARD COUNT SATURATION
+  // A guard correction is seen only as a change of the count, so from 65,535
+  // on a delayed or dropped edge would lose its excuse unseen. The run fails
+  // there instead of judging later edges without it. The proofs stop short
+  // of saturation and leave this out.
+`ifdef FORMAL
+`ifdef WV_PINS_RANDOM
+  always @(posedge clk) begin
+    if (checking) assert (guard_corrections != '1);
+  end
+`endif
+`else
+  pin_guard_count_below_saturation :
+  assert property (@(posedge clk) disable iff (!checking) guard_corrections != '1);
+`endif
+
 endmodule
 
 `ifndef FORMAL

@@ -539,6 +539,15 @@ module tb_sense;
           draw = int'($urandom_range(1, 5));
           kind = fault_e'(draw);
         end
+        // The marked request on the old limit gets no strobe, or one in the
+        // second clock after its time-out
+        if (steps_watch && steps_issue == cyc) begin
+          kind = FaultMissing;
+          if (marked_fault == 2) begin
+            steps_late_at = cyc + ref_close_age + 2;
+            schedule_strobe(steps_late_at, 1'b1, data);
+          end
+        end
         case (kind)
           FaultNone: schedule_strobe(cyc + v_latency, 1'b1, data);
           FaultInvalid: schedule_strobe(cyc + v_latency, 1'b0, data);
@@ -669,6 +678,22 @@ module tb_sense;
   int ref_timeout;  // copies of the scheduling fields
   int ref_latency;
   int ref_miss_limit;
+
+  // APPLY THAT LOWERS RIPPLE_STEPS
+  // The marked request keeps the time-out limit of the old M while the next
+  // request is placed with the new one.
+  int marked_fault;  // 1 drops the strobe of a marked request, 2 sends it late
+  bit steps_watch;  // the latest marked request times out on the limit of the old M
+  int steps_issue;
+  int steps_age;  // its time-out age
+  int steps_spacing;  // clocks from it to the next request, or -1
+  bit steps_hold_ok;  // a close may be held off until the next request closes
+  int steps_late_at;  // clock of its late strobe, or -1
+  int steps_unexpected;  // v_unexpected in that clock
+  bit steps_late_held;  // that strobe came with the next request outstanding
+  int stat_steps_timeouts;
+  int stat_steps_cut;
+  int stat_steps_dropped;
 
   // Expected tokens, by clock
   bit token_due[Ring];
@@ -938,6 +963,17 @@ module tb_sense;
     return nominal;
   endfunction
 
+  // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 or D_bound - 2 if sooner, never
+  // before V_LATENCY
+  function automatic int timeout_age(input int latency, input int timeout, input int lead,
+                                     input int limit);
+    int age;
+    age = latency + timeout;
+    if (lead - 14 < age) age = lead - 14;
+    if (limit < age) age = limit;
+    return age < latency ? latency : age;
+  endfunction
+
   // Latest time-out age of a request for a subcycle under count n
   function automatic int close_limit(input int n, input int steps);
     int spacing;
@@ -1099,6 +1135,9 @@ module tb_sense;
     ref_close_age = LatencyMax;
     ref_request_lead = 0;
     ref_request_limit = 15;
+    steps_watch = 1'b0;
+    steps_hold_ok = 1'b0;
+    steps_late_at = -1;
     period_starts = 0;
     lock_number = 0;
     ref_latency = LatencyMax;
@@ -1266,7 +1305,26 @@ module tb_sense;
     if (vadc_strobe && ref_out && !close_open) stat_held_off++;
     // Where every time-out age is within D_bound - 2 no close is held off
     if (ref_out && !close_open && (vadc_strobe || ref_age >= ref_close_age))
-      check(ref_floor_seen, "close held off with every time-out age within D_bound - 2");
+      check(ref_floor_seen || steps_hold_ok,
+            "close held off with every time-out age within D_bound - 2");
+    if (close && !event_tag.apply) steps_hold_ok = 1'b0;
+
+    // Late strobe of a marked request on the old limit, in the two clocks
+    // after its token started
+    if (cyc == steps_late_at) begin
+      steps_unexpected = int'(v_unexpected);
+      steps_late_held = vadc_strobe && ref_out && !close_open && ref_out_tag.subcycle == 1;
+    end
+    if (cyc == steps_late_at + 3) begin
+      check(int'(v_unexpected) == steps_unexpected + 1, $sformatf(
+            "late strobe of the marked request at %0d: v_unexpected went from %0d to %0d",
+            steps_late_at,
+            steps_unexpected,
+            v_unexpected
+            ));
+      if (steps_late_held && int'(v_unexpected) == steps_unexpected + 1) stat_steps_dropped++;
+      steps_late_at = -1;
+    end
     if (close) begin
       ref_last_close = cyc;
       if (close_ok) ref_miss_run = 0;
@@ -1319,13 +1377,21 @@ module tb_sense;
       ref_out = 1'b1;
       ref_age = 1;
       ref_out_tag = request_tag;
-      // V_LATENCY + V_TIMEOUT, or V_LEAD - 14 or D_bound - 2 if sooner, never
-      // before V_LATENCY
-      ref_close_age = ref_latency + ref_timeout;
-      if (ref_request_lead - 14 < ref_close_age) ref_close_age = ref_request_lead - 14;
-      if (ref_request_limit < ref_close_age) ref_close_age = ref_request_limit;
-      if (ref_close_age < ref_latency) ref_close_age = ref_latency;
+      ref_close_age = timeout_age(ref_latency, ref_timeout, ref_request_lead, ref_request_limit);
       if (ref_close_age > ref_request_limit) ref_floor_seen = 1'b1;
+      if (steps_watch && steps_spacing < 0) steps_spacing = cyc - steps_issue;
+      if (request_tag.apply) begin
+        int new_limit;
+        new_limit = close_limit(int'(request_tag.count), int'(cfg.ripple_steps));
+        steps_watch = marked_fault != 0 && ref_close_age == ref_request_limit
+            && timeout_age(ref_latency, ref_timeout, ref_request_lead, new_limit) < ref_close_age;
+        steps_issue = cyc;
+        steps_age = ref_close_age;
+        steps_spacing = -1;
+        // With the limit of the old M the time-out may fall within 2 clocks
+        // of the next request, and its close rule may then hold a close off.
+        if (ref_close_age > new_limit) steps_hold_ok = 1'b1;
+      end
     end else begin
       if (close) ref_out = 1'b0;
       ref_age++;
@@ -1343,6 +1409,29 @@ module tb_sense;
       end
       if (token_due[cyc%Ring])
         light_volt = token_tag[cyc%Ring].sample_ok ? token_volt[cyc%Ring] : -1;
+
+      // A marked request on the old limit closes at its own age, or at the
+      // next request if that comes first, and its token starts there
+      if (vtok.valid && vtok.tag.apply && steps_watch) begin
+        int closed;
+        bit cut;
+        cut = steps_spacing >= 0 && steps_spacing <= steps_age;
+        closed = steps_issue + (cut ? steps_spacing : steps_age);
+        check(cyc == closed + 2 && !vtok.tag.sample_ok, $sformatf(
+              "marked request at %0d with the age %0d of the old M and the next request %0d clocks later: token at %0d, sample_ok %0b, expected at %0d",
+              steps_issue,
+              steps_age,
+              steps_spacing,
+              cyc,
+              vtok.tag.sample_ok,
+              closed + 2
+              ));
+        if (cyc == closed + 2 && steps_spacing >= 0 && steps_spacing < steps_age + 2) begin
+          if (cut) stat_steps_cut++;
+          else stat_steps_timeouts++;
+        end
+        steps_watch = 1'b0;
+      end
       token_due[cyc%Ring] = 1'b0;
     end
 
@@ -2264,6 +2353,55 @@ module tb_sense;
     run_segment(6, 100, 25, 0, 6);
   endtask
 
+  // Applies that lower ripple_steps from 3 while the marked request gets no
+  // strobe. Every subcycle is 16 ticks at N = 8, P = 128 and at N = 4,
+  // P = 64, so with V_LATENCY 6, V_TIMEOUT 7 and a lead of 31 the old M of 8
+  // gives the marked request an age of 11, where M = 4 would give 9 and
+  // M = 2 would give 6. The next request follows it by 12 ticks at M = 4,
+  // one clock after its time-out, and by 8 ticks at M = 2, while it is still
+  // outstanding. The odd lead keeps every nominal instant off a subcycle
+  // start.
+  task automatic test_apply_steps();
+    int counts[2] = '{8, 4};
+    int periods[2] = '{128, 64};
+    fault_percent = 0;
+    v_latency = 6;
+    cfg.v_latency <= 3'd6;
+    cfg.v_timeout <= 3'd7;
+    cfg.v_miss_limit <= 8'd200;
+    cfg.v_blank <= 3'd0;
+    for (int round = 0; round < 6; round++) begin
+      int period;
+      int low_steps;
+      period = periods[round/3];
+      low_steps = round % 3 == 2 ? 1 : 2;
+      marked_fault = round % 3 == 1 ? 2 : 1;
+      @(posedge clk);
+      cfg.count <= count_t'(counts[round/3]);
+      cfg.period <= tick_t'(period);
+      cfg.v_lead <= 7'd31;
+      cfg.ripple_steps <= 2'd3;
+      wait_ready();
+      @(posedge clk);
+      run <= 1'b1;
+      wait_clocks(4 * period);
+      for (int i = 0; i < 3; i++) begin
+        @(posedge clk);
+        cfg.ripple_steps <= 2'(low_steps);
+        apply_kick = 1'b1;
+        wait_clocks(4 * period);
+        check(!regs_apply_req, "apply that lowers ripple_steps was not taken");
+        @(posedge clk);
+        cfg.ripple_steps <= 2'd3;
+        apply_kick = 1'b1;
+        wait_clocks(4 * period);
+        check(!regs_apply_req, "apply that raises ripple_steps was not taken");
+      end
+      stop_and_drain();
+    end
+    marked_fault = 0;
+  endtask
+
   task automatic test_reset();
     fault_percent = 10;
     dynamic_plans = 1'b0;
@@ -2308,6 +2446,10 @@ module tb_sense;
     stat_after_miss = 0;
     stat_after_miss_short = 0;
     stat_held_off = 0;
+    stat_steps_timeouts = 0;
+    stat_steps_cut = 0;
+    stat_steps_dropped = 0;
+    marked_fault = 0;
     latency_check = 1'b0;
     errors = 0;
     watchdog_limit = 3_000_000;
@@ -2376,6 +2518,7 @@ module tb_sense;
       "light": test_light();
       "slow": test_slow();
       "apply": test_apply();
+      "apply_steps": test_apply_steps();
       "reset": test_reset();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
@@ -2393,6 +2536,10 @@ module tb_sense;
         "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint, %0d corrected), %0d slow averages",
         test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, i_midpoint_checks,
         mid_corrections, slow_averages);
+    if (test_name == "apply_steps")
+      $display(
+          "%s: marked requests on the limit of the old M: %0d timed out within 2 clocks of the next request, %0d cut short by it, %0d late strobes dropped",
+          test_name, stat_steps_timeouts, stat_steps_cut, stat_steps_dropped);
     if (light_check)
       $display(
           "%s: %0d light-load averages compared (%0d continuous or On, %0d with the diode drop, %0d over 4095 ticks, %0d not known), %0d zero checks, %0d totals in diode emulation",
@@ -2428,6 +2575,9 @@ module tb_sense;
       "apply":
       check(stat_marks >= 12 && stat_deferred_arms >= 3 && stat_deferred_arms < stat_marks,
             "applies not exercised");
+      "apply_steps":
+      check(stat_steps_timeouts >= 12 && stat_steps_cut >= 6 && stat_steps_dropped >= 6,
+            "applies that lower ripple_steps not reached");
       "reset": check(stat_requests > 200, "too few V requests around resets");
       default: ;
     endcase
