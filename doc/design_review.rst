@@ -4,8 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each row gives a failing case they could show, its
 severity, the fix that was folded into the plan, and the test or run that
-covers it. A row whose test does not exist yet says so. A second set of cases
-was found later by reading the plan and is listed in its own table.
+covers it. Every test named is a target of ``make test``, and one that is
+listed in ``dv/known_issues.txt`` says so. A second set of cases was found
+later by reading the plan and is listed in its own table.
 
 First review
 ------------
@@ -75,7 +76,8 @@ First review
      - On rst_n the output stage holds a young pulse to its minimum on time
        before the core reset. UVLO goes through the fault sequence.
      - top_review_8, dpwm_random (rst_req one clock into a pulse),
-       regs_directed, top_prot_uvlo_cut (UVLO one tick after an on edge)
+       regs_directed, top_prot_uvlo_cut (UVLO at every tick of a subcycle
+       at N = 8)
    * - An APB write in the two cycles after rst_n rises completes OKAY but
        is lost.
      - medium
@@ -119,8 +121,9 @@ First review
        its own last output.
      - comb_random (refill at an N change, held tokens against the model),
        top_transient (residue unchanged and no Mod phase in every forced
-       plan), top_nlt_steps and top_nlt_steps_p256 (path on against off at
-       N = 1 to 8, u at every release against the model),
+       plan), top_nlt_steps (path on against off at N = 1 to 8, u at every
+       release against the model), top_nlt_steps_p256 (the same at
+       P = 256, a known issue at N = 6),
        top_phase_step_p64, top_phase_step_p256 and top_phase_every_count (u
        across every bank change)
    * - With unequal subcycle lengths (N = 5 or 7) a chained phase gets u
@@ -202,3 +205,25 @@ Second review
      - regs_directed (hold sequence and bound), dpwm_random (rst_req in mid-pulse), top_reset, top_review_8,
        top_short_reset (1- and 3-clock pulses in mid-switching),
        top_short_reset_powerup (1-clock pulse at power-up from random state)
+   * - On leaving diode emulation the compensator resumed from the last u
+       before entry, which may be from a soft start or a much lower load, so
+       the first continuous-conduction pulses were far from the duty the
+       load needs.
+     - medium
+     - The phase manager works out the resume on-time from the reference,
+       P and the sensed Vin (R * P * 4 / Vin), and the compensator presets
+       its integrator so that u starts there at the exit.
+     - comp_random, comp_random_b and comp_random_c (integrator at the
+       resume on-time at every exit, and an exit after a soft-start preset
+       at P = 64 and 256), phase_random (resume on-time against the C
+       model), top_phase_light_softstart (1 to 8 A exit after a soft start
+       held in diode emulation at P = 256 and 64). Each of them failed
+       against a copy of the RTL with the fix taken out. With the
+       compensator resuming at the last u before entry, the three comp runs
+       fail their integrator check at the first exit and in the soft-start
+       case, and top_phase_light_softstart stops at the wv_comp_chk resume
+       assertion. With assertions off it also fails the scoreboard and its
+       own measure (exit deviation 58.7 mV against 28.9 mV in continuous
+       conduction at P = 256, and 50.1 against 13.9 mV at P = 64). With the
+       resume on-time held at zero, phase_random fails in wv_phase_chk and
+       in five of its six directed resume cases.

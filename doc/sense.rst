@@ -665,7 +665,7 @@ a request must come back before the next request of the same phase, which is
 at least one subcycle later.
 
 The error left after the correction of a request that did not wait is at
-most
+most::
 
    half an I-ADC code + 0.5 tick * |a - a_true| + 0.01 tick * a_true
 

@@ -1,0 +1,152 @@
+Timing and layout
+=================
+
+Wehrlite-VR is timed at 64 MHz (15.625 ns) with the IHP SG13G2 libraries of
+the OpenROAD flow, at the slow corner (1.08 V, 125 C) and the fast corner.
+The whole design is well above the 40,000 cells that one run of the flow is
+sized for, so ``make pnr`` lays it out one unit at a time (``make pnr
+PNR_TOP=wv_sense``, then ``wv_comp``, ``wv_dist`` and so on). Every unit
+uses the same ``syn/config.mk`` and ``syn/constraint.sdc``. ``make synth``
+and ``make sta`` take the whole design, or one unit with the same
+``PNR_TOP``. The measured figures are in the README, each with the make
+target that took it.
+
+Unit port budget
+----------------
+
+A unit laid out alone takes the delays on its ports from the unit port
+budget, which splits every unit-to-unit path between its two units so that
+units laid out alone compose (Microarchitecture, Unit boundaries and
+timing). The budget is kept by hand in ``syn/unit_budget.tcl``, which the
+SDC reads through ``WV_ROOT``. A port that it leaves out takes 30% of the
+period.
+
+``make unit-ports`` runs inside ``make elab``. It asks Yosys, with every
+unit kept whole and flattened below, which input bits of a unit reach which
+of its output bits through gates only, and fails on such a pair whose two
+port delays add up to more than 0.90 of the period. It also fails on a
+budget entry that names no unit or port, leaves bits of a port out, or lies
+outside 0 to 1. Earlier the budget was derived from the RTL by a script that
+traced the netlist itself, and that script also failed when the committed
+budget no longer matched which end of each path was registered. That match
+is no longer checked by a script. A register moved to or from a unit port
+needs a hand edit of the budget, and the whole-design ``make sta`` times
+every unit-to-unit path in one netlist.
+
+Timing before placement
+-----------------------
+
+``make sta`` times the synthesized netlist at the slow corner twice:
+
+* as synthesized, where every high-fanout net still hangs on one driver,
+* after the flow's ``repair_design``, which buffers those nets as the layout
+  flow does before it times anything, here with the wire-load model in place
+  of placement.
+
+Neither is the routed figure. The first overstates a net with a few hundred
+loads by 5 to 20 ns, and the second builds some of its buffer trees as
+chains of 20 or more buffers of about 0.1 ns each. Only data pins are timed,
+because the reset trees are unbuffered until placement. We read both as a
+guide and sign off on the routed figures of ``make pnr``.
+
+A unit netlist can mislead in one more way. ``repair_design`` leaves the
+timed ``core_rst_n`` input of ``wv_regs`` unbuffered, with over a thousand
+loads, so ``make sta PNR_TOP=wv_regs`` misses setup by far while the layout
+of the same unit meets every figure.
+
+Structure kept for timing
+-------------------------
+
+Failing paths were fixed in the RTL and never by relaxing the clock. The
+following structures exist for timing and should be kept:
+
+* The distributor selects a new delay-line scale and high time without the
+  reference's switching flag. The flag and the select each have a few
+  hundred loads, and a token that arrives while switching is stopped reads
+  no tap count anyway (Duty distributor).
+* The reference's switching, settled and soft-start flags are registers
+  loaded from the next state, not decodes of the state.
+* The phase manager registers the total current on its way in, because it
+  arrives through the sense unit's light-load select, which follows the
+  manager's own diode-emulation output. Its light-load flag for the
+  compensator (``phase_comp_light``) compares the filtered level with copies
+  of the diode-emulation levels and dwell taken one clock late.
+* The sense unit's edge map reads the present row of the start table, like
+  the upcoming ones, from register copies of N and of the row, taken straight
+  from the timebase's next count and next row. No path then runs from a count
+  input through the table select. The voltage trim selects the stopped
+  loop's result after its two subtracts, because ``run`` arrives late from
+  the other units.
+* The DPWM compares the plan's period number with its stored count and that
+  count's neighbours, takes the due test at a subcycle start from a zero off
+  tick, and compares against both copies of the guard times and the period.
+  The timebase strobes then only select results on their way to the stage
+  registers.
+* The flop on the DPWM's on edge (``dpwm_sense_on_edge``) sits in the DPWM,
+  not at the sense unit's input, so the stop, force and reset inputs of the
+  DPWM reach no output through gates. With the flop at the sense unit, the
+  pair of port delays passed the feedthrough check, but the gates between
+  them did not fit in what the clock uncertainty left.
+* The comb masks the residue with ``run``, so the distributor's residue
+  output does not depend on ``run``.
+* The register file registers every window response straight from its port
+  (Microarchitecture, Register file), which leaves the window read 40% of
+  the period (6.25 ns).
+
+Flow settings
+-------------
+
+* Synthesis runs with ``-noabc``, because otherwise the adders of the loop
+  become ripple chains.
+* Global routing leaves room on Metal2 and Metal3, which carry the cells' pin
+  access, and pushes long nets up to Metal4 and Metal5
+  (``syn/fastroute.tcl``).
+* The sense unit is spread over a larger core (28% utilization, density
+  0.45), because at the common density detailed routing stalled on a few
+  tiles.
+* The timebase drives its start table, several hundred port bits, straight
+  from flops. At the common hold margin of 0.2 ns, hold repair at those ports
+  needs more buffers than the flow's limit of 20% of the cells, and the flow
+  stops at clock tree synthesis. Its margin is therefore 0.05 ns. Sign-off
+  still requires no negative hold slack at either corner. Hold repair in the
+  DPWM also comes close to the 20% limit.
+* The slack of each corner comes from ``syn/corner_slack.tcl``, which the
+  flow runs after its final report, because the flow's own reports give only
+  the worst over both corners.
+
+Reading and retiming layouts
+----------------------------
+
+``make pnr-report`` reads every ``make pnr`` run under ``build/pnr`` into one
+table of routing, router DRC violations, worst setup and hold slack at the
+slow and fast corners, cells and area. A missing report or an unparsed line
+fails it.
+
+``make pnr-retime PNR_TOP=<unit>`` loads a finished routed database and runs
+the flow's final report again under the present SDC, after which ``make
+pnr-report`` reads the new slacks. It is used when the budget changes after
+a layout. A run laid out under the budget from the start can resize and
+buffer against it, so a retimed figure is the worse of the two.
+
+Gate level
+----------
+
+``make gl`` takes the whole-design synthesis netlist through two checks
+outside CI:
+
+* ``make gl-reset`` starts the netlist from X in Icarus with the IHP cell
+  models, and every control output must be known for 512 clocks after
+  reset.
+* ``make gl-regulation`` runs one regulation point in Verilator (N = 4,
+  P = 64, 8 A, ``RIPPLE`` at its reset value, mean Vout within 0.5 mV).
+
+In ``gl-reset`` we hold ``rst_n`` low for 80 clocks at power-up, longer
+than the 64-clock output hold. With a shorter pulse the reset request latch
+reads the core reset while it is still X, which real flops resolve either
+way and four-state gates never do, and the outputs stay X. The short
+power-up pulse is run in RTL from random state instead
+(``test-top_short_reset_powerup``).
+
+Verilator cannot build the cell models, so ``gl-regulation`` reads the cells
+from Liberty and Yosys flattens the netlist. The Verilator front end then
+grows to about 8 GB, so nothing else large should run beside it.
