@@ -223,8 +223,21 @@ pnr-report:
 GL_NETLIST   = $(BUILD)/pnr/results/ihp-sg13g2/wehrlite_vr/base/1_2_yosys.v
 CELL_VERILOG = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GL_LIBERTY   = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_typ_1p20V_25C.lib
-GL_TB        = rtl/wv_pkg.sv dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv dv/top/wv_tb_apb.sv \
-               dv/gl/tb_gl_regulation.sv
+GL_TB        = rtl/wv_pkg.sv dv/top/wv_tb_regs_pkg.sv dv/top/wv_tb_power.sv dv/top/wv_tb_adc.sv \
+               dv/top/wv_tb_apb.sv dv/top/wv_tb_invariants.sv dv/gl/tb_gl_regulation.sv
+GL_CELLS     = $(BUILD)/gl/wv_top_cells.v
+GL_MODEL     = $(BUILD)/gl/regulation/tb
+GL_TIMEOUT  ?= 7200
+
+# The netlist model is built lean, whatever COVERAGE says: no coverage or
+# trace, at most GL_JOBS compile jobs, and wv_top kept as a class of its own
+# (dv/gl/netlist.vlt), so that its files are compiled at GL_NETLIST_OPT
+# while the testbench, the plant and the runtime keep -O2.
+GL_JOBS        ?= 3
+GL_NETLIST_OPT ?= -O0
+GL_VFLAGS      := --cc --exe --main --timing --assert -j $(GL_JOBS) -O2 -Wno-fatal \
+                  --x-assign unique --x-initial unique --output-groups 0 \
+                  -CFLAGS -I$(CURDIR)/dv/model -CFLAGS -I$(CURDIR)/dv/plant
 
 gl: gl-reset gl-regulation
 
@@ -235,27 +248,36 @@ gl-reset:
 	iverilog -g2012 -gno-specify -s tb_gl_reset -o $(BUILD)/gl/reset dv/gl/tb_gl_reset.sv \
 	  $(GL_NETLIST) $(CELL_VERILOG)/sg13g2_stdcell.v $(CELL_VERILOG)/sg13g2_udp.v \
 	  >$(BUILD)/gl/reset_build.log 2>&1 || { grep -v 'sorry: ifnone' $(BUILD)/gl/reset_build.log; exit 1; }
-	vvp -n $(BUILD)/gl/reset | tee $(BUILD)/gl/reset.log
+	set -o pipefail; timeout $(GL_TIMEOUT) vvp -n $(BUILD)/gl/reset | tee $(BUILD)/gl/reset.log
 	@grep -q '^PASS gl_reset' $(BUILD)/gl/reset.log
 
-# Verilator does not build the cell models, so the cells are read from
-# Liberty and flattened into the netlist. The model is compiled in a make of
-# its own, so that the front end, which grows to about 8 GB on this netlist,
-# has exited before the compile starts.
+# The netlist is checked before the model is made, because a missing netlist
+# would otherwise start make synth.
 gl-regulation:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -f $(GL_NETLIST) || { echo "no netlist $(GL_NETLIST), run make synth"; exit 1; }
-	@mkdir -p $(BUILD)/gl
-	yosys -q -l $(BUILD)/gl/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBERTY); \
-	  read_verilog $(GL_NETLIST); hierarchy -top wv_top; flatten; \
-	  write_verilog -noattr $(BUILD)/gl/wv_top_cells.v"
-	$(VERILATOR) $(subst --binary,--cc --exe --main,$(VFLAGS)) --timescale 1ps/1ps \
-	  --top-module tb_gl_regulation -Mdir $(BUILD)/gl/regulation \
-	  -o tb -CFLAGS -I$(CURDIR)/dv/plant $(GL_TB) $(BUILD)/gl/wv_top_cells.v dv/plant/wv_plant.c
-	$(MAKE) -C $(BUILD)/gl/regulation -f Vtb_gl_regulation.mk -j $(JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2 tb
-	ulimit -s unlimited; $(BUILD)/gl/regulation/tb +verilator+rand+reset+2 +verilator+seed+5 \
-	  | tee $(BUILD)/gl/regulation.log
+	@$(MAKE) --no-print-directory $(GL_MODEL)
+	set -o pipefail; ulimit -s unlimited; timeout $(GL_TIMEOUT) $(GL_MODEL) \
+	  +verilator+rand+reset+2 +verilator+seed+5 | tee $(BUILD)/gl/regulation.log
 	@grep -q '^RESULT PASS$$' $(BUILD)/gl/regulation.log
+
+# Verilator does not build the cell models, so the cells are read from
+# Liberty and flattened into the netlist once per netlist.
+$(GL_CELLS): $(GL_NETLIST)
+	@mkdir -p $(@D)
+	yosys -q -l $(BUILD)/gl/flatten.log -p "read_liberty -ignore_miss_func $(GL_LIBERTY); \
+	  read_verilog $(GL_NETLIST); hierarchy -top wv_top; flatten; write_verilog -noattr $@"
+
+# The model is compiled in a make of its own, so that the Verilator front
+# end, which grows to about 8 GB on this netlist, has exited before the
+# compile starts.
+$(GL_MODEL): $(GL_CELLS) $(GL_TB) dv/gl/netlist.vlt dv/gl/netlist_opt.mk dv/scripts/verilated_opt.mk \
+             dv/plant/wv_plant.c dv/plant/wv_plant.h
+	$(VERILATOR) $(GL_VFLAGS) --timescale 1ps/1ps --top-module tb_gl_regulation -Mdir $(@D) -o tb \
+	  dv/gl/netlist.vlt $(GL_TB) $(GL_CELLS) dv/plant/wv_plant.c
+	$(MAKE) -C $(@D) -f Vtb_gl_regulation.mk -f $(CURDIR)/dv/scripts/verilated_opt.mk \
+	  -f $(CURDIR)/dv/gl/netlist_opt.mk -j $(GL_JOBS) OPT_FAST=-O2 OPT_GLOBAL=-O2 \
+	  GL_NETLIST_OPT=$(GL_NETLIST_OPT) tb
 
 mutants:
 	python3 dv/mutants/run_mutants.py --units "$(MUTANT_UNITS)" --scratch $(BUILD)/mutants \

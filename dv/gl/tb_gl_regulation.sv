@@ -3,6 +3,7 @@ module tb_gl_regulation;
   timeunit 1ps; timeprecision 1ps;
 
   import wv_pkg::*;
+  import wv_tb_regs_pkg::*;
 
   localparam real TickPs = 15625.0;
   localparam int ClockHighPs = 7324;  // 46.9% high, HIGH_TIME 240
@@ -13,22 +14,13 @@ module tb_gl_regulation;
   localparam int MinOff = 3;
   localparam int Target = 25600;  // 0.8 V in 1/16 ADC LSB
   localparam real LoadAmps = 8.0;
-  localparam real DcLimitMv = 0.5;
 
-  // REGISTER MAP
-  localparam logic [11:0] AddrCtrl = 12'h004;
-  localparam logic [11:0] AddrStatus = 12'h008;
-  localparam logic [11:0] AddrPhase = 12'h040;
-  localparam logic [11:0] AddrPeriod = 12'h044;
-  localparam logic [11:0] AddrOntimeMax = 12'h04c;
-  localparam logic [11:0] AddrITrim = 12'h100;
-  localparam logic [11:0] AddrTarget = 12'h140;
-  localparam logic [11:0] AddrSoftStart = 12'h14c;
-  localparam logic [11:0] AddrSlewRate = 12'h160;
-  localparam logic [11:0] AddrScale = 12'h1c0;
-  localparam logic [11:0] AddrHighTime = 12'h1c4;
-  localparam logic [11:0] AddrBank = 12'h200;
-  localparam logic [11:0] AddrCalCtrl = 12'h400;
+  // MEASUREMENT
+  // Window and limits of the RTL regulation cases
+  localparam int SettleTicks = 60000 + 150 * Period;
+  localparam int WindowPeriods = 64;
+  localparam real DcLimitMv = 0.5;
+  localparam int SpreadLimit = 4;  // u within +-2 fine LSB
 
   // CLOCK
   logic   clk;
@@ -88,6 +80,7 @@ module tb_gl_regulation;
   logic alert_n;
   logic irq;
   real phase_current[NumPhases];
+  real high_ticks_sum;
   real vin_volts = 12.0;
 
   wv_top dut (
@@ -164,7 +157,11 @@ module tb_gl_regulation;
   );
 
   always_comb begin
-    for (int n = 0; n < NumPhases; n++) phase_current[n] = power.phase_current[n];
+    high_ticks_sum = 0.0;
+    for (int n = 0; n < NumPhases; n++) begin
+      phase_current[n] = power.phase_current[n];
+      high_ticks_sum += power.high_ticks_total[n];
+    end
   end
 
   wv_tb_adc adc (
@@ -190,6 +187,29 @@ module tb_gl_regulation;
       .sadc_data       (sadc_data)
   );
 
+  // PIN INVARIANTS
+  // The grid, plan and residue inputs are internal to the RTL and are tied
+  // off, so the conservation and subcycle-position checks stay idle. The
+  // two-edge rule, one on edge per clock, the tri-state rules and the
+  // protection checks read only pins. The rst_n pin stands in for the core
+  // reset, because the outputs are held in reset until after it rises.
+  wv_tb_invariants inv (
+      .clk            (clk),
+      .core_rst_n     (rst_n),
+      .switching      (1'b1),
+      .pwm            (pwm),
+      .pwm_oe         (pwm_oe),
+      .stage_en       (stage_en),
+      .fault          (fault),
+      .tb_sub_start   (1'b0),
+      .tb_period_start(1'b0),
+      .tb_subcycle    ('0),
+      .comb_dist_ctok ('0),
+      .dist_dpwm_plan ('0),
+      .comb_residue   ('0),
+      .high_ticks_sum (high_ticks_sum)
+  );
+
   // CHECKS
   int errors = 0;
 
@@ -206,6 +226,13 @@ module tb_gl_regulation;
     end
   end
 
+  function automatic void measure(input string what, input real value, input real limit,
+                                  input bit ok);
+    $display("MEASURE %s n=%0d p=%0d value=%0.4f limit=%0.4f %s", what, Count, Period, value, limit,
+             ok ? "ok" : "FAIL");
+    if (!ok) fail($sformatf("%s is %0.4f, limit %0.4f", what, value, limit));
+  endfunction
+
   task automatic ticks(input int count);
     repeat (count) @(posedge clk);
   endtask
@@ -220,13 +247,14 @@ module tb_gl_regulation;
     logic [31:0] status;
     bit error;
     int polls;
-    reg_write(AddrCtrl, {30'h0, 1'b1, enable});
+    reg_write(AddrCtrl, ctrl_word(.apply(1), .enable(32'(enable))));
     polls = 0;
     do begin
       apb.read(AddrStatus, status, error);
       polls++;
-    end while (status[0] && polls < 400);
-    if (status[0] || status[1]) fail("apply pending or refused");
+    end while (status[StatusApplyPendingShift] && polls < 400);
+    if (status[StatusApplyPendingShift] || status[StatusApplyRefusedShift])
+      fail("apply pending or refused");
   endtask
 
   // COMPENSATOR BANK FOR N = 4
@@ -234,32 +262,66 @@ module tb_gl_regulation;
   // divided by the plant gain at 12 V.
   task automatic write_bank();
     real plant_gain;
-    real gains[3];
+    real kp, ki, kd;
     int shift;
-    logic [11:0] base;
+    int bank;
     plant_gain = 12.0 / (real'(Period) * 512.0 * VoltsPerLsb);
-    gains = '{1.0 / plant_gain, 0.02 / plant_gain, 64.0 / plant_gain};  // kp, ki, kd
+    kp = 1.0 / plant_gain;
+    ki = 0.02 / plant_gain;
+    kd = 64.0 / plant_gain;
     shift = 16;
-    while (shift > 0 && gains[2] * real'(1 << shift) > 131000.0) shift--;
-    base = AddrBank + 12'(32 * (Count - 1));
-    for (int k = 0; k < 3; k++)
-      reg_write(base + 12'(4 * k), 32'(int'(gains[k] * real'(1 << shift) + 0.5)));
-    reg_write(base + 12'h0c, 32'(shift));
-    reg_write(base + 12'h10, 32'h0);
-    reg_write(base + 12'h14, 32'((Period - MinOff) * 512));
+    while (shift > 0 && kd * real'(1 << shift) > 131000.0) shift--;
+    bank = Count - 1;
+    reg_write(addr_kp(bank), 32'(int'(kp * real'(1 << shift) + 0.5)));
+    reg_write(addr_ki(bank), 32'(int'(ki * real'(1 << shift) + 0.5)));
+    reg_write(addr_kd(bank), 32'(int'(kd * real'(1 << shift) + 0.5)));
+    reg_write(addr_shift(bank), 32'(shift));
+    reg_write(addr_int_min(bank), 32'h0);
+    reg_write(addr_int_max(bank), 32'((Period - MinOff) * 512));
+  endtask
+
+  // DUTY COMMAND SPREAD
+  // ONTIME holds the latest compensator output. One token comes per
+  // subcycle (16 clocks here) and a read takes three, so every u of the
+  // window is seen.
+  bit window_open = 1'b0;
+  int u_min;
+  int u_max;
+  int u_samples;
+
+  task automatic sample_ontime();
+    logic [31:0] value;
+    bit error;
+    int u;
+    apb.read(AddrOntime, value, error);
+    if (error) fail("read of ONTIME ended with PSLVERR");
+    u = int'(value & OntimeMask);
+    if (u < u_min) u_min = u;
+    if (u > u_max) u_max = u;
+    u_samples++;
   endtask
 
   // REGULATION RUN
   initial begin
     real expected;
     real error_mv;
-    int  waited;
+    int spread;
+    int waited;
+    int total_errors;
 
+    // L and DCR spread by up to 10% on the seed, as in the RTL cases
     power.wvp_config(8, 2e-3, 0.2e-3, vin_volts, real'(Target) / 16.0 * VoltsPerLsb);
-    for (int n = 0; n < NumPhases; n++) power.wvp_phase(n, 150e-9, 0.5e-3);
+    for (int n = 0; n < NumPhases; n++) begin
+      real skew_l;
+      real skew_r;
+      skew_l = (real'($urandom % 2001) - 1000.0) / 10000.0;
+      skew_r = (real'($urandom % 2001) - 1000.0) / 10000.0;
+      power.wvp_phase(n, 150e-9 * (1.0 + skew_l), 0.5e-3 * (1.0 + skew_r));
+    end
     power.wvp_set_load(0.0);
     power.min_off = MinOff;
     power.period = Period;
+    inv.period = Period;
 
     // The plant starts after the power-up reset, because the outputs start random
     rst_n = 1'b0;
@@ -271,24 +333,24 @@ module tb_gl_regulation;
     power.plant_on   = 1;
     power.monitor_on = 1;
 
-    reg_write(AddrPhase, 32'(Count << 8 | NumPhases));
+    reg_write(AddrPhase, phase_word(.count(Count), .populated(NumPhases)));
     reg_write(AddrPeriod, 32'(Period));
     reg_write(AddrOntimeMax, 32'((Period - MinOff) * 512));
     // RIPPLE stays at its reset value, because DC accuracy needs ripple learning
     for (int n = 0; n < NumPhases; n++) begin
-      reg_write(AddrITrim + 12'(4 * n), {16'd16384, 2'b0, 14'(adc.i_offset_codes * 16)});
+      reg_write(addr_i_trim(n), i_trim_word(.gain(16384), .offset(adc.i_offset_codes * 16)));
     end
     reg_write(AddrTarget, 32'(Target));
     reg_write(AddrSoftStart, 32'h0);
-    for (int n = 0; n < 8; n++) reg_write(AddrSlewRate + 12'(4 * n), 32'(160 * (n + 1)));
+    for (int n = 0; n < 8; n++) reg_write(addr_slew_rate(n), 32'(160 * (n + 1)));
     reg_write(AddrScale, 32'(int'(TickPs / power.tap_ps * 1024.0 + 0.5)));
     reg_write(AddrHighTime, 32'(int'(real'(ClockHighPs) / TickPs * 512.0 + 0.5)));
-    reg_write(AddrCalCtrl, 32'h3);
+    reg_write(AddrCalCtrl, cal_ctrl_word(.override(1), .enable(1)));
     write_bank();
 
     // The second apply, after the first V request, takes the bank to the loop
     apply_and_wait(1'b0);
-    reg_write(AddrCtrl, 32'h1);
+    reg_write(AddrCtrl, ctrl_word(.enable(1)));
     waited = 0;
     while (vadc_req !== 1'b1 && waited < 4000) begin
       ticks(1);
@@ -301,21 +363,55 @@ module tb_gl_regulation;
       waited += 16;
     end
     if (power_good !== 1'b1) fail($sformatf("no power good %0d ticks after enable", waited));
+    inv.enable = 1;
 
     power.wvp_set_load(LoadAmps);
-    ticks(60000 + 150 * Period);
+    ticks(SettleTicks);
     power.clear_measurements();
-    ticks(64 * Period);
+    inv.clear_measurements();
+    u_min = 1 << 30;
+    u_max = -1;
+    u_samples = 0;
+    window_open = 1;
+    fork
+      begin
+        ticks(WindowPeriods * Period);
+        window_open = 0;
+      end
+      while (window_open) sample_ontime();
+    join
+
+    // MEASURES
     expected = real'(Target) / 16.0 * VoltsPerLsb;
     error_mv = (power.wvp_stats_mean() - expected) * 1.0e3;
-    $display("MEASURE dc_error_mV n=%0d p=%0d value=%0.4f limit=%0.4f", Count, Period, error_mv,
-             DcLimitMv);
-    if (error_mv > DcLimitMv || error_mv < -DcLimitMv) fail("mean Vout outside the limit");
-    if (power.errors != 0) fail($sformatf("%0d pin errors", power.errors));
+    measure("dc_error_mV", error_mv, DcLimitMv, error_mv <= DcLimitMv && error_mv >= -DcLimitMv);
+    spread = u_max - u_min;
+    measure("u_spread_lsb", real'(spread) / 2.0, real'(SpreadLimit) / 2.0,
+            u_samples > 0 && spread <= SpreadLimit);
+    $display("INFO vout_mean=%0.4f mV ripple_pp=%0.3f mV u=%0d..%0d load=%0.1f A",
+             power.wvp_stats_mean() * 1.0e3,
+             (power.wvp_stats_max() - power.wvp_stats_min()) * 1.0e3, u_min, u_max, LoadAmps);
+
+    // Every active phase turns on once per period of the window, and the
+    // shed phases never
+    for (int n = 0; n < NumPhases; n++) begin
+      if (n < Count && (inv.rises[n] < WindowPeriods - 1 || inv.rises[n] > WindowPeriods + 1))
+        fail($sformatf("phase %0d turned on %0d times in %0d periods", n, inv.rises[n],
+                       WindowPeriods));
+      if (n >= Count && inv.rises[n] != 0)
+        fail($sformatf("shed phase %0d turned on %0d times", n, inv.rises[n]));
+    end
     if (fault !== 1'b0) fail("fault asserted");
 
-    if (errors == 0) $display("RESULT PASS");
-    else $display("RESULT FAIL %0d errors", errors);
+    total_errors = errors + power.errors + apb.errors + inv.errors + inv.prot_errors;
+    $display("INFO checks: pins %0d, invariants %0d, periods %0d, ontime reads %0d", power.checks,
+             inv.checks, inv.strict_rises, u_samples);
+    if (total_errors != 0)
+      $display("RESULT FAIL %0d errors (test %0d, pins %0d, apb %0d, invariants %0d, protection %0d)",
+               total_errors, errors, power.errors, apb.errors, inv.errors, inv.prot_errors);
+    else if (power.checks == 0 || inv.strict_rises == 0 || u_samples == 0)
+      $display("RESULT FAIL no checks ran");
+    else $display("RESULT PASS");
     $finish;
   end
 
