@@ -1322,6 +1322,14 @@ Every register of the phase manager is direct. Words of the window not
 listed, PH_ADD7 (0x63C) and PH_SHED0 (0x640) included, are unmapped. The
 phase manager and light load notes give the rules behind the fields.
 
+The reset values of PH_DIODE_LEVEL, PH_DIODE_DROP and PH_LIGHT_KP to
+PH_LIGHT_GAIN form one setting, for the stage of the phase manager notes at
+the reset period of 64 ticks, so setting PH_CTRL.DIODE alone turns diode
+emulation on there. PH_LIGHT_KD resets to zero, a safe value whose reason
+the notes give. PH_CTRL resets with every mode off. The PH_ADDn reset
+value never adds, and the PH_SHEDn reset value sheds only at a negative
+level. The notes give the reasons (Reset values).
+
 .. list-table::
    :header-rows: 1
    :widths: 9 18 12 8 14 8 31
@@ -1428,10 +1436,11 @@ phase manager and light load notes give the rules behind the fields.
      - PH_DIODE_DROP
      - [7:0]
      - RW
-     - 0
+     - 175
      - direct
      - Freewheel drop of the power stage while it is tri-stated, Vin LSB
-       (4 mV). Zero suits a stage that conducts through its low-side FET.
+       (4 mV). The reset value is a 0.7 V body diode. A stage whose diode
+       emulation conducts through its low-side FET needs 0.
    * - 0x620 + 4n
      - PH_ADDn (n = 0 to 6)
      - [17:0]
@@ -1466,7 +1475,9 @@ phase manager and light load notes give the rules behind the fields.
      - RW
      - 0
      - direct
-     - Derivative coefficient of the light-load bank, signed.
+     - Derivative coefficient of the light-load bank, signed. The bank of
+       the phase manager notes uses 39552. The reset value of zero keeps
+       diode emulation through a slow load ramp.
    * - 0x66C
      - PH_LIGHT_SHIFT
      - [4:0]

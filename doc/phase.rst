@@ -258,9 +258,10 @@ Across the range of diode emulation the poles stay inside a radius of 0.92:
 The last row is ``DIODE_EXIT`` at P = 256 (Thresholds, below), the highest
 load the bank is left to run at that period.
 
-The table is for the reset Kp and Ki at every P, and we program one bank at
-every P: ``PH_LIGHT_KP`` 52736 and ``PH_LIGHT_KI`` 5274 (the reset values),
-``PH_LIGHT_KD`` 39552, and the reset shift and limits. Scaling Kp and Ki by
+The table is for the reset Kp and Ki at every P, and one bank serves every
+P: ``PH_LIGHT_KP`` 52736, ``PH_LIGHT_KI`` 5274, ``PH_LIGHT_KD`` 39552, a
+shift of 8 and limits of 0 and 131071. All but Kd are the reset values, and
+Kd resets to zero (Reset values, below). Scaling Kp and Ki by
 sqrt(256 / P), which keeps the poles of P = 256, does not work at P = 64,
 because there the on-time for 1 A (about 1840 fine LSB) lies just above the
 minimum on time of 3 ticks (1536 fine LSB), below which a pulse is skipped
@@ -290,8 +291,8 @@ the bank above. At P = 64 and 1 A the loop can settle on either side of the
 minimum on time, with u near 1850 and a pulse in every period or with u near
 1310 and every second pulse skipped, and both deliver the load. In
 ``test-top_phase_light_loop`` at 1 A the mean output is within 0.08 mV of
-the reference at P = 256 and 0.02 mV at P = 64, with u constant at both
-(1307 at P = 64, the skipping side).
+the reference at P = 256 and 0.07 mV at P = 64, with u constant at
+P = 256 and at 1306 or 1307 at P = 64, the skipping side.
 
 DC accuracy in diode emulation needs ripple learning. The output ripple at
 1 A is about 0.5 mV at P = 64 and 2 mV at P = 256, and without the ripple
@@ -311,7 +312,8 @@ Below the boundary a stage in continuous conduction carries reverse current
 for part of every period, and that is the loss diode emulation removes.
 Above it, a stage that freewheels through its low-side FET (Vd = 0) stays in
 continuous conduction even in diode emulation. The plant is then the LC
-filter again, and the light-load bank, which has no D term, must not run it.
+filter again, and the light-load bank, which is set for the integrator plant
+of discontinuous conduction, must not run it.
 A body diode keeps the current discontinuous up to
 Vin (Vout + Vd) / (Vout (Vin + Vd)) times the boundary (1.77 at 12 V, 0.8 V
 and 0.7 V), so the boundary at Vd = 0 is the lower one and we use it for
@@ -459,11 +461,11 @@ P = 256, because 4 A lies below ``DIODE_ENTER`` there.
      - off
    * - 64
      - 4 to 1 A (entry)
-     - 5.73 mV
-     - 6.08 mV
+     - 6.0766 mV
+     - 6.0766 mV
    * - 64
      - 1 to 8 A (exit)
-     - 7.46 mV
+     - 13.17 mV
      - 13.46 mV
    * - 256
      - 9.96 to 1 A (entry)
@@ -473,6 +475,11 @@ P = 256, because 4 A lies below ``DIODE_ENTER`` there.
      - 1 to 8 A (exit)
      - 13.24 mV
      - 32.06 mV
+
+The figures at P = 64 move with the clock on which a run starts. With
+each run started one register write later, the diode-emulation run gave
+5.73 mV on entry and 7.46 mV on exit, and the run with diode emulation off
+gave the same figures as above.
 
 The entry at P = 256 misses by 0.6 uV. Its peak comes before the entry and
 does not move with the light-load bank, and the two runs differ there only
@@ -509,10 +516,11 @@ under Bit-exact arithmetic in the microarchitecture notes. A stage that
 freewheels through a body diode while it is tri-stated drops Vd on the
 diode, so the current falls at (Vout + Vd) / L and the conduction ratio is
 t_on * (Vin + Vd) / ((Vout + Vd) * T). ``PH_DIODE_DROP`` holds Vd in Vin
-codes. Its reset value of zero suits a stage whose diode emulation
-conducts through its low-side FET. Left at zero with a 0.7 V body diode,
-the average reads high by Vin * (Vout + Vd) / (Vout * (Vin + Vd)), about
-1.8 at 12 V and 0.8 V. The drop is used only for a pulse that started in
+codes. Its reset value of 175 is the 0.7 V body diode of the stage in these
+notes, and a stage whose diode emulation conducts through its low-side FET
+needs zero. A drop of zero with a 0.7 V body diode makes the average read
+high by Vin * (Vout + Vd) / (Vout * (Vin + Vd)), about 1.8 at 12 V and
+0.8 V. The drop is used only for a pulse that started in
 diode emulation. Outside it the low-side FET carries the freewheel current,
 so a drop there would scale a continuous-conduction sample down (to 0.56 of
 the average at 12 V, 0.8 V and 0.7 V).
@@ -541,8 +549,72 @@ interrupt bits:
   decision of the manager or after a restart;
 * IRQ_STATUS bit 13 (``PH_DIODE``), when diode emulation is entered or left.
 
-Automatic shedding, the immediate add and diode emulation are off after
-reset, and the manager then leaves N to the PHASE register.
+Reset values
+------------
+
+The light-load fields reset to one setting, for the stage of these notes
+(150 nH per phase, 2 mF, 0.125 A per I-ADC code and a 0.7 V body diode) at
+12 V in, 0.8 V out and the reset period P = 64:
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - reset
+     - from
+   * - ``DIODE_ENTER``, ``DIODE_EXIT``
+     - 159, 238
+     - the row of P = 64 (Thresholds)
+   * - ``PH_DIODE_DROP``
+     - 175
+     - 0.7 V in Vin codes (Light-load current)
+   * - ``PH_LIGHT_KP``, ``PH_LIGHT_KI``, ``PH_LIGHT_SHIFT``
+     - 52736, 5274, 8
+     - the bank of every P (Light-load loop)
+   * - ``PH_LIGHT_KD``
+     - 0
+     - a safe value, see below
+   * - ``PH_LIGHT_INT_MIN``, ``PH_LIGHT_INT_MAX``
+     - 0, 131071
+     - a whole period at P = 256 (Light-load loop)
+   * - ``PH_LIGHT_GAIN``
+     - 6635
+     - Vd of 0.7 V (Entry and exit)
+
+``PH_LIGHT_KD`` resets to zero rather than to the 39552 of the bank. Kd
+makes the 1 to 8 A exit step shallower, but on a slow load ramp it drives a
+token past the exit on-time long before the level reaches ``DIODE_EXIT``.
+With Kd at 39552, a ramp from 1 A to 4.5 A over 64 periods at P = 256
+leaves diode emulation at a filtered level of 468 against a ``DIODE_EXIT``
+of 955, and back in continuous conduction the level reads 640 against a
+``DIODE_ENTER`` of 637, so diode emulation does not return at 4.5 A. With
+Kd at zero the same ramp stays in diode emulation
+(``test-top_phase_light_current``), and the P = 64 steps of
+``test-top_phase_light_reset`` meet their targets. Software that wants the
+shallower exit step writes 39552 and accepts the early exit on a ramp.
+
+The manager's copies of ``DIODE_ENTER``, ``DIODE_EXIT`` and ``DWELL`` reset
+to the same values as the registers. Setting ``PH_CTRL.DIODE`` alone is
+therefore enough for diode emulation at that point, and
+``test-top_phase_light_reset`` runs it so, with ``DWELL`` and
+``FILTER_SHIFT`` also at their reset values of 16 and 4. For another stage
+or period, software sets the levels, the drop and the gain again from the
+formulas above.
+
+Every mode of the manager is off after reset, and the manager then leaves N
+to the PHASE register:
+
+* ``DIODE`` is off because the reset levels fit only the stage and period
+  above. With levels above the boundary of continuous conduction, a stage
+  that freewheels through its low-side FET would be run by the light-load
+  bank in continuous conduction.
+* ``AUTO`` is off because the add and shed thresholds depend on the current
+  that each phase of the board is sized for. ``PH_ADDn`` resets to 0x3FFFF,
+  which no level exceeds, so it never adds. ``PH_SHEDn`` resets to 0, so it
+  sheds only at a negative filtered level.
+* ``UNDERSHOOT_ADD`` is off because it acts only on undershoot events of the
+  transient path, which are off after reset, and the ``V_LEAD`` bound at
+  N = POPULATED (Immediate add on undershoot) must hold once it is on.
 
 Tests
 -----
@@ -619,3 +691,9 @@ that pulls the output past it by the next V sample:
        and a step to 8 A that leaves it, each deviation against the same run
        with diode emulation off. The entry on-time against the model and the
        compensator's mode of every token against the pins, at every period
+       start
+   * - top_phase_light_reset
+     - the same steps and checks at P = 64 on the reset values, with
+       ``PH_CTRL`` the only register of the window written, the light-load
+       average at 1 A against the plant, and the light-load fields read
+       after reset against the setting above

@@ -540,8 +540,8 @@ module tb_top;
   // tri-stated, and PH_DIODE_DROP tells the light-load average so.
   localparam int BodyDiodeCodes = 175;  // 0.7 V at 4 mV per Vin LSB
 
-  task automatic stage_diode_drop(input bit on);
-    reg_write(AddrPhDiodeDrop, on ? BodyDiodeCodes : 0);
+  task automatic stage_diode_drop();
+    reg_write(AddrPhDiodeDrop, BodyDiodeCodes);
   endtask
 
   // DIODE-EMULATION LEVELS
@@ -1050,7 +1050,7 @@ module tb_top;
     int tri_ticks;
     int waited;
     start_case(1, period, 12.0, 25600, 0);
-    stage_diode_drop(1'b1);
+    stage_diode_drop();
     diode_levels(period);
     reg_write(AddrPhCtrl, ph_ctrl_word(.diode(1)));
     power.wvp_set_load(amps);
@@ -1109,7 +1109,6 @@ module tb_top;
     end
     expect_true(dut.phase_diode === 1'b0, "diode emulation kept at 8 A");
     reg_write(AddrPhCtrl, 32'h0);
-    stage_diode_drop(1'b0);
   endtask
 
   // Immediate add from a real undershoot. A load step at a set point of
@@ -2786,6 +2785,14 @@ module tb_top;
 
   initial begin
     wait (started);
+    if (test_name == "top_phase_light_reset") begin
+      phase_light_reset();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
     if (test_name == "top_prot_none") begin
       prot_test_none();
       finish_test();
@@ -2876,6 +2883,7 @@ module tb_top;
     known.push_back("top_phase_prebias");
     known.push_back("top_phase_light_loop");
     known.push_back("top_phase_light_softstart");
+    known.push_back("top_phase_light_reset");
     known.push_back("top_telem_registers");
     known.push_back("top_telem_accuracy");
     known.push_back("top_telem_extremes");

@@ -148,7 +148,7 @@ test-top_phase_walk: $(TOP_TB)
 # BALANCE, TRANSIENT PATH AND PHASE MANAGER
 TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
 TOP_NLT_TESTS := top_nlt_steps top_nlt_steps_p256 top_nlt_undershoot_n1 top_nlt_overshoot top_nlt_release_n1
-TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart_sweep top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias top_phase_light_loop top_phase_light_softstart
+TOP_PHASE_TESTS := top_phase_step_p64 top_phase_step_p256 top_phase_every_count top_phase_dvid top_phase_restart_sweep top_phase_undershoot_n1 top_phase_diode top_phase_skip top_phase_light_current top_phase_prebias top_phase_light_loop top_phase_light_softstart top_phase_light_reset
 TESTS += $(addprefix test-,$(TOP_BAL_TESTS) $(TOP_NLT_TESTS) $(TOP_PHASE_TESTS))
 
 test-top_bal_share_p64: $(TOP_TB)
@@ -225,6 +225,9 @@ test-top_phase_light_loop: $(TOP_TB)
 
 test-top_phase_light_softstart: $(TOP_TB)
 	$(call TOP_RUN,top_phase_light_softstart,900,93)
+
+test-top_phase_light_reset: $(TOP_TB)
+	$(call TOP_RUN,top_phase_light_reset,900,95)
 
 # TELEMETRY, INTERRUPTS AND POWER GOOD
 TOP_TELEM_SEEDS := top_telem_registers:101 top_telem_accuracy:102 top_telem_extremes:103 \

@@ -521,23 +521,16 @@ always @(posedge clk) begin
   end
 end
 
-task automatic phase_light_current(input int period, input real amps);
+// The window runs from one on edge of phase 0 to the 16th after it. Each
+// update describes the pulse before its on edge and lands 20 clocks after it.
+task automatic light_current_window(input string where);
   real plant_mean;
   real block_mean;
   real bound;
+  int period;
   int waited;
   int rises;
-  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, 1'b1, 16);
-  stage_diode_drop(1'b1);
-  power.wvp_set_load(1.0);
-  ticks(40000);
-  power.wvp_ramp_load(amps, 64.0 * period);
-  ticks(40000);
-  expect_true(dut.phase_diode === 1'b1, $sformatf("no diode emulation at %0.1f A, level %0d", amps,
-                                                  dut.phase_level));
-
-  // From one on edge of phase 0 to the 16th after it. Each update describes
-  // the pulse before its on edge and lands 20 clocks after it.
+  period = int'(staged.period);
   waited = 0;
   while (!(pwm[0] === 1'b1 && nlt_pwm_seen[0] !== 1'b1) && waited < 20 * period) begin
     ticks(1);
@@ -559,13 +552,23 @@ task automatic phase_light_current(input int period, input real amps);
   ticks(40);
   block_mean = ph_light_ticks > 0.0 ? ph_light_sum / ph_light_ticks : 0.0;
   bound = 0.1 * plant_mean > 32.0 * AmpsPerLightLsb ? 0.1 * plant_mean : 32.0 * AmpsPerLightLsb;
-  $display("INFO light-load current p=%0d load %0.2f A: plant %0.3f A, block %0.3f A over %0d updates",
-           period, amps, plant_mean, block_mean, ph_light_count);
-  measure("light_current_error_A", $sformatf("p=%0d load=%0.2f A", period, amps),
-          block_mean - plant_mean, bound,
+  $display("INFO light-load current %s: plant %0.3f A, block %0.3f A over %0d updates", where,
+           plant_mean, block_mean, ph_light_count);
+  measure("light_current_error_A", where, block_mean - plant_mean, bound,
           ph_light_count == 16 && block_mean - plant_mean <= bound &&
           plant_mean - block_mean <= bound);
-  stage_diode_drop(1'b0);
+endtask
+
+task automatic phase_light_current(input int period, input real amps);
+  phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, 1'b1, 16);
+  stage_diode_drop();
+  power.wvp_set_load(1.0);
+  ticks(40000);
+  power.wvp_ramp_load(amps, 64.0 * period);
+  ticks(40000);
+  expect_true(dut.phase_diode === 1'b1, $sformatf("no diode emulation at %0.1f A, level %0d", amps,
+                                                  dut.phase_level));
+  light_current_window($sformatf("p=%0d load=%0.2f A", period, amps));
 endtask
 
 // LIGHT-LOAD LOOP
@@ -674,6 +677,13 @@ task automatic light_step(input real amps, input int periods, output real deviat
            (power.wvp_stats_min() - expected) * 1.0e3, (power.wvp_stats_max() - expected) * 1.0e3);
 endtask
 
+localparam int LightKp = 52736;
+localparam int LightKi = 5274;
+localparam int LightKd = 39552;  // the step tests' bank; PH_LIGHT_KD resets to 0
+localparam int LightShift = 8;
+localparam int LightIntMin = 0;
+localparam int LightIntMax = 131071;
+
 // One light-load bank serves every P. A plusarg such as +light_kd64=
 // overrides one value at one period, for sweeps.
 task automatic light_bank(input int period);
@@ -683,12 +693,12 @@ task automatic light_bank(input int period);
   int shift;
   int int_min;
   int int_max;
-  kp = 52736;
-  ki = 5274;
-  kd = 39552;
-  shift = 8;
-  int_min = 0;
-  int_max = 131071;
+  kp = LightKp;
+  ki = LightKi;
+  kd = LightKd;
+  shift = LightShift;
+  int_min = LightIntMin;
+  int_max = LightIntMax;
   void'($value$plusargs($sformatf("light_kp%0d=%%d", period), kp));
   void'($value$plusargs($sformatf("light_ki%0d=%%d", period), ki));
   void'($value$plusargs($sformatf("light_kd%0d=%%d", period), kd));
@@ -730,7 +740,7 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
   plant_repeat = diode;
   phase_start(1, period, 12.0, 0.8, 1'b0, 1'b0, diode, 16, RippleAtReset);
   plant_repeat = 0;
-  stage_diode_drop(1'b1);
+  stage_diode_drop();
   light_bank(period);
   start_amps = light_start_amps(period);
   power.wvp_set_load(start_amps);
@@ -758,7 +768,6 @@ task automatic light_run(input int period, input bit diode, output real entry_mv
   $display("INFO %s: deviation %0.2f mV after %0.2f to 1 A, %0.2f mV after 1 to 8 A", where,
            entry_mv, start_amps, exit_mv);
   light_watch_report(where, diode);
-  stage_diode_drop(1'b0);
 endtask
 
 task automatic phase_light_loop(input int period);
@@ -813,7 +822,7 @@ task automatic light_softstart_run(input int period, input bit diode, output rea
   reset_block();
   stage_case(1, period, 25600, RippleAtReset);
   phase_manager(1'b0, 1'b0, diode, 16, 1);
-  stage_diode_drop(1'b1);
+  stage_diode_drop();
   light_bank(period);
   power.wvp_set_load(1.0);
   power.monitor_period = 1;
@@ -839,7 +848,6 @@ task automatic light_softstart_run(input int period, input bit diode, output rea
               "%s: PH_STATUS.DIODE still set at 8 A", where));
   $display("INFO %s: deviation %0.2f mV after 1 to 8 A", where, exit_mv);
   light_watch_report(where, diode);
-  stage_diode_drop(1'b0);
 endtask
 
 task automatic phase_light_softstart(input int period);
@@ -849,6 +857,110 @@ task automatic phase_light_softstart(input int period);
   light_softstart_run(period, 1'b1, exit_light);
   measure("diode_softstart_exit_deviation_mV", $sformatf("p=%0d 1 to 8 A", period), exit_light,
           exit_continuous, exit_light <= exit_continuous);
+endtask
+
+// LIGHT LOAD ON THE RESET SETTING
+// N = 1 at P = 64, 12 V and 0.8 V, the point that the reset values of the
+// phase manager's window describe. PH_CTRL is the only register of that
+// window the run writes, and a monitor on the APB port holds it to that.
+// The steps are held against the same steps in continuous conduction on the
+// same plant, as in top_phase_light_loop.
+bit ph_window_watch = 0;
+int ph_window_writes;  // besides PH_CTRL
+int ph_ctrl_writes;
+
+// Taken at the falling edge, where the APB driver also samples pready, so
+// each transfer counts once.
+always @(negedge clk)
+  if (ph_window_watch && psel && penable && pready && pwrite && paddr[11:8] == 4'h6) begin
+    if (paddr == AddrPhCtrl) ph_ctrl_writes++;
+    else ph_window_writes++;
+  end
+
+// The light-load fields after reset against the setting of the tests' stage
+task automatic light_reset_values(input string where);
+  logic [11:0] address[8];
+  logic [31:0] expected[8];
+  logic [31:0] value;
+  address = '{AddrPhDiodeLevel, AddrPhDiodeDrop, AddrPhLightKp, AddrPhLightKi, AddrPhLightKd,
+              AddrPhLightShift, AddrPhLightIntMax, AddrPhLightGain};
+  expected = '{ph_diode_level_word(.exit(diode_exit_level(64)), .enter(diode_enter_level(64))),
+               32'(BodyDiodeCodes), 32'(LightKp), 32'(LightKi), 32'h0, 32'(LightShift),
+               32'(LightIntMax), 32'(LightGainReset)};
+  foreach (address[k]) begin
+    reg_read(address[k], value);
+    expect_true(value == expected[k], $sformatf(
+                "%s: 0x%03h reads 0x%08h after reset, the stage needs 0x%08h", where, address[k],
+                value, expected[k]));
+  end
+  reg_read(AddrPhLightIntMin, value);
+  expect_true(value == 32'(LightIntMin), $sformatf("%s: PH_LIGHT_INT_MIN reads 0x%08h after reset",
+                                                   where, value));
+endtask
+
+task automatic light_reset_run(input bit diode, output real entry_mv, output real exit_mv);
+  logic [31:0] value;
+  real start_amps;
+  string where;
+  where = $sformatf("p=64 reset setting %s", diode ? "diode emulation" : "continuous");
+  plant_repeat = diode;
+  setup_plant(12.0, 0.8);
+  plant_repeat = 0;
+  reset_block();
+  stage_case(1, 64, 25600, RippleAtReset);
+  ph_window_writes = 0;
+  ph_ctrl_writes = 0;
+  ph_window_watch = 1;
+  bring_up(120000);
+  light_reset_values(where);
+  wvm_comp_light_bank(LightKp, LightKi, 0, LightShift, LightIntMin, LightIntMax);
+  reg_write(AddrPhCtrl, ph_ctrl_word(.diode(diode)));
+
+  // entry from continuous conduction
+  start_amps = light_start_amps(64);
+  power.wvp_set_load(start_amps);
+  ticks(60000);
+  expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation on at %0.2f A", where,
+                                                  start_amps));
+  light_watch_start();
+  light_step(1.0, 400, entry_mv);
+  expect_true(dut.phase_diode === diode, $sformatf("%s: diode emulation %0d at 1 A", where,
+                                                   dut.phase_diode));
+
+  // steady state at 1 A
+  if (diode) begin
+    reg_read(AddrPhLightOntime, value);
+    $display("INFO %s: entry on-time %0d fine LSB at level %0d", where, value[17:0],
+             dut.phase_level);
+    measure_regulation($sformatf("n=1 %s at 1 A", where), 40000, 64, 1.0);
+    light_current_window($sformatf("%s load=1.00 A", where));
+    expect_true(dut.phase_diode === 1'b1, $sformatf("%s: diode emulation left at 1 A", where));
+  end
+
+  // exit
+  light_step(8.0, 400, exit_mv);
+  expect_true(dut.phase_diode === 1'b0, $sformatf("%s: diode emulation kept at 8 A", where));
+  $display("INFO %s: deviation %0.2f mV after %0.2f to 1 A, %0.2f mV after 1 to 8 A", where,
+           entry_mv, start_amps, exit_mv);
+  light_watch_report(where, diode);
+  ph_window_watch = 0;
+  expect_true(ph_ctrl_writes == 1 && ph_window_writes == 0, $sformatf(
+              "%s: %0d PH_CTRL writes and %0d other window writes, 1 and 0 expected",
+              where, ph_ctrl_writes, ph_window_writes));
+endtask
+
+task automatic phase_light_reset();
+  real entry_light;
+  real exit_light;
+  real entry_continuous;
+  real exit_continuous;
+  light_reset_run(1'b0, entry_continuous, exit_continuous);
+  light_reset_run(1'b1, entry_light, exit_light);
+  measure("diode_entry_deviation_mV", $sformatf("p=64 reset setting %0.2f to 1 A",
+                                                light_start_amps(64)), entry_light,
+          entry_continuous, entry_light <= entry_continuous);
+  measure("diode_exit_deviation_mV", "p=64 reset setting 1 to 8 A", exit_light, exit_continuous,
+          exit_light <= exit_continuous);
 endtask
 
 // SOFT START INTO A PRE-BIAS WITH DIODE EMULATION HELD

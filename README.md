@@ -49,7 +49,9 @@ version 1.0).
 - Transient path that forces the phases on or off for a bounded time and
   hands back to the loop without a step.
 - Phase shedding and adding with hysteresis, an immediate add on
-  undershoot, and diode emulation with pulse skipping at light load.
+  undershoot, and diode emulation with pulse skipping at light load. The
+  light-load registers reset to one setting for the stage of doc/phase.rst
+  at P = 64, so `PH_CTRL.DIODE` alone turns diode emulation on there.
 - Protection with shutdown, hiccup or latch per fault and a 16-entry fault
   log. Telemetry of averages, extremes, energy and `power_good`.
 - APB4 register file with staging copies applied at a period boundary.
@@ -134,8 +136,9 @@ requirements give none, a row gives the bound of the unit notes or reads
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.040 A worst (at 4.5 A), 0.016 A at 1 A | `test-top_phase_light_current` |
-| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.08 mV and 0 LSB at P = 256, 0.02 mV and 0 LSB at P = 64 | `test-top_phase_light_loop` |
-| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off on the same plant | no deeper | 35.7334 against 35.7328 mV (from 9.96 A) and 13.24 against 32.06 mV at P = 256, 5.73 against 6.08 mV and 7.46 against 13.46 mV at P = 64 (unmet at the P = 256 entry) | `test-top_phase_light_loop` |
+| mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.08 mV and 0 LSB at P = 256, 0.07 mV and 0.5 LSB at P = 64 | `test-top_phase_light_loop` |
+| largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off on the same plant | no deeper | 35.7334 against 35.7328 mV (from 9.96 A) and 13.24 against 32.06 mV at P = 256, 6.0766 against 6.0766 mV and 13.17 against 13.46 mV at P = 64 (unmet at the P = 256 entry) | `test-top_phase_light_loop` |
+| diode emulation at N = 1, P = 64 on the reset values, `PH_CTRL` the only write to the phase manager's window: light-load average, mean Vout and u spread at 1 A, and the deviation after 4 to 1 A and 1 to 8 A against the same steps with diode emulation off | within 10% or 0.25 A, 0.5 mV, 2 LSB, no deeper | -0.022 A, 0.09 mV and 0.5 LSB, 5.6947 against 5.6951 mV and 10.35 against 12.88 mV | `test-top_phase_light_reset` |
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 42 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 and 256 | within 1 LSB | 0.61 LSB worst at each P | `test-top_cal_linearity_p64`, `_p256` |
