@@ -44,8 +44,13 @@ Timing before placement
   of placement.
 
 Neither is the routed figure. The first overstates a net with a few hundred
-loads by 5 to 20 ns, and the second builds some of its buffer trees as
-chains of 20 or more buffers of about 0.1 ns each. Only data pins are timed,
+loads by 5 to 20 ns. In the second, some high-fanout nets still run through
+chains of 60 or more single buffers of about 0.1 ns each, which synthesis
+put there (close to half of the synthesized cells are single buffers). The
+layout flow removes those buffers before placement and times the nets
+again after it. Removing them here as well, before ``repair_design``, gives
+a worse figure, because ``repair_design`` fixes only slew, capacitance and
+fanout, and the timing repair of the flow needs placement. Only data pins are timed,
 because the reset trees are unbuffered until placement. We read both as a
 guide and sign off on the routed figures of ``make pnr``.
 
@@ -138,7 +143,12 @@ outside CI:
   models, and every control output must be known for 512 clocks after
   reset.
 * ``make gl-regulation`` runs one regulation point in Verilator (N = 4,
-  P = 64, 8 A, ``RIPPLE`` at its reset value, mean Vout within 0.5 mV).
+  P = 64, 8 A, ``RIPPLE`` at its reset value) to its end, with the Vout
+  window and limits of the RTL regulation cases (mean within 0.5 mV, u
+  within 2 LSB, read from ``ONTIME`` every four clocks) and the pin checks
+  of ``wv_tb_power`` and ``wv_tb_invariants``. The scoreboard, the
+  conservation check and the bound checkers read internal nets and run
+  only in RTL.
 
 In ``gl-reset`` we hold ``rst_n`` low for 80 clocks at power-up, longer
 than the 64-clock output hold. With a shorter pulse the reset request latch
@@ -148,5 +158,9 @@ power-up pulse is run in RTL from random state instead
 (``test-top_short_reset_powerup``).
 
 Verilator cannot build the cell models, so ``gl-regulation`` reads the cells
-from Liberty and Yosys flattens the netlist. The Verilator front end then
-grows to about 8 GB, so nothing else large should run beside it.
+from Liberty and Yosys flattens the netlist once per netlist. The Verilator
+front end then grows to about 8 GB, so nothing else large should run beside
+it. The model is built without coverage or trace, and the netlist's own
+files (98% of the C++) are compiled at -O0 (``dv/gl/netlist_opt.mk``). At
+-O0 the compile took about 3 minutes against about 10 at -O1, and the run
+17 s against 9 s.
