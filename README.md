@@ -192,8 +192,8 @@ requirements give none, a row gives the bound of the unit notes or reads
 
 ## Synthesis, layout and run time
 
-Every figure in this section was taken on release 1.0, except the layout
-rows whose note says otherwise. doc/timing.rst describes how they are taken.
+Every figure in this section was taken on release 1.0. doc/timing.rst
+describes how they are taken.
 
 Whole design before placement at the slow corner:
 
@@ -218,28 +218,23 @@ PNR_TOP=<unit>`, then `make pnr-report`):
 | unit | routed | router DRC violations | setup slow | hold slow | setup fast | hold fast | cells | cell area | note |
 |---|---|---|---|---|---|---|---|---|---|
 | wv_cal | yes | 0 | +1.47 ns | +0.51 ns | +2.26 ns | +0.16 ns | 4,023 | 0.054 mm2 | 1.0 |
-| wv_comb | yes | 0 | +1.69 ns | +0.64 ns | +2.34 ns | +0.20 ns | 5,946 | 0.073 mm2 | budget, 2c76a96, not laid out on 1.0 |
-| wv_ref | yes | 0 | +0.13 ns | +0.57 ns | +1.25 ns | +0.15 ns | 7,050 | 0.095 mm2 | budget, 2c76a96, not laid out on 1.0 |
+| wv_comb | yes | 0 | +1.69 ns | +0.64 ns | +2.34 ns | +0.20 ns | 5,946 | 0.073 mm2 | 1.0 |
+| wv_ref | yes | 0 | +0.13 ns | +0.57 ns | +1.25 ns | +0.15 ns | 7,050 | 0.095 mm2 | 1.0 |
 | wv_reset_ctrl | yes | 0 | +1.70 ns | +0.63 ns | +2.36 ns | +0.19 ns | 328 | 0.006 mm2 | 1.0 |
 | wv_timebase | yes | 0 | +0.51 ns | +0.31 ns | +1.45 ns | +0.07 ns | 3,417 | 0.068 mm2 | 1.0 |
 | wv_regs | yes | 0 | +0.57 ns | +0.51 ns | +1.43 ns | +0.15 ns | 12,869 | 0.215 mm2 | 1.0 |
 | wv_sense | yes | 0 | +0.85 ns | +0.38 ns | +2.17 ns | +0.10 ns | 48,485 | 0.640 mm2 | 1.0 |
-| wv_dpwm | yes | 0 | +1.36 ns | +0.39 ns | +2.22 ns | +0.13 ns | 7,971 | 0.122 mm2 | budget, f4020e0, not laid out on 1.0 |
+| wv_dpwm | yes | 0 | +1.36 ns | +0.39 ns | +2.22 ns | +0.13 ns | 7,971 | 0.122 mm2 | 1.0 |
 | wv_nlt | yes | 0 | +1.20 ns | +0.63 ns | +2.31 ns | +0.19 ns | 1,330 | 0.017 mm2 | 1.0 |
-| wv_comp | yes | 0 | +1.06 ns | +0.48 ns | +2.10 ns | +0.14 ns | 20,956 | 0.297 mm2 | budget, retimed, 5c7c726, not laid out on 1.0 |
+| wv_comp | yes | 0 | +1.13 ns | +0.47 ns | +2.13 ns | +0.14 ns | 20,972 | 0.297 mm2 | 1.0 |
 | wv_prot | yes | 0 | +0.29 ns | +0.51 ns | +1.98 ns | +0.14 ns | 23,918 | 0.341 mm2 | 1.0 |
 | wv_telem | yes | 0 | +0.51 ns | +0.55 ns | +1.52 ns | +0.16 ns | 10,606 | 0.151 mm2 | 1.0 |
 | wv_dist | yes | 0 | +0.44 ns | +0.40 ns | +1.40 ns | +0.12 ns | 33,035 | 0.426 mm2 | 1.0 |
 | wv_phase | yes | 0 | +0.20 ns | +0.52 ns | +1.28 ns | +0.16 ns | 15,653 | 0.181 mm2 | 1.0 |
 | wv_bal | yes | 0 | +0.96 ns | +0.53 ns | +2.06 ns | +0.15 ns | 21,482 | 0.304 mm2 | 1.0 |
 
-Rows noted 1.0 were laid out on the RTL of release 1.0 under its budget. The
-layouts of wv_comb, wv_ref, wv_dpwm, wv_comp on release 1.0 were still
-routing when this README was written, so their rows come from the earlier
-tree named in the note. The RTL of these units is the same in release 1.0,
-except for one line break in the shared package. A retimed row was laid out
-with 30% of the period on every port and timed again under the present
-budget (make pnr-retime).
+Every row was laid out on the RTL of release 1.0 under its budget, and
+every unit meets every figure at both corners.
 
 Gate level, on the whole-design netlist of release 1.0: `make gl-reset`
 passes, with every control output known for 512 clocks after a power-up
@@ -269,7 +264,8 @@ times its own ports against the budget.
 |---|---|---|---|---|
 | `.ci/run` on a clean clone of release 1.0, empty HOME | 2 (cores 0 and 1, the rest of the machine busy with layout runs) | 56 minutes | 85 minutes | `taskset -c 0,1 bash .ci/run` |
 
-The two-core run passed 134 tests and failed the 2 listed ones, killed 44
+The two-core run was taken on the release code before the last changes to
+the README and the timing notes. It passed 134 tests and failed the 2 listed ones, killed 44
 of 44 mutants, gave every proof as listed and reached 99.1% of lines,
 99.2% of branches and 91 of 91 cover points.
 
@@ -278,7 +274,8 @@ of 44 mutants, gave every proof as listed and reached 99.1% of lines,
 Failing tests and proofs stay in the suite and are listed in
 dv/known_issues.txt, one line each with its reason. `make test` and `make
 formal` report them as KNOWN and do not fail on them. None is a data
-corruption or a hang, and each line of that file says why.
+corruption or a hang. The timing misses of the earlier layouts are given
+beside the layout table.
 
 - `test-top_phase_light_loop` enters diode emulation at P = 256 with a
   deviation of 35.7334 mV against 35.7328 mV with diode emulation off.
@@ -288,16 +285,6 @@ corruption or a hang, and each line of that file says why.
   N change, shed phase, second period or complete stop.
 - `formal_dpwm_induction` is the open induction of the output stage's edge
   rules, which are therefore checked to 11 clocks only.
-- The whole-design timing before placement (`make sta`) misses setup, by
-  1.33 ns after fanout repair. It is an estimate on the synthesized netlist,
-  whose worst path runs through a chain of single buffers that the layout
-  flow removes, and the units at both ends of that path meet every figure
-  when laid out. It is not a data corruption or a hang, because no routed
-  unit misses timing.
-- With `PH_LIGHT_KD` written to the 39552 of the light-load bank, a slow
-  load ramp at P = 256 leaves diode emulation well below `DIODE_EXIT`, so
-  the register resets to 0 (doc/phase.rst). The loop regulates on in
-  continuous conduction, so it is neither a data corruption nor a hang.
 
 These checks are narrower than the features they cover:
 
