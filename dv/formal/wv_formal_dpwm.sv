@@ -187,9 +187,9 @@ module wv_formal_dpwm
   end
 
   // TOKENS
-  // Tokens are timed and tagged by the token model of the pin harness. A
-  // token stands for the one in the distributor's first stage, so its plan
-  // follows PlanDelay clocks later.
+  // Tokens are timed and tagged by the token model shared with the pin
+  // harness (wv_formal_tokens). A token stands for the one in the
+  // distributor's first stage, so its plan follows PlanDelay clocks later.
   logic       token;
   count_t     token_count;
   phase_t     token_subcycle;
