@@ -54,8 +54,9 @@ integrators then see as an ordinary current error.
 Balance update
 --------------
 
-An update starts at every period boundary (``tb_period_start``) while the
-regulator is switching and ``ENABLE`` is in force. Its inputs are:
+Every period boundary (``tb_period_start``) while the regulator is
+switching and ``ENABLE`` is in force gets an update, made from the record of
+the period that ends there:
 
 * N, the phase count in force (``tb_count``) at the boundary. Phases n < N
   are active, every other phase is shed.
@@ -68,6 +69,13 @@ regulator is switching and ``ENABLE`` is in force. Its inputs are:
 A current result of phase n (``iadc_strobe`` and ``iadc_valid`` with
 ``iadc_phase`` = n) arrives two clocks after its strobe, which is the clock
 in which the sense unit's trimmed current of that phase takes the new value.
+
+An update runs from its start clock s to its last clock s + 30. It starts
+in the clock of its boundary if no update runs or the running one is in its
+last clock. Otherwise the record waits, and its update starts in the last
+clock of the running one. Updates are therefore made in the order of their
+boundaries, and a record never waits for more than 29 clocks. Boundaries
+that close together come only from grid restarts (see below).
 
 The update works in exact integers. ``>>>`` is an arithmetic shift (floor),
 recip(n) is the shared constant round(2^20/n), and round(a) is
@@ -120,14 +128,47 @@ Shed phases (n >= N) keep x[n], ep[n], d[n] and t[n] frozen. Their trims are not
 the distributor, which plans a shed phase as Tri.
 
 While ``ENABLE`` is not in force, or the regulator is not switching, every
-x[n] and t[n] is zero and ``bal_dist_trim`` is zero. The trims change only
-in the 40 clocks after a period boundary, and the distributor samples them
-with each token (``comb_dist_ctok.valid``).
+x[n] and t[n] is zero and ``bal_dist_trim`` is zero. Stopping drops a
+waiting record. The trims change only in the 32 clocks after an update
+starts, and the distributor samples them with each token
+(``comb_dist_ctok.valid``).
 
 An update in which the clamp of any integrator acts (the unclamped value
 lies outside the bounds) sets ``IRQ_STATUS.BAL_CLIP``.
 ``BAL_STATUS.AT_CLIP`` shows the phases whose x is at a bound after the
 latest update.
+
+Boundaries during an update
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A grid restart for an undershoot ends the present period at once (phase
+notes, Immediate add on undershoot). The timebase raises
+``tb_period_start`` in the clock after ``phase_restart``, and the restart can
+come in the clock after a natural boundary, so two boundaries can be one
+clock apart. The timebase and the phase manager bound what follows:
+
+* A restart sets N to POPULATED, and a restart needs N below POPULATED. The
+  boundary after a restart is therefore the natural one, P clocks later (64
+  or more).
+* The exception is an apply that raises POPULATED and takes effect at the
+  restart, because N is then still below POPULATED. A second restart can
+  follow on the next V sample, 5 clocks or more after the first. It sets N
+  to the new POPULATED, so a third one cannot follow.
+
+The closest boundaries are thus T, T + 1 and T + 6, with the next one at
+T + 70 or later, and at the closest pair they are T, T + 1 and T + 65. The
+update of T runs in clocks T to T + 30 and the next one in clocks T + 30 to
+T + 60, and its trims are written by T + 62. Every boundary that comes 64 or
+more clocks after the previous one therefore finds the unit idle, whatever
+came before.
+
+Only one record waits. A boundary that comes while an update runs and a
+record waits merges its period into the waiting record. The waiting update
+then takes N, the currents and the gains of the later boundary, and a phase
+is fresh when it was sampled in either period with no limit event of that
+phase and no hold in either. This happens only at the second restart above,
+so the period between the two restarts, which lasted less than 30 clocks,
+gets no update of its own. Its samples still count.
 
 Choosing the gains
 ~~~~~~~~~~~~~~~~~~
@@ -335,7 +376,13 @@ The checker ``wv_bal_chk`` is bound to the unit and asserts:
 * every trim equals the rule above applied to the dithered integrators, the
   last active trim is zero, and every xd is the integer part of its
   integrator or one more,
-* trims change only within 40 clocks of a period boundary,
+* trims change only within 32 clocks of an update start,
+* an update starts at a boundary that finds the sequence free and no record
+  waiting, a boundary that finds the sequence busy leaves a record waiting,
+  a waiting update starts in the first free clock, and no update starts
+  without a boundary,
+* the sequence is busy for less than 30 clocks after a start, and a
+  boundary 64 or more clocks after the previous one finds the unit idle,
 * a shed phase keeps its integrator and its previous error,
 * a limit event only for an active phase, one clock after its sample
   arrives, and never while the limit is off,
@@ -347,9 +394,16 @@ flag, event, compensator hold, interrupt and register read with a model of
 the equations above written in the testbench. It covers every N from 1 to 8,
 stale and invalid samples, samples of shed phases, holds, N changes up and
 down, clip at both bounds, applies of random GAIN and PROP, stops, limit events with and without
-slope, and reset in the middle of an update. It fails if any of these cases
-is never reached. It begins with the N = 7 example above, reached through
-one clamped update, and checks that the trims close there.
+slope, reset in the middle of an update, and grid restarts 1 to 40 clocks
+after a boundary, alone or followed by a second one 1 to 30 clocks later. It
+fails if any of these cases is never reached, including an update that
+waited and a merged record. It begins with the N = 7 example above, reached
+through one clamped update, and checks that the trims close there. Three
+directed cases follow, each printing its corrections and trims: a restart
+one clock after a boundary and one six clocks after it, with N going from 2
+to 3 and samples in the cut period, and a restart one clock after a
+boundary followed by a second one five clocks later with N = 4, which
+merges the two cut periods.
 
 The unit test ``bal_cut`` drives ``wv_dpwm`` with plans from the reference
 distributor and one-clock cuts, and measures every cut pulse at the pins: a

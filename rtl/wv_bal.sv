@@ -98,11 +98,21 @@ module wv_bal
 
   // PERIOD RECORD
   // What happened since the last boundary decides which phases may update.
+  typedef struct packed {
+    cur_t [NumPhases-1:0] current;
+    logic [NumPhases-1:0] sampled;
+    logic [NumPhases-1:0] limited;
+    logic                 held;
+    count_t               count;
+    logic [BalGainW-1:0]  gain;
+    logic [BalPropW-1:0]  prop;
+    logic [BalClipW-1:0]  clip;
+  } record_t;
+
   logic [NumPhases-1:0] sampled_q;
   logic [NumPhases-1:0] limited_q;
   logic held_q;
-  logic [NumPhases-1:0] active;
-  logic [NumPhases-1:0] fresh;
+  record_t record_now;  // the period that ends in this clock
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,11 +131,14 @@ module wv_bal
   end
 
   always_comb begin
-    for (int n = 0; n < NumPhases; n++) begin
-      active[n] = count_t'(n) < tb_count;
-      fresh[n]  = active[n] && (sampled_q[n] || arrived[n]) && !(limited_q[n] || event_now[n])
-                  && !(held_q || nlt_bal_hold);
-    end
+    record_now.current = sense_bal_current;
+    record_now.sampled = sampled_q | arrived;
+    record_now.limited = limited_q | event_now;
+    record_now.held    = held_q | nlt_bal_hold;
+    record_now.count   = tb_count;
+    record_now.gain    = cfg.gain;
+    record_now.prop    = cfg.prop;
+    record_now.clip    = cfg.clip;
   end
 
   // UPDATE SEQUENCE
@@ -148,11 +161,22 @@ module wv_bal
 
   update_state_e state_q;
   phase_t index_q;
-  logic start;
+  logic boundary;
   logic last_index;
+  logic finishing;  // last clock of an update
+  logic sequence_free;
+  logic waiting_q;  // a boundary waits for its update
+  logic start_now;
+  logic start_waiting;
+  logic start;
 
-  assign start = running && tb_period_start && (state_q == UpdIdle);
+  assign boundary = running && tb_period_start;
   assign last_index = index_q == phase_t'(NumPhases - 1);
+  assign finishing = state_q == UpdPrefix && last_index;
+  assign sequence_free = state_q == UpdIdle || finishing;
+  assign start_waiting = running && sequence_free && waiting_q;
+  assign start_now = boundary && sequence_free && !waiting_q;
+  assign start = start_now || start_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -190,14 +214,57 @@ module wv_bal
         end
         UpdPrefix: begin
           index_q <= index_q + phase_t'(1);
-          if (last_index) state_q <= UpdIdle;
+          if (last_index) state_q <= start ? UpdSum : UpdIdle;
         end
         default: state_q <= UpdIdle;
       endcase
     end
   end
 
-  // SNAPSHOT AT THE BOUNDARY
+  // WAITING RECORD
+  // A grid restart can end a period while the update of the previous
+  // boundary runs, so that period's record waits here and its update follows
+  // the running one. A third boundary before then needs a second restart
+  // after an apply that raised POPULATED, and its period is merged into the
+  // waiting record to keep the sequence from falling behind.
+  record_t waiting_record_q;
+  record_t merged_record;
+  logic    take_record;
+  logic    merge_record;
+
+  assign take_record  = boundary && !start_now;
+  assign merge_record = waiting_q && !start_waiting;
+
+  always_comb begin
+    merged_record         = record_now;
+    merged_record.sampled = waiting_record_q.sampled | record_now.sampled;
+    merged_record.limited = waiting_record_q.limited | record_now.limited;
+    merged_record.held    = waiting_record_q.held | record_now.held;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_q <= 1'b0;
+    end else if (!running) begin
+      waiting_q <= 1'b0;
+    end else if (take_record) begin
+      waiting_q <= 1'b1;
+    end else if (start_waiting) begin
+      waiting_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_record_q <= '0;
+    end else if (take_record) begin
+      waiting_record_q <= merge_record ? merged_record : record_now;
+    end
+  end
+
+  // SNAPSHOT AT THE START
+  record_t start_record;
+  logic [NumPhases-1:0] fresh;
   cur_t [NumPhases-1:0] current_q;
   logic [NumPhases-1:0] fresh_q;
   logic [BalGainW-1:0] gain_q;  // values in force at the boundary
@@ -207,9 +274,13 @@ module wv_bal
   count_t count_before_q;  // N of the previous update, 0 after a stop
   logic [NumPhases-1:0] added;
 
+  assign start_record = start_waiting ? waiting_record_q : record_now;
+
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
-      added[n] = active[n] && (count_t'(n) >= count_before_q);
+      fresh[n] = count_t'(n) < start_record.count && start_record.sampled[n]
+                 && !start_record.limited[n] && !start_record.held;
+      added[n] = count_t'(n) < start_record.count && count_t'(n) >= count_before_q;
     end
   end
 
@@ -225,13 +296,13 @@ module wv_bal
     end else if (!running) begin
       count_before_q <= '0;
     end else if (start) begin
-      current_q      <= sense_bal_current;
+      current_q      <= start_record.current;
       fresh_q        <= fresh;
-      gain_q         <= cfg.gain;
-      prop_q         <= cfg.prop;
-      clip_q         <= cfg.clip;
-      count_q        <= tb_count;
-      count_before_q <= tb_count;
+      gain_q         <= start_record.gain;
+      prop_q         <= start_record.prop;
+      clip_q         <= start_record.clip;
+      count_q        <= start_record.count;
+      count_before_q <= start_record.count;
     end
   end
 

@@ -13,6 +13,9 @@ module wv_bal_chk
     input logic                                 iadc_valid,
     input phase_t                               iadc_phase,
     input logic                                 update_idle,
+    input logic                                 update_free,
+    input logic                                 update_start,
+    input logic                                 update_waiting,
     input count_t                               update_count,
     input logic   [NumPhases-1:0][  BalClipW:0] correction,
     input logic   [NumPhases-1:0][BalClipW+1:0] dithered,
@@ -24,15 +27,18 @@ module wv_bal_chk
     input logic                                 bal_comp_hold
 );
 
-  localparam int unsigned TrimWindow = 40;  // clocks after a boundary
+  localparam int unsigned UpdateLength = 30;  // start to the last clock of the sequence
+  localparam int unsigned TrimWindow = 32;  // clocks after an update starts
+  localparam int unsigned PeriodMin = 64;
 
   // Flops come up random, so nothing is checked before the first reset.
   logic reset_seen = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
-  // CLOCKS SINCE THE BOUNDARY
+  // CLOCKS SINCE THE BOUNDARY AND THE START
   int unsigned since_boundary;
+  int unsigned since_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -41,6 +47,16 @@ module wv_bal_chk
       since_boundary <= 1;
     end else if (since_boundary < 1000) begin
       since_boundary <= since_boundary + 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_start <= 1000;
+    end else if (update_start) begin
+      since_start <= 1;
+    end else if (since_start < 1000) begin
+      since_start <= since_start + 1;
     end
   end
 
@@ -101,16 +117,44 @@ module wv_bal_chk
     ) inside {0, 1});
   end
 
-  trims_change_after_boundary :
+  trims_change_after_start :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) running && $past(
       running
   ) && bal_dist_trim != $past(
       bal_dist_trim
-  ) |-> since_boundary <= TrimWindow);
+  ) |-> since_start <= TrimWindow);
 
-  update_done_by_boundary :
+  // UPDATE FOR EVERY BOUNDARY
+  // A boundary starts its update at once if the sequence is free and nothing
+  // waits, and otherwise waits. A waiting update starts in the first free
+  // clock. A boundary that finds one waiting merges into it.
+  update_at_free_boundary :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   running && tb_period_start |-> update_idle);
+                   running && tb_period_start && update_free && !update_waiting |-> update_start);
+
+  busy_boundary_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   running && tb_period_start && !(update_free && !update_waiting)
+                   |=> update_waiting || !running);
+
+  waiting_update_starts_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   running && update_waiting && update_free |-> update_start);
+
+  update_only_for_boundary :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   update_start |-> running && update_free && (tb_period_start || update_waiting));
+
+  update_length_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   running && !update_free |-> since_start < UpdateLength);
+
+  // Two updates back to back end within 62 clocks of the first boundary, so
+  // every period of the shortest length finds the unit idle.
+  idle_after_shortest_period :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   running && tb_period_start && since_boundary >= PeriodMin
+                   |-> update_idle && !update_waiting);
 
   // SHED PHASES
   // A phase at or above both the N in force and the N of the update keeps
@@ -175,6 +219,9 @@ bind wv_bal wv_bal_chk u_bal_chk (
     .iadc_valid     (iadc_valid),
     .iadc_phase     (iadc_phase),
     .update_idle    (state_q == UpdIdle && !trim_write_q),
+    .update_free    (sequence_free),
+    .update_start   (start),
+    .update_waiting (waiting_q),
     .update_count   (count_q),
     .correction     (correction),
     .dithered       (dithered_q),

@@ -3,7 +3,8 @@ module tb_bal;
   import wv_pkg::*;
   import wv_tb_regs_pkg::*;
 
-  localparam int TrimWindow = 40;
+  localparam int TrimWindow = 40;  // clocks after an update starts
+  localparam int UpdateLength = 30;  // start to the last clock of the sequence
   localparam int Phases = NumPhases;
   localparam logic [RegAddrW-1:0] WindowBase = ExtBase + RegAddrW'(SlotBal << ExtWordW);
 
@@ -106,10 +107,23 @@ module tb_bal;
   int arrive_line[2];  // phase of a valid strobe one and two edges back, -1 if none
   bit expected_cut[Phases];
   bit at_clip[Phases];
-  bit clip_expected;  // the latest update clamped an integrator
-  int clip_seen;  // clip interrupts since the latest boundary
+  longint clip_irq_at[$];  // edge counts at which a clip interrupt is due
   int compare_at;  // edge count at which to compare integrators and trims
   longint edge_count;
+
+  // What a boundary hands its update, as the unit records it
+  typedef struct {
+    int count;
+    longint current[Phases];
+    bit sampled[Phases];
+    bit limited[Phases];
+    bit held;
+    config_t cfg;
+  } record_t;
+
+  longint finish_at;  // last clock of the running update, -1 when idle
+  bit waiting;
+  record_t waiting_record;
 
   // coverage
   int updates;
@@ -126,6 +140,8 @@ module tb_bal;
   int window_checks;
   int clip_irqs_expected;
   int uneven_updates;  // sum of xd not a multiple of N
+  int waited_updates;
+  int merged_records;
 
   function automatic config_t config_default();
     config_t c;
@@ -160,9 +176,10 @@ module tb_bal;
     hold_periods = 0;
     arrive_line[0] = -1;
     arrive_line[1] = -1;
-    clip_expected = 0;
-    clip_seen = 0;
+    clip_irq_at.delete();
     compare_at = -1;
+    finish_at = -1;
+    waiting = 0;
   endfunction
 
   function automatic longint recip_of(input int n);
@@ -183,16 +200,22 @@ module tb_bal;
     return quotient;
   endfunction
 
-  function automatic void model_update(input int count, input bit fresh[Phases]);
+  function automatic void model_update(input record_t record);
     longint bound;
     longint sum;
     longint mean;
     longint run;
+    int count;
     int fresh_count;
+    bit fresh[Phases];
     bit clamped;
-    bound = longint'(in_force.clip) <<< 20;
+    count = record.count;
+    bound = longint'(record.cfg.clip) <<< 20;
     updates++;
     clamped = 0;
+    for (int n = 0; n < Phases; n++) begin
+      fresh[n] = n < count && record.sampled[n] && !record.limited[n] && !record.held;
+    end
     for (int n = 0; n < count; n++) begin
       if (n >= count_before) begin
         x[n] = 0;
@@ -207,7 +230,7 @@ module tb_bal;
     fresh_count = 0;
     for (int n = 0; n < count; n++) begin
       if (fresh[n]) begin
-        sum += longint'(current[n]);
+        sum += record.current[n];
         fresh_count++;
       end else begin
         stale_phases++;
@@ -220,9 +243,9 @@ module tb_bal;
         if (fresh[n]) begin
           longint next;
           longint error;
-          error = longint'(current[n]) - mean;
-          next = x[n] - error * longint'(in_force.gain)
-               - (error - e_before[n]) * longint'(in_force.prop) * 16;
+          error = record.current[n] - mean;
+          next = x[n] - error * longint'(record.cfg.gain)
+               - (error - e_before[n]) * longint'(record.cfg.prop) * 16;
           e_before[n] = error;
           at_clip[n] = next >= bound || next <= -bound;
           if (next > bound || next < -bound) begin
@@ -248,18 +271,22 @@ module tb_bal;
       t[n] = run - round_quotient(longint'(n + 1) * sum, longint'(count));
     end
     if (t[count-1] != 0) fail("model trims do not close");
-    clip_expected = clamped;
-    clip_seen = 0;
-    if (clamped) clip_irqs_expected++;
+    // the interrupt follows the last clock of the sequence
+    if (clamped) begin
+      clip_irq_at.push_back(edge_count + longint'(UpdateLength) + 1);
+      clip_irqs_expected++;
+    end
+    finish_at  = edge_count + longint'(UpdateLength);
+    compare_at = int'(edge_count) + TrimWindow;
   endfunction
 
   // One edge of the model, with every input as the DUT samples it
   function automatic void model_edge();
     bit arrived[Phases];
     bit event_now[Phases];
-    bit fresh[Phases];
     bit running;
     int arrive;
+    record_t record_now;
     arrive = arrive_line[1];
     for (int n = 0; n < Phases; n++) begin
       arrived[n]   = (arrive == n);
@@ -282,11 +309,15 @@ module tb_bal;
     else if (arrive >= 0 && event_now[arrive]) hold_periods = 2;
     else if (tb_period_start && hold_periods > 0) hold_periods--;
 
-    // update at the boundary
+    // update at the boundary, or after the running one
     for (int n = 0; n < Phases; n++) begin
-      fresh[n] = n < int'(tb_count) && (sampled[n] || arrived[n]) && !(limited[n] || event_now[n])
-               && !(held || nlt_hold);
+      record_now.current[n] = longint'(current[n]);
+      record_now.sampled[n] = sampled[n] || arrived[n];
+      record_now.limited[n] = limited[n] || event_now[n];
     end
+    record_now.held  = held || nlt_hold;
+    record_now.count = int'(tb_count);
+    record_now.cfg   = in_force;
     if (!running) begin
       for (int n = 0; n < Phases; n++) begin
         x[n] = 0;
@@ -298,9 +329,35 @@ module tb_bal;
       end
       count_before = 0;
       compare_at   = -1;
-    end else if (tb_period_start) begin
-      model_update(int'(tb_count), fresh);
-      compare_at = int'(edge_count) + TrimWindow;
+      finish_at    = -1;
+      waiting      = 0;
+      clip_irq_at.delete();
+    end else begin
+      bit free;
+      bit start_waiting;
+      bit start_now;
+      free = edge_count >= finish_at;
+      start_waiting = free && waiting;
+      start_now = tb_period_start && free && !waiting;
+      if (start_waiting) begin
+        model_update(waiting_record);
+        waiting = 0;
+        waited_updates++;
+      end
+      if (start_now) begin
+        model_update(record_now);
+      end else if (tb_period_start && waiting) begin
+        for (int n = 0; n < Phases; n++) begin
+          record_now.sampled[n] |= waiting_record.sampled[n];
+          record_now.limited[n] |= waiting_record.limited[n];
+        end
+        record_now.held |= waiting_record.held;
+        waiting_record = record_now;
+        merged_records++;
+      end else if (tb_period_start) begin
+        waiting_record = record_now;
+        waiting = 1;
+      end
     end
 
     if (tb_period_start) begin
@@ -354,14 +411,19 @@ module tb_bal;
     end
     compare("compensator hold", longint'(comp_hold), longint'(hold_periods != 0));
     compare("limit interrupt", longint'(irq[0]), longint'(expected_cut.or() != 0));
-    if (irq[1]) clip_seen++;
+    while (clip_irq_at.size() > 0 && clip_irq_at[0] < edge_count) void'(clip_irq_at.pop_front());
+    if (clip_irq_at.size() > 0 && clip_irq_at[0] == edge_count) begin
+      compare("clip interrupt", longint'(irq[1]), 1);
+      void'(clip_irq_at.pop_front());
+    end else begin
+      compare("clip interrupt", longint'(irq[1]), 0);
+    end
     if (compare_at >= 0 && edge_count >= longint'(compare_at)) begin
       for (int n = 0; n < Phases; n++) begin
         compare($sformatf("integrator %0d", n), longint'($signed(u_dut.integ_q[n])), x[n]);
         compare($sformatf("trim %0d", n), longint'(trim[n]), t[n]);
         compare($sformatf("at clip %0d", n), longint'(u_dut.at_clip_q[n]), longint'(at_clip[n]));
       end
-      compare("clip interrupts in the update", longint'(clip_seen), longint'(clip_expected));
       compare_at = -1;
       window_checks++;
     end
@@ -434,6 +496,8 @@ module tb_bal;
   int stop_from;
   int stop_to;
   int reset_at;
+  int restart_at[2];
+  int restart_hold_to;
   int scenario;
 
   task automatic tick();
@@ -538,6 +602,74 @@ module tb_bal;
     bus.write = 1'b0;
   endtask
 
+  // DIRECTED CASE: PERIODS CUT BY GRID RESTARTS
+  // A full period at N = 2 ends at clock 80, and a restart ends the next
+  // period after `second` clocks with N = 3. With `third` above zero a second
+  // restart ends one more period there with N = 4, before the first update is
+  // done. Samples land in each cut period, so an update that is dropped or
+  // made from the wrong record shows in the integrators.
+  task automatic directed_restart(input int second, input int third);
+    int boundaries[$];
+    int strobes[int];  // clock to phase
+    int last;
+    write_word(WordCtrl, bal_ctrl_word(.enable(1)));
+    tick();
+    write_word(WordGain, 32'd16384);
+    tick();
+    write_word(WordProp, 32'd1000);
+    tick();
+    bus.write = 1'b0;
+    tick();
+
+    boundaries = '{0, 80, 80 + second};
+    strobes[10] = 0;
+    strobes[20] = 1;
+    strobes[70] = 1;
+    strobes[74] = 0;
+    strobes[80 + second - 2] = 0;
+    if (second >= 3) strobes[80 + second - 3] = 2;
+    if (third > 0) begin
+      boundaries.push_back(80 + third);
+      strobes[80 + third - 2] = 3;
+      strobes[80 + third - 3] = 2;
+    end
+    last = boundaries[$];
+    boundaries.push_back(last + 64);
+    current[0] = cur_t'(3000);
+    current[1] = cur_t'(2400);
+    current[2] = cur_t'(2000);
+    current[3] = cur_t'(2600);
+    tb_count = 4'd2;
+    switching = 1'b1;
+    for (int c = 0; c < last + 64 + 50; c++) begin
+      tb_period_start = c inside {boundaries};
+      if (c == 80 + second) tb_count = 4'd3;
+      if (third > 0 && c == 80 + third) tb_count = 4'd4;
+      iadc_strobe = strobes.exists(c);
+      iadc_valid = iadc_strobe;
+      iadc_phase = strobes.exists(c) ? phase_t'(strobes[c]) : '0;
+      if (third > 0 && c == 80 + second + 1) current[2] = cur_t'(2300);
+      tick();
+    end
+    tb_period_start = 1'b0;
+    iadc_strobe = 1'b0;
+    iadc_valid = 1'b0;
+    for (int n = 0; n < 4; n++) begin
+      compare($sformatf("restart %0d %0d integrator %0d", second, third, n),
+              longint'($signed(u_dut.integ_q[n])), x[n]);
+      compare($sformatf("restart %0d %0d trim %0d", second, third, n), longint'(trim[n]), t[n]);
+    end
+    $display("restart after %0d and %0d clocks: corrections %0d %0d %0d %0d, trims %0d %0d %0d %0d",
+             second, third, x[0] >>> 20, x[1] >>> 20, x[2] >>> 20, x[3] >>> 20, longint'(trim[0]),
+             longint'(trim[1]), longint'(trim[2]), longint'(trim[3]));
+    switching = 1'b0;
+    tb_count  = 4'd4;
+    write_word(WordProp, 32'd0);
+    tick();
+    bus.write = 1'b0;
+    tick();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("periods=%d", periods)) periods = 2000;
@@ -559,6 +691,8 @@ module tb_bal;
     window_checks = 0;
     clip_irqs_expected = 0;
     uneven_updates = 0;
+    waited_updates = 0;
+    merged_records = 0;
 
     rst_n = 1'b0;
     switching = 1'b0;
@@ -576,6 +710,9 @@ module tb_bal;
     rst_n = 1'b1;
 
     directed_remainder();
+    directed_restart(1, 0);
+    directed_restart(6, 0);
+    directed_restart(1, 6);
 
     // enabled with a moderate gain at first, so the integrators move
     write_word(WordCtrl, bal_ctrl_word(.limit_enable(1), .enable(1)));
@@ -594,6 +731,20 @@ module tb_bal;
       // the first periods run a high gain against a small clip
       if (p < 20) scenario = 50;
       period_length = rand_range(64, 120);
+
+      // Grid restarts end a period early, and a second one can follow before
+      // the first update is done. The next boundary is P or more after the
+      // last restart.
+      restart_at[0] = (scenario >= 29 && scenario < 40) ? rand_range(1, 40) : -1;
+      restart_at[1] = (scenario >= 36 && scenario < 40) ? restart_at[0] + rand_range(1, 30) : -1;
+      restart_hold_to = -1;
+      if (restart_at[0] >= 0) begin
+        int last;
+        last = (restart_at[1] >= 0) ? restart_at[1] : restart_at[0];
+        if (period_length < last + 64) period_length = last + rand_range(64, 90);
+        if ($urandom % 2 == 0) restart_hold_to = restart_at[0] + rand_range(0, 6);
+      end
+
       for (int c = 0; c < period_length; c++) begin
         strobe_phase_of_clock[c] = -1;
         current_change_at[c] = -1;
@@ -634,7 +785,10 @@ module tb_bal;
 
       for (int c = 0; c < period_length; c++) begin
         // all inputs change on the falling edge
-        tb_period_start = (c == 0);
+        tb_period_start = (c == 0) || c == restart_at[0] || c == restart_at[1];
+        if ((c == restart_at[0] || c == restart_at[1]) && $urandom % 2 == 0) begin
+          tb_count = count_t'(rand_range(1, 8));
+        end
         if (c == 0 && $urandom % 10 == 0) begin
           count_t next_count;
           next_count = count_t'(rand_range(1, 8));
@@ -662,7 +816,8 @@ module tb_bal;
         end
         utok.valid = (c % 16 == 5);
         utok.ontime = ontime_t'($urandom % (1 << OnTimeW));
-        nlt_hold = (c >= hold_from && c <= hold_to);
+        nlt_hold = (c >= hold_from && c <= hold_to)
+                 || (restart_hold_to >= 0 && c >= restart_at[0] - 2 && c <= restart_hold_to);
         bus.write = 1'b0;
         bus.apply_done = 1'b0;
         // the words before an apply: CTRL, GAIN, CLIP, LIMIT and PROP
@@ -715,9 +870,10 @@ module tb_bal;
     $display("stops %0d, resets %0d, applies %0d, clip interrupts %0d of %0d", stops, resets,
              applies, clip_irqs, clip_irqs_expected);
     $display("updates with a remainder of the mean %0d", uneven_updates);
+    $display("updates after a running one %0d, merged records %0d", waited_updates, merged_records);
     if (updates == 0 || held_updates == 0 || stale_phases == 0 || added_phases == 0
         || clamps == 0 || limit_events == 0 || count_changes == 0 || stops == 0 || resets == 0
-        || applies == 0 || uneven_updates == 0) begin
+        || applies == 0 || uneven_updates == 0 || waited_updates == 0 || merged_records == 0) begin
       fail("a special case was never reached");
     end
     if (clip_irqs == 0) fail("no clip interrupt was seen");
