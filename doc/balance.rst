@@ -155,12 +155,14 @@ clock apart. The timebase and the phase manager bound what follows:
   follow on the next V sample, 5 clocks or more after the first. It sets N
   to the new POPULATED, so a third one cannot follow.
 
-The closest boundaries are thus T, T + 1 and T + 6, with the next one at
-T + 70 or later, and at the closest pair they are T, T + 1 and T + 65. The
-update of T runs in clocks T to T + 30 and the next one in clocks T + 30 to
-T + 60, and its trims are written by T + 62. Every boundary that comes 64 or
-more clocks after the previous one therefore finds the unit idle, whatever
-came before.
+The closest boundaries are thus T, T + 1 and T + 65 for a single restart,
+and T, T + 1 and T + 6 followed by T + 70 or later for two. In both cases
+the update of T runs in clocks T to T + 30 and the next one in clocks
+T + 30 to T + 60, with its trims written by T + 62. In general a record
+waits at most 29 clocks and the trims are written in the 32 clocks after
+the start, so every update is done 61 clocks after its boundary, and a
+boundary that comes 64 or more clocks after the previous one finds the unit
+idle.
 
 Only one record waits. A boundary that comes while an update runs and a
 record waits merges its period into the waiting record. The waiting update
@@ -421,6 +423,8 @@ with plus and minus 10% L and DCR mismatch:
   P = 64, 100 and 256, worst seed of several (``make test-top_balance``),
 * convergence from the worst mismatch at every N,
 * balance through a phase-count change and through a load step,
+* undershoot restarts that land while an update runs, with an update for
+  every boundary,
 * a limit cut of a newest Mod pulse, of a chained Mod pulse and of a phase
   that is On for the whole subcycle, with the two-edge rule and the minimum
   times checked at the pins,
