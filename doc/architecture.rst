@@ -230,9 +230,10 @@ it::
 
    h[o]      = d0                                 (last raw value per offset)
    avg       = (h[0] + ... + h[M-1]) >>> ripple_steps
-   ripple[o] = sat12(ripple[o] + ((d0 - avg - ripple[o]) >>> ripple_shift))
+   ripple[o] = sat12(ripple[o] + ((d0 - avg - ripple[o] + 2^(ripple_shift-1)) >>> ripple_shift))
 
-The last line applies only once every h[0] to h[M-1] has been written since
+The rounding term is added only for a ``ripple_shift`` above 0. The last
+line applies only once every h[0] to h[M-1] has been written since
 the table last restarted, so the average never includes an offset that has
 not been sampled. Before that the table stays zero. ``h``, its written marks
 and the table restart at zero when N changes and at the other events listed

@@ -417,9 +417,9 @@ Acceptance
   accepted since reset, and stays set until ``rst_n``.
 
 The engine takes ``CAL_CODE`` and ``CAL_WINDOW`` at the start of every block
-and reads the limits when it checks a value. Clearing ``CAL_CTRL.ENABLE``
-drops ``ring_en`` at once and abandons the cycle and the block in progress.
-The accepted values stay. Setting it again starts a new block.
+and reads the limits when it checks a value. ``ring_en`` falls on the
+clock edge after a write that clears ``CAL_CTRL.ENABLE``, and the cycle and
+the block in progress are abandoned. The accepted values stay. Setting it again starts a new block.
 
 Use of the values
 ~~~~~~~~~~~~~~~~~

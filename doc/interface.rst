@@ -131,8 +131,8 @@ Ports
      - out
      - 1, 5
      - Replica ring oscillator enable and its tap code, driven by the
-       calibration engine. ``ring_en`` is low while ``CAL_CTRL.ENABLE`` is
-       low and in reset.
+       calibration engine. ``ring_en`` is low in reset and falls on the
+       clock edge after a write that clears ``CAL_CTRL.ENABLE``.
    * - ring_out
      - in
      - 1
@@ -261,9 +261,9 @@ are both high. Its target is clamped to ``TARGET_MIN`` and ``TARGET_MAX``
 at the rate ``SLEW_RATE[cmd_slew]``.
 
 ``cmd_ready`` is low while the core reset is asserted and rises on the
-third clock edge after ``rst_n`` rises. It also falls on the second clock
-edge after ``rst_n`` falls, when the reset request is seen, so no command is
-taken during the output hold. Otherwise it is high. An APB target ramps at
+clock edge after the core reset is released. It also falls on the second
+clock edge after ``rst_n`` falls, when the reset request is seen, so no
+command is taken during the output hold. Otherwise it is high. An APB target ramps at
 ``SLEW_RATE0`` and a fast command at ``SLEW_RATE[cmd_slew]``.
 
 Output stage
@@ -2284,18 +2284,20 @@ Apply
 The loop reads its configuration through staging copies. Software writes
 the staging registers, then writes 1 to ``CTRL.APPLY``. The apply is then
 pending (``CTRL.APPLY`` and ``STATUS.APPLY_PENDING`` read 1). While the
-regulator is switching, the apply is scheduled at the first period boundary
-whose subcycle-0 V request is issued while it is pending. That request's
-token carries the apply mark, and each stage of the loop copies its own
-fields from the staging registers when the marked token reaches it. The
-reference and the output stage copy theirs at the boundary, which is also
-where the pending flag clears and ``IRQ_STATUS.APPLY_DONE`` is set.
+regulator is switching, the apply is scheduled at the first period
+boundary for which the apply is pending in the clock before the V request
+that precedes its subcycle-0 request is issued (at N = 1, the subcycle-0
+request of the period before). The subcycle-0 request's token carries the
+apply mark, and each stage of the loop copies its own fields from the
+staging registers when the marked token reaches it. The reference and the
+output stage copy theirs at the boundary, which is also where the pending
+flag clears and ``IRQ_STATUS.APPLY_DONE`` is set.
 
 While the timebase is not running (``CTRL.ENABLE`` low, or the timebase
 still building its tables after ENABLE is set) there is no boundary to wait
-for. The apply then takes effect at once, and the pending flag clears within
-four clocks of the write. ENABLE itself is direct and never waits for an
-apply.
+for. The apply then takes effect at once, and the pending flag reads 1 in
+the four clocks after the write and 0 from the fifth. ENABLE itself is
+direct and never waits for an apply.
 
 * A staging write while an apply is pending completes with ``pslverr`` and
   no effect.
@@ -2358,22 +2360,23 @@ falls:
    then low for its minimum off time, and is then tri-stated. Once every
    phase is tri-stated the output stage reports safe.
 3. The core reset is asserted on the first edge at which the request and
-   the safe report were both high in the preceding clock. It is asserted
-   at the latest once the request has been high for 64 clocks (the 66th
-   edge), whatever the output stage reports, because its state is unknown
-   at power-up.
+   the safe report were both high in the preceding clock. At the pins,
+   that is the edge that ends the first clock in which every ``pwm_oe`` is
+   low, and the fourth edge after ``rst_n`` falls when no phase is
+   driving. It is asserted at the latest once the request has been high
+   for 64 clocks (the 66th edge), whatever the output stage reports,
+   because its state is unknown at power-up.
 4. The request is latched. Once the synchronizer has seen ``rst_n`` low,
    the request stays high until the core reset is asserted, even if
    ``rst_n`` has risen again in the meantime, so every pulse that is seen
    gives a full output hold and core reset.
-5. The core reset and the request are released on the second edge after
-   ``rst_n`` rises, or, when ``rst_n`` rose before the core reset was
-   asserted, on the third edge after the core reset is asserted. A high
-   pulse on ``rst_n`` that does not span two edges does not release the
-   core reset. If ``rst_n`` falls again before the release, the core reset
-   stays asserted, and a fall in the clock after the release asserts it
-   again at once without a hold, because the output stage cannot have left
-   its reset state by then.
+5. The core reset and the request are released on the later of the
+   second edge after ``rst_n`` rises and the third edge after the core
+   reset is asserted. A high pulse on ``rst_n`` that does not span two
+   edges does not release the core reset. If ``rst_n`` falls again before
+   the release, the core reset stays asserted, and a fall in the clock
+   after the release asserts it again at once without a hold, because the
+   output stage cannot have left its reset state by then.
 
 A low pulse on ``rst_n`` is seen when it spans a rising edge of ``clk``
 with the setup and hold time of the synchronizer flop, so the minimum pulse
@@ -2426,11 +2429,11 @@ follows.
    * - Apply that does not include a TARGET write
      - The target in force is not touched.
    * - Apply against a period boundary or an N change
-     - The apply takes effect at the first period boundary whose
-       subcycle-0 request is issued while it is pending. An N change from
-       the same apply takes effect at that boundary. If the coming
-       period's subcycle-0 request was issued before the apply bit was
-       written, the apply waits for the period after.
+     - The apply takes effect at the first period boundary for which the
+       apply is pending in the clock before the V request that precedes
+       its subcycle-0 request is issued (at N = 1, the subcycle-0 request
+       of the period before). An N change from the same apply takes effect
+       at that boundary.
    * - Staging write against the apply taking effect
      - A staging write whose last access clock is the clock where the
        apply takes effect is refused with ``pslverr``. One completing in

@@ -249,7 +249,7 @@ once. At the end of the count the Hiccup reason is cleared, the retry count
 rises by one, ``IRQ_STATUS.PROT_HICCUP`` is set, and the state returns to Run,
 or goes to Hold if UVLO is raised. A clear during the wait drops the reasons
 and the retry count, but the wait still runs to its end, so the stage gets
-its whole rest.
+its whole rest, and its end still counts one retry.
 
 Hold is decided on the reasons held at the start of a clock. It returns to
 Run at the end of the first clock in which no Latch, Shutdown or Hiccup
