@@ -2382,7 +2382,7 @@ A low pulse on ``rst_n`` is seen when it spans a rising edge of ``clk``
 with the setup and hold time of the synchronizer flop, so the minimum pulse
 width is one clock period (15.625 ns) plus that margin. Every longer pulse
 gives a full reset, however short it is against the output hold. A shorter
-pulse may be missed, and then it resets only the APB port. The same minimum
+pulse may be missed, or may reset the APB port alone. The same minimum
 holds at power-up. Note that at power-up the output stage runs from an
 unknown state until the core reset is asserted, at most 66 clocks after
 ``clk`` starts, and the board must keep the power stages disabled until
@@ -2391,22 +2391,40 @@ asserted and release on one of the first three edges, before the
 synchronizer has seen ``rst_n``, and the sequence above then asserts it
 again.
 
-``rst_n`` also holds the APB port in reset, from the moment it falls until
-the core reset is released, exactly as ``presetn`` does. No APB transfer
-is therefore accepted during the hold or the core reset. The fast port
-behaves as described under Fast command port.
+``rst_n`` also holds the APB port in reset. The port reset is asserted on
+the second edge after ``rst_n`` falls, the edge on which the request
+reaches the output stage, and is released on the edge that releases the
+core reset. A transfer meets it as it meets ``presetn`` (below), so no APB
+transfer is accepted during the hold or the core reset. When ``rst_n``
+falls in the clock after the release, the port reset is asserted at once
+with the core reset. The fast port behaves as described under Fast command
+port.
 
 presetn
 ~~~~~~~
 
 ``presetn`` resets only the APB port. The regulator keeps running and every
-register keeps its value. The APB port reset is asserted as soon as
-``presetn`` falls and released on the second edge after it rises. A
-transfer whose setup or access phase falls in the APB reset completes with
-``pslverr`` and no effect. So a transfer whose setup phase ends on the first
-or second edge after the rise completes with ``pslverr`` on the next edge,
-without a wait state, and one whose setup phase ends on the third edge or
-later completes normally after its wait state.
+register keeps its value. ``presetn`` passes a two-flop synchronizer, so the
+APB port reset is asserted on the second edge after ``presetn`` falls and
+released on the second edge after it rises. An edge that falls inside the
+setup and hold window of the first flop may count as the first edge or not.
+The port reset changes only on clock edges, so a transfer that meets it
+either completes or has no effect, and never changes part of a register:
+
+* A transfer whose last access clock ends on or before the edge that
+  asserts the port reset completes normally, and a write takes effect on
+  that edge.
+* An access clock after that edge completes at once with ``pslverr`` and no
+  effect, even if the wait state has passed.
+* After the release, a transfer whose setup phase ends on the first or
+  second edge after the rise completes with ``pslverr`` on the next edge,
+  without a wait state, and one whose setup phase ends on the third edge or
+  later completes normally after its wait state.
+
+Because the port samples ``psel`` and ``penable`` until its reset is
+asserted, they must meet setup and hold to ``clk`` while ``presetn`` falls,
+as at any other time. A requester reset by the same ``presetn`` must
+therefore drop ``psel`` on a clock edge.
 
 Ordering
 --------

@@ -37,27 +37,12 @@ module wv_reset_ctrl (
 
   assign rst_req = ~rst_seen_n | request_q;
 
-  // APB PORT RESET
-  // rst_n and a request not yet served also hold the APB port in reset. The
-  // core reset comes only after the output hold, and a transfer taken in
-  // that window would be lost. Where a one-clock request hands over to
-  // request_q the gate may pulse high just after the edge, which no flop
-  // can take.
-  logic apb_gate_n;
-
-  assign apb_gate_n = presetn & rst_n & ~request_q & ~(~rst_seen_n & core_rst_n);
-
-  wv_reset_sync u_apb_rst_sync (
-      .clk      (clk),
-      .rst_in_n (apb_gate_n),
-      .rst_out_n(apb_rst_n)
-  );
-
   // OUTPUT STAGE HOLD
   // A shift register rather than a counter, so the bound holds from any
   // power-up state, X included, without a reset.
   logic [HoldClocks-2:0] hold_timer_q;
   logic                  hold_expired;
+  logic                  hold_set;
   logic                  hold_done_q;
 
   always_ff @(posedge clk) begin
@@ -69,6 +54,7 @@ module wv_reset_ctrl (
   end
 
   assign hold_expired = hold_timer_q[HoldClocks-2];
+  assign hold_set     = rst_req & (dpwm_rst_safe | hold_expired);
 
   // Once set, hold_done_q stays set until the core reset is released, so a
   // short high glitch on rst_n cannot end the core reset through rst_req.
@@ -76,22 +62,49 @@ module wv_reset_ctrl (
   // rising clock edge.
   /* verilator lint_off SYNCASYNCNET */
   always_ff @(posedge clk) begin
-    hold_done_q <= (hold_done_q & ~core_rst_n) | (rst_req & (dpwm_rst_safe | hold_expired));
+    hold_done_q <= (hold_done_q & ~core_rst_n) | hold_set;
   end
   /* verilator lint_on SYNCASYNCNET */
 
   // CORE RESET
-  // The core reset asserts on the clock edge that sets hold_done_q, never
-  // straight from the pin. It releases two clocks after rst_n rises, or two
-  // clocks after a latched request is served when rst_n is already high.
-  logic core_gate_n;
+  // The core reset is asserted through the synchronous hold on the edge
+  // that sets hold_done_q, and held there until the request is served. The
+  // clear comes from hold_done_q alone, with rst_n, and first acts on flops
+  // the hold has already loaded with zero, so rst_n rising just after that
+  // edge cannot leave them half cleared.
+  logic core_clear_n;
+  logic core_hold;
 
-  assign core_gate_n = ~hold_done_q | (rst_n & ~request_q);
+  assign core_clear_n = ~hold_done_q | rst_n;
+  assign core_hold    = request_q & (hold_done_q | hold_set);
 
   wv_reset_sync u_core_rst_sync (
-      .clk      (clk),
-      .rst_in_n (core_gate_n),
-      .rst_out_n(core_rst_n)
+      .clk       (clk),
+      .rst_in_n  (core_clear_n),
+      .release_in(1'b1),
+      .hold      (core_hold),
+      .rst_out_n (core_rst_n)
+  );
+
+  // APB PORT RESET
+  // presetn and rst_n pass the synchronizer, so the port reset is asserted
+  // and released on clock edges and no write into the core registers is cut
+  // inside their setup window. A request not yet served, and the clock
+  // before request_q takes it, also hold the port. The clear acts only while
+  // the core is in reset, so that a high glitch on rst_n cannot release the
+  // port for a clock.
+  logic apb_release;
+  logic apb_hold;
+
+  assign apb_release = presetn & rst_n & ~request_q;
+  assign apb_hold    = ~rst_seen_n & core_rst_n;
+
+  wv_reset_sync u_apb_rst_sync (
+      .clk       (clk),
+      .rst_in_n  (core_clear_n),
+      .release_in(apb_release),
+      .hold      (apb_hold),
+      .rst_out_n (apb_rst_n)
   );
 
 endmodule

@@ -103,10 +103,14 @@ endmodule
 module wv_reset_ctrl_chk (
     input logic clk,
     input logic rst_n,
+    input logic presetn,
     input logic rst_req,
     input logic core_rst_n,
+    input logic apb_rst_n,
     input logic hold_done_q,
-    input logic hold_expired
+    input logic hold_expired,
+    input logic core_clear_n,
+    input logic apb_clear_n
 );
 
   // Clocks since time zero. The reset flops start in an unknown state, so
@@ -142,6 +146,54 @@ module wv_reset_ctrl_chk (
   assert property (@(posedge clk) disable iff (!rst_n || clocks < 4) $rose(core_rst_n) |-> !rst_req)
   else $error("core reset released before the request");
 
+  // CLEAR PINS AND EDGE TIMING
+  // Flops switch just after an edge, so these are timed against the
+  // simulation clock rather than sampled by it. A low pulse on a clear pin
+  // shorter than a clock breaks the minimum pulse width of the cell, unless
+  // a reset pin moved during it, which the pin width rules cover.
+  realtime edge_time = 0.0;
+  realtime clock_period = 0.0;
+  realtime pin_time = 0.0;
+  realtime core_clear_fell = 0.0;
+  realtime apb_clear_fell = 0.0;
+
+  always @(posedge clk) begin
+    if (edge_time > 0.0) clock_period = $realtime - edge_time;
+    edge_time = $realtime;
+  end
+
+  always @(posedge rst_n or negedge rst_n or posedge presetn or negedge presetn) pin_time = $realtime;
+
+  always @(negedge core_clear_n) core_clear_fell = $realtime;
+  always @(negedge apb_clear_n) apb_clear_fell = $realtime;
+
+  always @(posedge core_clear_n) begin
+    if (settled && pin_time <= core_clear_fell) begin
+      a_core_clear_width :
+      assert ($realtime - core_clear_fell >= clock_period)
+      else $error("core reset clear low for %0t only", $realtime - core_clear_fell);
+    end
+  end
+
+  always @(posedge apb_clear_n) begin
+    if (settled && pin_time <= apb_clear_fell) begin
+      a_apb_clear_width :
+      assert ($realtime - apb_clear_fell >= clock_period)
+      else $error("APB reset clear low for %0t only", $realtime - apb_clear_fell);
+    end
+  end
+
+  // The APB port reset is asserted on a clock edge, or with the core reset
+  // from rst_n in the clock after a release, so a write the port completes
+  // is never cut inside the setup window of running core flops
+  always @(negedge apb_rst_n) begin
+    if (settled) begin
+      a_apb_reset_on_edge :
+      assert ($realtime == edge_time || hold_done_q)
+      else $error("APB reset asserted %0t after a clock edge", $realtime - edge_time);
+    end
+  end
+
 endmodule
 
 bind wv_regs wv_regs_chk u_regs_chk (
@@ -164,8 +216,12 @@ bind wv_regs wv_regs_chk u_regs_chk (
 bind wv_reset_ctrl wv_reset_ctrl_chk u_reset_ctrl_chk (
     .clk         (clk),
     .rst_n       (rst_n),
+    .presetn     (presetn),
     .rst_req     (rst_req),
     .core_rst_n  (core_rst_n),
+    .apb_rst_n   (apb_rst_n),
     .hold_done_q (hold_done_q),
-    .hold_expired(hold_expired)
+    .hold_expired(hold_expired),
+    .core_clear_n(u_core_rst_sync.rst_in_n),
+    .apb_clear_n (u_apb_rst_sync.rst_in_n)
 );

@@ -56,6 +56,7 @@ class regs_env;
   localparam int HoldBound = 66;  // edges from the fall of rst_n to core reset
   localparam int WatchdogCycles = 400000;
   localparam int WaitLimit = 16;  // clocks a requester waits for pready
+  localparam real ClockPeriod = 10.0;  // ns, as tb_regs drives clk
 
 
   virtual wv_regs_tb_if vif;
@@ -172,7 +173,9 @@ class regs_env;
   bit m_hold_done;  // output stage hold over, core reset follows rst_n
   int m_req_clocks;  // consecutive clocks with the request high
   int m_high_edges;
-  int m_apb_high_edges;
+  bit m_apb_pins_first;  // presetn and rst_n high at the latest edge
+  bit m_apb_pins_second;  // and at the edge before
+  bit m_apb_by_request;  // APB port held from the request to the core release
 
   // pready of the access phase that ended on the latest edge
   bit bus_ready = 1'b0;
@@ -363,7 +366,6 @@ class regs_env;
     bit [2:0] level_now;
     bit hold_done;
     bit latched;
-    bit apb_hold_before;
     int staged_period;
     bit [31:0] read_value;
 
@@ -444,7 +446,6 @@ class regs_env;
     end
 
     // Core reset sequence
-    apb_hold_before = m_latched || (m_seen && !m_core_reset);
     if (m_rst_req) m_req_clocks++;
     else m_req_clocks = 0;
     hold_done = (m_hold_done && m_core_reset)
@@ -467,18 +468,13 @@ class regs_env;
       model_core_reset();
     end
 
-    // APB reset sequence
-    if (presetn == 1'b0 || rst_n == 1'b0 || apb_hold_before) begin
-      m_apb_high_edges = 0;
-    end else if (m_apb_reset) begin
-      m_apb_high_edges++;
-      if (m_apb_high_edges == 2) m_apb_reset = 1'b0;
-    end
-    if (m_latched || (m_seen && !m_core_reset)) begin
-      m_apb_reset = 1'b1;
-      m_apb_high_edges = 0;
-      m_setup_seen = 1'b0;
-    end
+    // APB reset sequence. Each pin acts on the second edge after it moves,
+    // and the request holds the port until the core reset is released.
+    m_apb_pins_second = m_apb_pins_first;
+    m_apb_pins_first = presetn && rst_n;
+    m_apb_by_request = m_rst_req || (m_apb_by_request && m_core_reset);
+    m_apb_reset = !m_apb_pins_second || m_apb_by_request;
+    if (m_apb_reset) m_setup_seen = 1'b0;
   endfunction
 
   // One clock cycle, entered just after a falling edge with the synchronous
@@ -490,12 +486,11 @@ class regs_env;
     presetn     = presetn_drive;
     vif.rst_n   = rst_n;
     vif.presetn = presetn;
-    if (!presetn || !rst_n) begin
-      m_apb_reset  = 1'b1;
-      m_setup_seen = 1'b0;
-    end
     if (!rst_n && m_hold_done && !m_core_reset) begin
       m_core_reset = 1'b1;
+      m_apb_reset = 1'b1;
+      m_apb_by_request = 1'b1;
+      m_setup_seen = 1'b0;
       model_core_reset();
     end
     #1;
@@ -612,6 +607,9 @@ class regs_env;
     m_latched = 1'b0;
     m_hold_done = 1'b1;
     m_req_clocks = HoldBound;
+    m_apb_pins_first = 1'b0;
+    m_apb_pins_second = 1'b0;
+    m_apb_by_request = 1'b1;
     m_setup_seen = 1'b0;
     checking = 1'b1;
     repeat (5) tick();
@@ -664,7 +662,9 @@ class regs_env;
     m_hold_done = 1'b0;
     m_req_clocks = 0;
     m_high_edges = 4;
-    m_apb_high_edges = 4;
+    m_apb_pins_first = 1'b1;
+    m_apb_pins_second = 1'b1;
+    m_apb_by_request = 1'b0;
     m_setup_seen = 1'b0;
     checking = 1'b1;
   endtask
@@ -935,12 +935,12 @@ class regs_env;
   endtask
 
   task test_mid_transfer();
-    // presetn in the middle of a write leaves the regulator alone
+    // presetn falling in the setup phase of a write leaves the regulator alone
     apb_write(AddrScale, 32'h1111);
     apb_write(AddrCtrl, ctrl_word(.apply(1), .enable(1)));
     apb_setup(1'b1, AddrIrqEnable, OwnIrqBits, 4'hf);
-    tick();
     presetn_drive = 1'b0;
+    tick();
     apb_access();
     check(last_error, "write with presetn low accepted");
     apb_idle();
@@ -970,6 +970,102 @@ class regs_env;
     idle(4);
     apb_read(AddrScale);
     check(last_rdata == map_reset[AddrScale], "rst_n did not reset the registers");
+  endtask
+
+  // A write whose completing edge meets a fall of presetn at the given
+  // offset, off the 1 ns grid of tick, so the model is set from the outcome
+  // the notes give. The port reset is asserted on the second edge after the
+  // fall, and a write whose last access clock ends on or before that edge
+  // completes and takes effect. Any later access clock completes at once
+  // with pslverr and no effect.
+  task presetn_cut_write(input int addr, input real offset, input bit [31:0] old_value,
+                         input bit [31:0] new_value);
+    realtime end_time;
+    realtime fall_time;
+    realtime first_edge;
+    realtime assert_time;
+    bit expect_error;
+    int expect_clock;
+    bit done;
+    bit error;
+    int done_clock;
+    bit [31:0] expect_value;
+
+    apb_write(addr, old_value);
+    idle(2);
+    checking = 1'b0;
+
+    // Two idle clocks, the setup phase, the wait state and the last access
+    // clock, from this falling edge
+    end_time  = $realtime + 4.5 * ClockPeriod;
+    fall_time = end_time + offset;
+    fork
+      begin
+        #(fall_time - $realtime);
+        presetn = 1'b0;
+        presetn_drive = 1'b0;
+        vif.presetn = 1'b0;
+      end
+    join_none
+    apb_idle();
+    drive();
+    repeat (2) @(negedge vif.clk);
+    apb_setup(1'b1, addr, new_value, 4'hf);
+    drive();
+    @(negedge vif.clk);
+    penable = 1'b1;
+    drive();
+    done = 1'b0;
+    error = 1'b0;
+    done_clock = 0;
+    for (int i = 0; i < 2 && !done; i++) begin
+      #(ClockPeriod / 2 - 0.1);
+      done = vif.pready === 1'b1;
+      error = vif.pslverr === 1'b1;
+      done_clock = i;
+      @(negedge vif.clk);
+    end
+    apb_idle();
+    drive();
+
+    // Outcome from the edge that asserts the port reset
+    first_edge = end_time - 4.0 * ClockPeriod;
+    while (first_edge <= fall_time) first_edge += ClockPeriod;
+    assert_time  = first_edge + ClockPeriod;
+    expect_error = assert_time < end_time - 0.5 * ClockPeriod;
+    expect_clock = (expect_error && assert_time < end_time - 1.5 * ClockPeriod) ? 0 : 1;
+    check(done && error == expect_error && done_clock == expect_clock, $sformatf(
+          "presetn at %0.2f ns from the completing edge: done %b error %b in access clock %0d",
+          offset, done, error, done_clock));
+
+    // Release, then read back through the model
+    repeat (2) @(negedge vif.clk);
+    presetn_drive = 1'b1;
+    idle(4);
+    expect_value = (expect_error ? old_value : new_value) & map_mask[addr];
+    m_word[addr] = expect_value;
+    m_apb_pins_first = 1'b1;
+    m_apb_pins_second = 1'b1;
+    m_apb_by_request = 1'b0;
+    m_apb_reset = 1'b0;
+    m_setup_seen = 1'b0;
+    m_waited = 1'b0;
+    checking = 1'b1;
+    apb_read(addr);
+    check(((last_rdata ^ old_value) & (last_rdata ^ new_value) & map_mask[addr]) == 0, $sformatf(
+          "presetn at %0.2f ns: 0x%08x mixes 0x%08x and 0x%08x", offset, last_rdata, old_value,
+          new_value));
+    check(last_rdata == expect_value, $sformatf(
+          "presetn at %0.2f ns: 0x%08x, expected 0x%08x", offset, last_rdata, expect_value));
+  endtask
+
+  // presetn falling at every offset in steps of half a nanosecond from four
+  // clocks before to one clock after the completing edge of a write
+  task test_presetn_cut();
+    for (int i = 0; i < 100; i++) begin
+      presetn_cut_write(i[0] ? AddrIrqEnable : AddrScale, -4.0 * ClockPeriod + 0.25 + 0.5 * i,
+                        32'h0000_5a3c, 32'h0000_a53f);
+    end
   endtask
 
   task test_hold();
@@ -1196,6 +1292,15 @@ class regs_env;
         test_hold();
         $display("cycle %0d: test_short_pulse", cycle);
         test_short_pulse();
+        $display("cycle %0d: test_presetn_cut", cycle);
+        test_presetn_cut();
+      end
+      "resets": begin
+        test_mid_transfer();
+        test_reset_edges();
+        test_hold();
+        test_short_pulse();
+        test_presetn_cut();
       end
       "pulse": begin
         test_map();
