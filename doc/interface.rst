@@ -2406,10 +2406,10 @@ presetn
 ``presetn`` resets only the APB port. The regulator keeps running and every
 register keeps its value. ``presetn`` passes a two-flop synchronizer, so the
 APB port reset is asserted on the second edge after ``presetn`` falls and
-released on the second edge after it rises. An edge that falls inside the
-setup and hold window of the first flop may count as the first edge or not.
-The port reset changes only on clock edges, so a transfer that meets it
-either completes or has no effect, and never changes part of a register:
+released on the second edge after it rises. A fall or rise inside the
+setup and hold window of the first flop may be taken on that edge or the
+next. The port reset changes only on clock edges, so a transfer that meets
+it either completes or has no effect, and never changes part of a register:
 
 * A transfer whose last access clock ends on or before the edge that
   asserts the port reset completes normally, and a write takes effect on
