@@ -239,15 +239,17 @@ next is issued. It closes as a miss, and its strobe, which comes in the
 clock after, is dropped. Software should choose M = 4 or 8 there to avoid
 the lost samples.
 
-Current requests go out at each phase's on-time midpoint, tagged with the
+Current requests go out at each phase's on-time midpoint, one for every
+pulse at ``pwm`` and none for a phase that does not turn on, tagged with the
 phase, at most one per clock. The ADC must sample on the rising edge of
 ``clk`` that ends the clock in which ``iadc_req`` is high. A request that did
 not wait behind another phase's request is placed so that this edge falls m
-ticks after the phase's on edge at ``pwm``, with m = (off_tick + 1) >> 1 for
-a newest pulse whose off edge is planned and m = (on + 1) >> 1 for a pulse
-whose end is not yet planned, where on is the phase's previous on-time in
-whole ticks (0 read as 1 in both). The sample then lies within half a tick of
-the midpoint of the planned on-time. With ``I_SLOPE`` set, the sense unit moves
+ticks after the phase's on edge at ``pwm``. For a pulse whose off edge is
+planned (a Mod plan), m = (W + 1) >> 1 with W its planned on-time in whole
+ticks from the on edge. For a pulse whose end is not planned (an On plan, or
+force-on between subcycle starts), m = (on + 1) >> 1, where on is the
+phase's previous on-time in whole ticks. Values below 2 are read as 2. The
+sample then lies within half a tick of the midpoint of the planned on-time. With ``I_SLOPE`` set, the sense unit moves
 each reading to the midpoint with the slope of the inductor current. Results return in request order, each
 with its phase. The slow channel alternates Vin and temperature requests and
 averages each over ``2^SLOW_AVG_LOG2`` results.

@@ -24,7 +24,8 @@ It is split into seven modules:
    * - wv_sense_vtrim
      - V trim and the ripple table
    * - wv_sense_isample
-     - current request timing, I trim, midpoint correction, total current
+     - current requests from the on edges, I trim, midpoint correction, total
+       current
    * - wv_sense_slope
      - inductor current slopes and the delay of one tap
    * - wv_sense_slow
@@ -66,7 +67,8 @@ Ports
        average
    * - dpwm_sense_on_edge
      - in
-     - registered on edge of phase 0, which starts a light-load average
+     - registered on edge of each phase, one clock after the on decision. It
+       starts every current sample, and that of phase 0 a light-load average
    * - tb_tick, tb_subcycle, tb_sub_start, tb_period_start, tb_count, tb_starts
      - in
      - timebase (see the DPWM and timebase notes)
@@ -553,25 +555,37 @@ the reference. A reset clears the table with the rest of the unit.
 Current sampling
 ----------------
 
-Each active phase (n below ``tb_count``) is sampled once per pulse, at the
-midpoint of its on-time at the pin. In the clock where ``tb_sub_start`` is
-high (clock c0), a phase starts a pulse when its plan for the new subcycle
-(``dpwm_sense_pending``) is On or Mod and its previous plan
-(``dpwm_sense_active``) is not On. The on edge reaches ``pwm`` on the edge
-that starts clock c0 + 2, and the ADC samples on the edge that ends the
-clock of its request. The request is therefore placed in clock c0 + 1 + m,
-so that the sample falls ``m`` ticks after the on edge at the pin:
+Every pulse that the output stage makes is sampled once, at the midpoint of
+its on-time at the pin. We take the pulses from ``dpwm_sense_on_edge[n]``
+rather than from the plans, because the stage can pass a planned on edge
+over, delay it, or take no plan at a subcycle start, and force-on turns
+phases on between starts. The DPWM decides an on edge in clock c and
+registers it, so ``dpwm_sense_on_edge[n]`` is high in clock c + 1 and the pin
+rises on the edge that ends clock c + 1. In that clock ``dpwm_sense_active``
+holds the plan the stage ran in clock c. The sense unit counts the ticks d
+from the latest ``tb_sub_start`` to clock c (0 for an on edge decided at a
+subcycle start).
 
-* For a Mod plan (the newest pulse, whose length is planned),
-  m = (off_tick + 1) >> 1.
-* For an On plan (a chained pulse, or one that stays on for the whole
-  subcycle, whose end is not yet planned), m = (``dpwm_sense_last_ontime[n]``
-  + 1) >> 1.
-* A value of 0 is raised to 1.
+The ADC samples on the edge that ends the clock of its request. The request
+is therefore placed in clock c + 1 + m, so that the sample falls ``m`` ticks
+after the on edge at the pin:
 
-The off edge follows the plan by the same two clocks, plus the falling-edge
-launch and the tap code, so a request that does not wait samples within half
-a tick of the midpoint of the planned on-time.
+* For a pulse whose plan is Mod with ``off_tick`` above d (a newest pulse,
+  whose end is planned), W = ``off_tick`` - d and m = (W + 1) >> 1.
+* For every other pulse, m = (``dpwm_sense_last_ontime[n]`` + 1) >> 1. This
+  covers On plans (a chained pulse, or one that stays on for the whole
+  subcycle) and force-on pulses between starts, whose end is not planned.
+* A value below 2 is raised to 2, because the earliest request is in the
+  clock after ``dpwm_sense_on_edge``. Pulses are at least 3 ticks long, so
+  this only acts on the first On pulse after reset.
+
+An on edge at a subcycle start has d = 0, and its request lands where it did
+when pulses were taken from the plans. The off edge follows the plan by the
+same two clocks, plus the falling-edge launch and the tap code, so a request
+that does not wait samples within half a tick of the midpoint of the planned
+on-time. A phase that does not turn on is not sampled and keeps its last
+value. That includes a planned on edge that the stage passes over and a
+subcycle start where it takes no plan.
 
 The current ADC accepts one request per clock. Requests that fall due in the
 same clock wait in a pending set and go out one per clock, lowest phase
@@ -580,10 +594,11 @@ however short the pulse. When its request tick is within ``i_blank`` ticks of
 an edge in the map of its decision clock (the same map as for V), it counts
 in ``sense_i_unblanked`` and is still used.
 
-A new pulse start restarts the phase's midpoint timer. While ``run`` is low
-no timer runs and nothing waits. A phase that stays high across its slot
-start has no new on edge and is not sampled in that period, so it keeps its
-last value.
+A new on edge restarts the phase's midpoint timer. On edges of one phase
+are at least a period apart and m is at most half a period, so every pulse
+gets its request before the next. While ``run`` is low no timer runs and
+nothing waits. A phase that stays high across its slot start has no new on
+edge and is not sampled in that period, so it keeps its last value.
 
 Results come back in order, each with its phase. A result with
 ``iadc_valid`` high is trimmed (microarchitecture notes, I trim) with that
@@ -614,7 +629,7 @@ after the on edge::
 where a = (Vin - Vout) / L is the rise while the stage is on and
 b = Vout / L the fall after the off edge, so a + b = Vin / L. The last term
 is only nonzero for a request that waited in the pending set past the off
-edge. A pulse that starts with an On plan has no planned end and is not
+edge. A pulse without a planned end (the second case above) is not
 corrected.
 
 ``I_SLOPE`` holds 1/L as the rise in one tick for 31.25 uV (one trimmed V
@@ -635,15 +650,15 @@ All times below are in 2^-12 tick unless stated. The arithmetic is:
   clock after the clock in which the change is seen, or from the next clock
   for a scale of 4096 or less. A change during the division starts it
   again. It is 4095 after reset.
-* Off-edge fraction of a Mod pulse, from ``dpwm_sense_pending`` and the
-  inputs in its pulse-start clock: f = (``falling`` ? (``cal_sense_high_time``
-  + 1) >> 1 : 0) + ((``code`` * t_tap + 2) >> 2).
-* s is the number of clocks from the pulse-start clock to the decision
-  clock of the request (the clock before ``iadc_req``), at most 511. For a
-  request that did not wait, s = m.
-* early = (off_tick - 2 s) * 4096 + f, limited to -65536 to 65535, and
-  late = (s - off_tick) * 4096 - f, limited to 0 to 65535. Both are 0 for a
-  pulse that started with an On plan.
+* Off-edge fraction of a Mod pulse, from ``dpwm_sense_active`` and the
+  inputs in the clock of ``dpwm_sense_on_edge``: f = (``falling`` ?
+  (``cal_sense_high_time`` + 1) >> 1 : 0) + ((``code`` * t_tap + 2) >> 2).
+* s is the number of clocks from the on decision (clock c above) to the
+  decision clock of the request (the clock before ``iadc_req``), at most 511.
+  For a request that did not wait, s = m.
+* early = (W - 2 s) * 4096 + f, limited to -65536 to 65535, and
+  late = (s - W) * 4096 - f, limited to 0 to 65535. Both are 0 for a pulse
+  without a planned end.
 * Slopes in 2^-8 current LSB per tick, limited to 2^18 - 1: a = (max(0,
   ``sense_vin`` * 128 - v) * ``I_SLOPE``) >> 16 and a + b = (``sense_vin`` *
   128 * ``I_SLOPE``) >> 16. The slopes in force in clock t use
@@ -676,7 +691,7 @@ calibration error of the scale). At 12 V, 0.8 V, 150 nH programmed against
 plant inductances within 10% of it and 0.125 A per code this is
 0.0625 + 0.065 + 0.013 = 0.14 A per phase, and the total current is within N
 times that. ``test-top_midpoint`` checks every pulse against the plant's
-current at the pulse midpoint at the stage (0.106 A worst at N = 1, 4 and 8,
+current at the pulse midpoint at the stage (0.108 A worst at N = 1, 4 and 8,
 P = 64 and 256).
 
 ``sense_total_current`` is the sum of ``sense_phase_current[n]`` over n below
@@ -774,6 +789,9 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
 * ``sense_tb_apply_arm`` one clock long with a count in 1 to 8.
 * No current request falls due while the same phase still waits, none waits
   8 clocks or more, and ``iadc_req`` only after a clock with ``run`` high.
+* A current request falls due only for a phase with an on edge that has no
+  request yet, and every on edge gets its request by the phase's next on
+  edge.
 
 Tests
 -----
@@ -826,6 +844,13 @@ note. Every test runs with random initial state and a cycle watchdog.
        ``wvm_itrim_corrected`` and ``wvm_icorrect``. Results come three
        clocks after their request, and one and two clocks after it at
        N = 8, P = 64 and N = 2, P = 100.
+   * - sense_current_edges
+     - on edges that the plans do not show, at N = 1, 3, 4 and 8 and P = 64
+       and 128: subcycle starts where the stage takes no plan (the pending
+       plan stays), planned on edges passed over or delayed by 1 to 3 ticks,
+       and force-on edges between starts for phases that rested a period.
+       Every request must follow a real on edge at its midpoint, with the
+       correction of ``wvm_icorrect`` for the remaining width.
    * - sense_light
      - light-load averages of phase 0 at N = 1: fixed pulses at P = 256 with
        and without the diode drop, with a fall bit and a tap code, in

@@ -14,7 +14,7 @@ module wv_sense_isample
     input  gain_t      [NumPhases-1:0] cfg_i_gain,
     input  logic                       tb_sub_start,
     input  count_t                     tb_count,
-    input  edge_t      [NumPhases-1:0] dpwm_sense_pending,
+    input  logic       [NumPhases-1:0] dpwm_sense_on_edge,
     input  edge_t      [NumPhases-1:0] dpwm_sense_active,
     input  tick_t      [NumPhases-1:0] dpwm_sense_last_ontime,
     input  logic       [ Past+Ahead:0] edge_map,
@@ -69,30 +69,62 @@ module wv_sense_isample
     end
   end
 
-  // MIDPOINT TIMERS
-  // The on edge reaches the pin two clocks after the subcycle start, and the
-  // ADC samples on the edge that ends the request clock. A timer loaded with m
-  // at the start falls due m clocks later, and the request register adds one.
-  logic  [NumPhases-1:0] pulse_start;
-  tick_t [NumPhases-1:0] midpoint;
-  tick_t [NumPhases-1:0] timer_q;
-  logic  [NumPhases-1:0] armed_q;
+  // PULSE STARTS
+  // dpwm_sense_on_edge is high in the clock after the on decision, and the pin
+  // rises on the edge that ends that clock. The active register then holds the
+  // plan the stage ran in the decision clock, and sub_tick_q the ticks from
+  // that subcycle's start to the decision.
+  localparam int unsigned MidpointFloor = 2;
+  localparam int unsigned TapProdW = TapW + TapTimeW;
 
+  tick_t sub_tick_q;
+  logic [NumPhases-1:0] pulse_start;
+  logic [NumPhases-1:0] planned_mod;
+  tick_t [NumPhases-1:0] width;
+  tick_t [NumPhases-1:0] midpoint;
+  frac_t [NumPhases-1:0] fraction;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sub_tick_q <= '1;
+    end else if (tb_sub_start) begin
+      sub_tick_q <= '0;
+    end else if (sub_tick_q != '1) begin
+      sub_tick_q <= sub_tick_q + tick_t'(1);
+    end
+  end
+
+  // A pulse whose planned off edge still lies ahead is a Mod pulse of the
+  // remaining width. Any other pulse (On, force-on, or an on edge that came
+  // after its off tick) takes half the previous on-time. The earliest request
+  // is two ticks after the pin edge, one clock after the registered on edge.
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
       logic [TickW:0] half;
-      pulse_start[n] = run && tb_sub_start && (CountW'(n) < tb_count)
-                     && (dpwm_sense_pending[n].state inside {PhOn, PhMod})
-                     && (dpwm_sense_active[n].state != PhOn);
-      if (dpwm_sense_pending[n].state == PhMod) begin
-        half = ({1'b0, dpwm_sense_pending[n].off_tick} + (TickW + 1)'(1)) >> 1;
+      logic [TapProdW-1:0] tap_part;
+      pulse_start[n] = run && dpwm_sense_on_edge[n];
+      planned_mod[n] = (dpwm_sense_active[n].state == PhMod)
+                     && (dpwm_sense_active[n].off_tick > sub_tick_q);
+      width[n] = dpwm_sense_active[n].off_tick - sub_tick_q;
+      if (planned_mod[n]) begin
+        half = ({1'b0, width[n]} + (TickW + 1)'(1)) >> 1;
       end else begin
         half = ({1'b0, dpwm_sense_last_ontime[n]} + (TickW + 1)'(1)) >> 1;
       end
-      midpoint[n] = (half == '0) ? tick_t'(1) : tick_t'(half);
-      request_due[n] = armed_q[n] && (timer_q[n] == tick_t'(1));
+      midpoint[n] = (half < (TickW + 1)'(MidpointFloor)) ? tick_t'(MidpointFloor) : tick_t'(half);
+
+      tap_part = TapProdW'(dpwm_sense_active[n].code) * TapProdW'(tap_time);
+      fraction[n] = (dpwm_sense_active[n].falling ? ((frac_t'(cal_sense_high_time) + frac_t'(1)) >> 1) : '0)
+                  + frac_t'((tap_part + TapProdW'(2)) >> 2);
     end
   end
+
+  // MIDPOINT TIMERS
+  // A timer loaded with m - 1 at the on edge falls due m - 1 clocks later,
+  // and the request register adds one, so the sample is m ticks after the pin
+  // edge. A new on edge restarts the phase's timer.
+  tick_t [NumPhases-1:0] timer_q;
+  logic  [NumPhases-1:0] armed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,7 +136,7 @@ module wv_sense_isample
           armed_q[n] <= 1'b0;
         end else if (pulse_start[n]) begin
           armed_q[n] <= 1'b1;
-          timer_q[n] <= midpoint[n];
+          timer_q[n] <= midpoint[n] - tick_t'(1);
         end else if (armed_q[n]) begin
           armed_q[n] <= timer_q[n] != tick_t'(1);
           timer_q[n] <= timer_q[n] - tick_t'(1);
@@ -113,27 +145,19 @@ module wv_sense_isample
     end
   end
 
-  // PULSE POSITION
-  // A Mod pulse keeps its off tick and the sub-tick part of its off edge,
-  // the falling launch at half the high time and each tap at its calibrated
-  // delay. The elapsed count gives the sample's ticks after the on edge if
-  // its request leaves in this clock.
-  localparam int unsigned TapProdW = TapW + TapTimeW;
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      request_due[n] = armed_q[n] && (timer_q[n] == tick_t'(1));
+    end
+  end
 
+  // PULSE POSITION
+  // The elapsed count gives the sample's clocks after the on decision if its
+  // request leaves in this clock. It is 2 in the clock after the on edge.
   logic  [NumPhases-1:0] mod_q;
   tick_t [NumPhases-1:0] off_q;
   frac_t [NumPhases-1:0] fraction_q;
   tick_t [NumPhases-1:0] elapsed_q;
-  frac_t [NumPhases-1:0] fraction;
-
-  always_comb begin
-    for (int n = 0; n < NumPhases; n++) begin
-      logic [TapProdW-1:0] tap_part;
-      tap_part = TapProdW'(dpwm_sense_pending[n].code) * TapProdW'(tap_time);
-      fraction[n] = (dpwm_sense_pending[n].falling ? ((frac_t'(cal_sense_high_time) + frac_t'(1)) >> 1) : '0)
-                  + frac_t'((tap_part + TapProdW'(2)) >> 2);
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,10 +168,10 @@ module wv_sense_isample
     end else begin
       for (int n = 0; n < NumPhases; n++) begin
         if (pulse_start[n]) begin
-          mod_q[n] <= dpwm_sense_pending[n].state == PhMod;
-          off_q[n] <= dpwm_sense_pending[n].off_tick;
+          mod_q[n] <= planned_mod[n];
+          off_q[n] <= width[n];
           fraction_q[n] <= fraction[n];
-          elapsed_q[n] <= tick_t'(1);
+          elapsed_q[n] <= tick_t'(2);
         end else if (elapsed_q[n] != '1) begin
           elapsed_q[n] <= elapsed_q[n] + tick_t'(1);
         end

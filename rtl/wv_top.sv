@@ -324,7 +324,7 @@ module wv_top
       .regs_sense_diode_drop (regs_sense_diode_drop),
       .phase_sense_restart   (phase_restart),
       .sense_epoch           (sense_epoch),
-      .dpwm_sense_on_edge    (dpwm_sense_on_edge[0]),
+      .dpwm_sense_on_edge    (dpwm_sense_on_edge),
       .tb_tick               (tb_tick),
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
@@ -730,12 +730,10 @@ module wv_top
   // nlt_over: testbench
   // ref_settled: observation point, power-good now comes from telemetry
   // dpwm_edge_write, sense_light_update: observation points for the testbench
-  // dpwm_sense_on_edge: only phase 0 feeds the light-load average
   logic unused_inputs;
   assign unused_inputs = ^{prot_telem_warning, prot_fault_kind, prot_fault_phase,
                            dpwm_edge_write, regs_ext_bus, nlt_over, sense_light_update,
-                           ref_settled,
-                           dpwm_sense_on_edge[NumPhases-1:1]};
+                           ref_settled};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -23,6 +23,7 @@ module wv_sense_chk
     input logic                                       sense_tb_apply_arm,
     input count_t                                     sense_tb_apply_count,
     input logic                                       iadc_req,
+    input logic   [   NumPhases-1:0]                  dpwm_sense_on_edge,
     input logic   [   NumPhases-1:0]                  request_due,
     input logic   [   NumPhases-1:0]                  request_waiting,
     input logic                                       trim_valid,
@@ -336,6 +337,33 @@ module wv_sense_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wait_age_q[n] < 4'd8);
   end
 
+  // One request per on edge, due before the phase's next on edge, and none
+  // for a phase that has not turned on
+  logic [NumPhases-1:0] pulse_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pulse_open_q <= '0;
+    end else begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (!run) begin
+          pulse_open_q[n] <= 1'b0;
+        end else if (dpwm_sense_on_edge[n]) begin
+          pulse_open_q[n] <= 1'b1;
+        end else if (request_due[n]) begin
+          pulse_open_q[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar n = 0; n < NumPhases; n++) begin : g_pulse
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      request_due[n] |-> pulse_open_q[n]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      run && dpwm_sense_on_edge[n] |-> !pulse_open_q[n] || request_due[n]);
+  end
+
 endmodule
 
 bind wv_sense wv_sense_chk u_sense_chk (
@@ -358,6 +386,7 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .sense_tb_apply_arm  (sense_tb_apply_arm),
     .sense_tb_apply_count(sense_tb_apply_count),
     .iadc_req            (iadc_req),
+    .dpwm_sense_on_edge  (dpwm_sense_on_edge),
     .request_due         (request_due),
     .request_waiting     (request_waiting),
     .trim_valid          (u_isample.s1_valid_q),

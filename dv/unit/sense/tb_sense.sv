@@ -110,8 +110,7 @@ module tb_sense;
   logic [15:0] v_missed;
   logic [15:0] i_unblanked;
   logic sense_fault;
-  logic light_on_edge;
-  logic light_on_edge_q;  // registered, as the DPWM drives it
+  logic [NumPhases-1:0] on_edge_q;  // one clock after the on decision, as the DPWM drives it
   logic light_diode;
   logic [DiodeDropW-1:0] light_drop;
   cur_t light_current;
@@ -136,7 +135,7 @@ module tb_sense;
       .regs_sense_diode_drop (light_drop),
       .phase_sense_restart   (1'b0),
       .sense_epoch           (),
-      .dpwm_sense_on_edge    (light_on_edge_q),
+      .dpwm_sense_on_edge    (on_edge_q),
       .tb_tick               (tb_tick),
       .tb_subcycle           (tb_subcycle),
       .tb_sub_start          (tb_sub_start),
@@ -458,7 +457,44 @@ module tb_sense;
     return plan;
   endfunction
 
+  // DPWM AND PHASE MANAGER STAND-INS
+  // The output stage decides an on edge in one clock and reports it in the
+  // next. At a subcycle start it takes the pending plan and turns on every
+  // phase whose plan goes high from low. Draws can make it take no plan at a
+  // start, pass a phase over, or delay an on edge by 1 to 3 ticks, and
+  // force-on can turn on a resting phase between starts. A forced phase
+  // passes over its planned on edges for a period after, as the DPWM does.
+  // The diode report changes only at a start, so it is steady from the clock
+  // after an on edge.
+  int edge_noplan_percent;
+  int edge_pass_percent;
+  int edge_delay_percent;
+  int edge_force_permille;  // per clock and resting phase
+  int edge_last_on[NumPhases];  // decision clock of the latest on edge
+  int edge_forced_until[NumPhases];  // planned on edges before this clock are passed over
+  int edge_delay_left[NumPhases];  // ticks to a delayed on edge, 0 for none
+  int edge_sub_tick;  // ticks from the subcycle start to this clock
+  edge_t [NumPhases-1:0] edge_plan;  // plan in force in the decision clock
+  int edge_decision_tick[NumPhases];  // its ticks from the subcycle start
+  int stat_noplan;
+  int stat_passed;
+  int stat_delayed;
+  int stat_forced;
+
   always @(posedge clk) begin
+    logic [NumPhases-1:0] decide;
+    edge_t [NumPhases-1:0] running;
+    bit take;
+    int count;
+    count = legal(int'(tb_count));
+    decide = '0;
+    take = 1'b1;
+    if (run && tb_sub_start && dynamic_plans && !light_mode) begin
+      take = int'($urandom_range(0, 99)) >= edge_noplan_percent;
+    end
+    running = !(run && tb_sub_start) ? active : take ? pending : '0;
+    edge_sub_tick = (run && tb_sub_start) ? 0 : edge_sub_tick + 1;
+
     if (!dynamic_plans) begin
       pending <= static_plan;
       active  <= static_plan;
@@ -467,24 +503,58 @@ module tb_sense;
       pending <= dynamic_plan(0, int'(tb_count));
       for (int n = 0; n < NumPhases; n++) active[n] <= make_edge(PhOff, 0, 1'b0);
     end else if (tb_sub_start) begin
-      active <= pending;
-      pending <= dynamic_plan(plan_index + 1, int'(tb_count));
-      plan_index <= plan_index + 1;
+      if (!take) stat_noplan++;
+      active <= running;
+      if (take) begin
+        pending <= dynamic_plan(plan_index + 1, int'(tb_count));
+        plan_index <= plan_index + 1;
+      end
     end
-  end
 
-  // DPWM AND PHASE MANAGER STAND-INS
-  // Phase 0 turns on in the clock after the subcycle start where its plan
-  // goes high from low, as the pulse starts in monitor_i. The diode report
-  // changes only there, so it is steady from the clock after an on edge.
-  always @(posedge clk) begin
-    light_on_edge_q <= light_on_edge;
-    light_on_edge <= 1'b0;
+    if (!rst_n || !run) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        edge_delay_left[n] = 0;
+        edge_last_on[n] = -100000;
+        edge_forced_until[n] = 0;
+      end
+    end else begin
+      for (int n = 0; n < count; n++) begin
+        if (tb_sub_start) begin
+          edge_delay_left[n] = 0;
+          // static plans hold in every subcycle, so a phase turns on only in its own slot
+          if ((running[n].state == PhOn || running[n].state == PhMod) && active[n].state != PhOn
+              && cyc >= edge_forced_until[n] && (dynamic_plans || int'(tb_subcycle) == n)) begin
+            if (int'($urandom_range(0, 99)) < edge_pass_percent) begin
+              stat_passed++;
+            end else if (int'($urandom_range(0, 99)) < edge_delay_percent
+                         && (running[n].state == PhOn || running[n].off_tick > 4)) begin
+              edge_delay_left[n] = int'($urandom_range(1, 3));
+              stat_delayed++;
+            end else begin
+              decide[n] = 1'b1;
+            end
+          end
+        end else if (edge_delay_left[n] > 0) begin
+          edge_delay_left[n]--;
+          decide[n] = edge_delay_left[n] == 0;
+        end else if (running[n].state == PhOff && cyc - edge_last_on[n] >= int'(cfg.period)
+                     && int'($urandom_range(0, 999)) < edge_force_permille) begin
+          decide[n] = 1'b1;
+          edge_forced_until[n] = cyc + int'(cfg.period);
+          stat_forced++;
+        end
+        if (decide[n]) begin
+          edge_last_on[n] = cyc;
+          edge_plan[n] = running[n];
+          edge_decision_tick[n] = edge_sub_tick;
+        end
+      end
+    end
+    on_edge_q <= decide;
+
     if (!rst_n || !light_mode) begin
       light_diode <= 1'b0;
     end else if (run && tb_sub_start) begin
-      light_on_edge <= (pending[0].state == PhOn || pending[0].state == PhMod) &&
-          active[0].state != PhOn;
       light_diode <= int'($urandom_range(0, 99)) < light_diode_percent;
     end
   end
@@ -727,7 +797,7 @@ module tb_sense;
   int i_midpoint_checks;
 
   // Pin and ADC timing of the specification. The on edge reaches the pin at
-  // the start of the second clock after the subcycle-start clock, and the ADC
+  // the start of the second clock after its decision clock, and the ADC
   // samples on the edge that ends the clock of its request.
   localparam int PinOnDelay = 2;
   localparam int SampleDelay = 1;
@@ -1497,6 +1567,8 @@ module tb_sense;
     logic [NumPhases-1:0] waited;
     int count;
     bit new_start[NumPhases];
+    bit new_mod[NumPhases];
+    int new_width[NumPhases];
     count = legal(int'(tb_count));
 
     // Correction of the request picked in the previous clock
@@ -1515,22 +1587,24 @@ module tb_sense;
     end
     for (int n = 0; n < NumPhases; n++) new_start[n] = 1'b0;
 
-    // Pulse starts, read from the plans as the DUT sees them
-    if (run && tb_sub_start) begin
-      for (int n = 0; n < count; n++) begin
-        if ((pending[n].state == PhOn || pending[n].state == PhMod) && active[n].state != PhOn)
-        begin
+    // Pulse starts, one per on edge, in the clock after its decision. A Mod
+    // plan whose off tick lies after the decision is a pulse of the remaining
+    // width, and every other pulse is half the previous on-time, at least 2.
+    if (run) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (on_edge_q[n]) begin
           int half;
+          int width;
           int request_at;
           int on_pin;
           int ontime_x2;
-          half = pending[n].state == PhMod ? (int'(pending[n].off_tick) + 1) / 2
-                                           : (int'(last_ontime[n]) + 1) / 2;
-          if (half < 1) half = 1;
-          on_pin = cyc + PinOnDelay;
-          ontime_x2 = pending[n].state == PhMod
-                      ? 2 * int'(pending[n].off_tick) + int'(pending[n].falling)
-                      : 2 * int'(last_ontime[n]);
+          bit mod;
+          width = int'(edge_plan[n].off_tick) - edge_decision_tick[n];
+          mod = edge_plan[n].state == PhMod && width > 0;
+          half = mod ? (width + 1) / 2 : (int'(last_ontime[n]) + 1) / 2;
+          if (half < 2) half = 2;
+          on_pin = cyc + PinOnDelay - 1;
+          ontime_x2 = mod ? 2 * width + int'(edge_plan[n].falling) : 2 * int'(last_ontime[n]);
 
           // the sample edge is half the on-time after the pin on edge
           request_at = on_pin + half - SampleDelay;
@@ -1538,8 +1612,10 @@ module tb_sense;
           i_due_at[(request_at-1)%Ring][n] = 1'b1;
           i_on_pin[(request_at-1)%Ring][n] = on_pin;
           i_ontime_x2[(request_at-1)%Ring][n] = ontime_x2;
-          if (i_check && pending[n].state == PhMod && pending[n].off_tick < 4) i_short_pulses++;
+          if (i_check && mod && width < 4) i_short_pulses++;
           new_start[n] = 1'b1;
+          new_mod[n] = mod;
+          new_width[n] = width;
         end
       end
     end
@@ -1557,8 +1633,8 @@ module tb_sense;
     for (int n = 0; n < NumPhases; n++) begin
       if (want[n]) begin
         // A request that did not wait samples within half a tick of the
-        // midpoint of its on-time at the pin.
-        if (i_check && !waited[n] && i_ontime_x2[cyc%Ring][n] >= 2) begin
+        // midpoint of its on-time at the pin, for pulses of 3 ticks or more.
+        if (i_check && !waited[n] && i_ontime_x2[cyc%Ring][n] >= 6) begin
           int offset_x4;
           offset_x4 = 4 * (cyc + 1 + SampleDelay - i_on_pin[cyc%Ring][n])
                       - i_ontime_x2[cyc%Ring][n];
@@ -1622,13 +1698,13 @@ module tb_sense;
     // Pulse fields of this clock's starts, after the pick that still used the old ones
     for (int n = 0; n < NumPhases; n++) begin
       if (new_start[n]) begin
-        mid_mod[n] = pending[n].state == PhMod;
-        mid_off[n] = int'(pending[n].off_tick);
-        mid_falling[n] = int'(pending[n].falling);
-        mid_code[n] = int'(pending[n].code);
+        mid_mod[n] = new_mod[n];
+        mid_off[n] = new_width[n];
+        mid_falling[n] = int'(edge_plan[n].falling);
+        mid_code[n] = int'(edge_plan[n].code);
         mid_tap_start[n] = mid_tap;
         mid_high_start[n] = int'(cal_high_time);
-        mid_start_cyc[n] = cyc;
+        mid_start_cyc[n] = cyc - 1;
       end
     end
     last_istrobe = iadc_strobe && iadc_valid;
@@ -1730,17 +1806,20 @@ module tb_sense;
       light_total_checks++;
     end
 
-    if (light_on_edge) begin
+    // The DUT sees the on edge one clock after its decision clock
+    if (on_edge_q[0]) begin
+      int decided;
+      decided = cyc - 1;
       light_wait = 1'b1;
-      light_wait_from = cyc + 1;
-      light_wait_until = cyc + LightDelay + 1;
+      light_wait_from = decided + 1;
+      light_wait_until = decided + LightDelay + 1;
       light_wait_optional = 1'b1;
       light_wait_known = 1'b0;
       light_wait_value = 0;
       if (light_have_pulse) begin
         int between;
         int drop;
-        between = cyc - light_edge_cyc;
+        between = decided - light_edge_cyc;
         drop = light_pulse_diode ? int'(light_drop) : 0;
         // The first on edge after the average went to zero may leave it there.
         light_wait_optional = between >= LightTimeout;
@@ -1761,14 +1840,14 @@ module tb_sense;
         if (light_continuous(light_pulse_plan, between, slow_vin, drop, light_volt)) begin
           if (light_wait_known) light_full++;
         end else begin
-          light_wait_from  = cyc + LightDelay;
-          light_wait_until = cyc + LightDelay;
+          light_wait_from  = decided + LightDelay;
+          light_wait_until = decided + LightDelay;
         end
         if (!light_wait_known) light_unknown++;
         if (light_wait_known && light_pulse_diode) light_diode_checked++;
       end
       light_have_pulse = 1'b1;
-      light_edge_cyc   = cyc;
+      light_edge_cyc   = decided;
     end
     if (light_have_pulse && cyc == light_edge_cyc + 1) begin
       light_pulse_plan  = active[0];
@@ -2209,6 +2288,48 @@ module tb_sense;
     i_latency = 3;
   endtask
 
+  // On edges that the plans alone do not show: subcycle starts where the
+  // output stage takes no plan, passed-over and delayed on edges, and
+  // force-on between starts. Every request must follow a real on edge.
+  task automatic test_current_edges();
+    int counts [4] = '{1, 3, 4, 8};
+    int periods[2] = '{64, 128};
+    dynamic_plans = 1'b1;
+    i_check = 1'b1;
+    i_invalid_percent = 10;
+    random_codes = 1'b1;
+    edge_noplan_percent = 10;
+    edge_pass_percent = 10;
+    edge_delay_percent = 15;
+    edge_force_permille = 20;
+    cfg.i_slope <= ISlopeW'($urandom_range(2000, 30000));
+    for (int n = 0; n < NumPhases; n++) begin
+      cfg.i_offset[n] <= ioffset_t'($urandom_range(0, 400)) - ioffset_t'(200);
+      cfg.i_gain[n]   <= gain_t'($urandom_range(12000, 20000));
+    end
+    foreach (counts[c]) begin
+      foreach (periods[p]) begin
+        int sublen;
+        sublen = periods[p] / counts[c];
+        newest_off = int'($urandom_range(4, sublen - 1));
+        chain_mode = (c + p) % 2 == 1;
+        for (int n = 0; n < NumPhases; n++) begin
+          last_ontime[n] = tick_t'($urandom_range(3, sublen));
+        end
+        cfg.i_blank <= 3'($urandom_range(0, 3));
+        cal_scale <= ScaleW'($urandom_range(4097, 65535));
+        cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
+        run_segment(counts[c], periods[p], 20, 0, 16);
+        chain_mode = 1'b0;
+      end
+    end
+    check(stat_noplan > 20 && stat_passed > 20 && stat_delayed > 20 && stat_forced > 20,
+          $sformatf("on edges not exercised: %0d starts without a plan, %0d passed over, %0d delayed, %0d forced",
+                    stat_noplan, stat_passed, stat_delayed, stat_forced));
+    check(i_requests > 300, $sformatf("only %0d current requests", i_requests));
+    check(mid_corrections > 100, $sformatf("only %0d midpoint corrections", mid_corrections));
+  endtask
+
   // One stretch at N = 1 with Vin, V and the diode drop held, after the slow
   // average has settled on the Vin code. Pulses may be skipped for a while
   // from period skip_at on.
@@ -2461,6 +2582,14 @@ module tb_sense;
     collide_mode = 1'b0;
     random_codes = 1'b0;
     mid_corrections = 0;
+    edge_noplan_percent = 0;
+    edge_pass_percent = 0;
+    edge_delay_percent = 0;
+    edge_force_permille = 0;
+    stat_noplan = 0;
+    stat_passed = 0;
+    stat_delayed = 0;
+    stat_forced = 0;
     newest_off = 4;
     plan_index = 0;
     fault_percent = 0;
@@ -2515,6 +2644,7 @@ module tb_sense;
       "latency": test_latency();
       "ripple": test_ripple();
       "current": test_current();
+      "current_edges": test_current_edges();
       "light": test_light();
       "slow": test_slow();
       "apply": test_apply();
@@ -2536,6 +2666,10 @@ module tb_sense;
         "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint, %0d corrected), %0d slow averages",
         test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, i_midpoint_checks,
         mid_corrections, slow_averages);
+    if (test_name == "current_edges")
+      $display(
+          "%s: %0d starts without a plan, %0d on edges passed over, %0d delayed, %0d forced between starts",
+          test_name, stat_noplan, stat_passed, stat_delayed, stat_forced);
     if (test_name == "apply_steps")
       $display(
           "%s: marked requests on the limit of the old M: %0d timed out within 2 clocks of the next request, %0d cut short by it, %0d late strobes dropped",
@@ -2565,6 +2699,9 @@ module tb_sense;
       "current":
       check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10
             && i_midpoint_checks > 400, "currents not exercised");
+      "current_edges":
+      check(i_requests > 300 && stat_collisions > 5 && i_midpoint_checks > 200,
+            "currents not exercised");
       "light":
       check(
           light_checked > 300 && light_full > 30 && light_checked - light_full > 150

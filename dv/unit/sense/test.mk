@@ -11,7 +11,7 @@ $(BUILD)/sense/tb: $(SENSE_SOURCES) dv/checkers/wv_grid.svh $(COVERAGE_FLAG)
 SENSE_RUN = $(BUILD)/sense/tb +verilator+rand+reset+2
 
 TESTS += test-sense_sched test-sense_blank test-sense_faults test-sense_ripple \
-         test-sense_current test-sense_slow test-sense_apply test-sense_reset \
+         test-sense_current test-sense_current_edges test-sense_slow test-sense_apply test-sense_reset \
          test-sense_timebase test-sense_latency test-sense_light test-sense_apply_steps
 
 test-sense_sched: $(BUILD)/sense/tb
@@ -28,6 +28,10 @@ test-sense_ripple: $(BUILD)/sense/tb
 
 test-sense_current: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_current 60 $(SENSE_RUN) +verilator+seed+15 +seed=15 +test=current
+
+test-sense_current_edges: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_current_edges 60 $(SENSE_RUN) +verilator+seed+23 +seed=23 \
+	  +test=current_edges
 
 test-sense_slow: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_slow 60 $(SENSE_RUN) +verilator+seed+16 +seed=16 +test=slow
