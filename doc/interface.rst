@@ -192,13 +192,14 @@ outstanding from the clock after it is issued.
 
 The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 or
 D_bound - 2 (below) if either is smaller, but never below ``V_LATENCY``.
-``V_LEAD`` here is the value the request was placed with, and D_bound is
-taken for the N of the request's subcycle with P and ``RIPPLE_STEPS`` in
-force when the request is placed. For the request marked by an apply that
-raises ``V_LEAD``, D_bound - 2 is lowered by the raise. A request goes ``V_LEAD`` ticks or more ahead
-of its subcycle start, or one tick less where the 5-tick spacing delays it,
-so a miss closes 13 ticks or more before the start and its plan is in place
-when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
+``V_LEAD`` here is the value the request was placed with, or the ticks from
+the request to its subcycle start where those are fewer, which happens when
+a request is held by the 5-tick spacing. D_bound is taken for the N of the
+request's subcycle with P and ``RIPPLE_STEPS`` in force when the request is
+placed. For the request marked by an apply that raises ``V_LEAD``, D_bound -
+2 is lowered by the raise. No request goes less than 13 ticks plus the ADC
+latency ahead of its subcycle start, so a miss closes 13 ticks or more
+before the start and its plan is in place when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
 comes after its time-out. A larger value only moves the time-out later, and
 its reset value of 6 suits every ADC.
 

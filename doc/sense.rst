@@ -162,8 +162,16 @@ For target subcycle k the values used are:
 
 The request goes at its nominal instant unless blanking moves it earlier. It
 never follows the previous request by less than 5 ticks, and a nominal
-instant that comes sooner waits until then. This happens only with M = 2
-and subcycles of 8 to 10 ticks, and it costs one tick of lead.
+instant that comes sooner waits until then (the request is held). This
+happens in two cases:
+
+* With M = 2 and subcycles of 8 to 10 ticks, where it costs one tick of
+  lead.
+* After an apply that raises ``v_lead`` by more than the spacing less 5.
+  The request after the marked one is then held by the excess, and when
+  the raise is larger than the spacing, several requests in a row go 5
+  ticks apart until their nominal instants catch up. Each of them still
+  goes with at least the lead before the raise.
 
 While no request has been issued since ``run`` rose, a target whose nominal
 instant has passed when it is first decided is skipped, so the first token
@@ -174,8 +182,9 @@ clear tick. After that, a target whose nominal instant has already passed
 (which only a larger ``v_lead`` applied while running can cause) is requested
 at once.
 
-``v_lead`` must be at least 13 plus the ADC latency, and one more in the
-case above. The request may belong to a subcycle two or more ahead, and the
+``v_lead`` must be at least 13 plus the ADC latency, and one more with M = 2
+and subcycles of 8 to 10 ticks. No request then goes with less than 13 plus
+the ADC latency, held requests included. The request may belong to a subcycle two or more ahead, and the
 tag names that subcycle.
 
 The DPWM queues two pending plans, so a plan must not arrive before the
@@ -201,9 +210,16 @@ spacing the scheduler gives is the least of these, and never below 5::
 S(N) is S(0) of the next period. A request follows the previous one by
 D_min or more, with N that of the previous request's subcycle and M the one
 the later request is placed with. A marked request has o = 0, so this also
-holds across an apply that changes N or ``ripple_steps``. A request that
-waits for the 5 ticks shortens the spacing after it by the wait, and that
-spacing still meets D_min.
+holds across an apply that changes N or ``ripple_steps``. A held request
+brings the next one nearer by the ticks it was held. With M = 2 that
+spacing still meets D_min, but after a lead raise it can fall below. For
+example, at N = 8, P = 64, M = 1 and a raise of ``v_lead`` from 19 to 24,
+the marked request goes at clock R, the next is held from R + 3 to R + 5,
+and the one after goes at its nominal instant R + 11, 6 ticks later with
+D_min at 8. We keep that spacing rather than hold the following requests
+as well, because at M = 1 the nominal spacing is D_min itself, and a
+request held to D_min after a held one would pass its hold on to every
+later request and shorten every later lead.
 
 D_min is reached wherever its pair of subcycle and offset occurs and
 blanking leaves the first request of the pair in place. Which pairs occur
@@ -215,6 +231,8 @@ the rule takes every pair. These requests may come sooner:
   after that request.
 * The request after an apply that raises ``v_lead``, which comes earlier by
   the raise.
+* The request after a held request, which comes earlier by the ticks of the
+  hold.
 * The first request after ``run`` rises or after a grid restart, which is
   held only to the 5 ticks.
 
@@ -389,8 +407,8 @@ after it is issued.
   ``v_latency`` + ``v_timeout``, or ``v_lead`` - 14 or D_bound - 2 if either
   is smaller, but never below ``v_latency``. The ``v_lead`` is the one the
   request was placed with, which for the marked request is the value before
-  the apply, and D_bound is taken for the N of the request's subcycle (Token
-  timing).
+  the apply, or the request's own lead where that is less (a held request).
+  D_bound is taken for the N of the request's subcycle (Token timing).
 * If the next request is issued while one is still outstanding, the
   outstanding one closes as a miss in that clock.
 * A strobe while no request is outstanding is ignored and counted in
@@ -424,11 +442,14 @@ clocks have passed.
 
 The two limits on the time-out serve two purposes:
 
-* A request goes ``v_lead`` ticks or more before its subcycle start (one less
-  when the 5-tick spacing delays it), so with ``v_lead`` - 14 a miss closes
-  at least 13 ticks before the start. Its token writes the pending edge
-  register by the clock before the start, as a strobe at ``v_latency`` does,
-  and the previous command is in force for that subcycle.
+* A request that is not held goes ``v_lead`` ticks or more before its
+  subcycle start. A held request goes with less, and then its own lead
+  (the ticks from the request to its subcycle start) replaces ``v_lead`` in
+  the limit. Either way a miss closes at least 13 ticks before the start,
+  because no request goes with less than 13 plus the ADC latency (V
+  request scheduling). Its token writes the pending edge register by the clock before
+  the start, as a strobe at ``v_latency`` does, and the previous command is
+  in force for that subcycle.
 * A strobe late past the time-out that pairs with the next request comes no
   sooner than the clock after that request. D_bound - 2 keeps such a strobe
   far enough from the close before it that its token waits at most one
@@ -465,6 +486,12 @@ is lowered by the raise. An apply that lowers ``ripple_steps`` is not
 allowed for in this way. The marked request keeps the limit of the old M
 while the next request is spaced by the new one, so that one request may
 time out later than 2 clocks before the next.
+
+The shorter spacing after a held request changes none of this. The close
+rule below keeps every wait to one clock for any requests 5 or more ticks
+apart, so every token still meets the 12-clock target. Where a + 2 is above
+that spacing, a strobe late past its time-out can fall in the clocks after a
+token start and is dropped, as where D_min is below ``v_latency`` + 2.
 
 A token that waited once is never followed by another that waits in the
 first case, because a 3-clock gap needs a strobe in the clock after its own
@@ -767,8 +794,9 @@ The checker ``wv_sense_chk`` is bound to every ``wv_sense`` and asserts:
 * ``vadc_req`` only after a clock with ``run`` high, never within 4 clocks
   of the previous request, and no sooner after it than D_min with the
   exceptions of Request spacing. The checker keeps its own pairing to see
-  whether the previous request closed 4 clocks before, and takes the lead
-  raise from the leads of the two requests.
+  whether the previous request closed 4 clocks before, takes the lead raise
+  from the leads of the two requests, and works out the hold of the previous
+  request from its tag, its lead and the timebase.
 * At most two requests between issue and token (one outstanding, one in the
   hold), and the hold never overruns.
 * Pairing as above, with the checker's own copy of ``v_latency`` and
@@ -874,6 +902,14 @@ note. Every test runs with random initial state and a cycle watchdog.
        request when it comes first at M = 2, and the late strobe must be
        dropped and counted in ``sense_v_unexpected``. The test fails unless
        every such apply reaches its case.
+   * - sense_lead_raise
+     - applies that raise ``v_lead`` while switching and lower it again:
+       first N = 8, P = 64, M = 1, ADC latency 5 and 19 to 24, then every
+       raise from the lowest lead to the highest the notes allow at N = 8
+       and 4, P = 64, M = 1, 2 and 8 and ADC latencies 1, 2 and 5, with half
+       the requests faulty. Every time-out that is not held off must close
+       13 ticks or more before its subcycle start, and the test fails unless
+       held requests, shorter spacings after them and their time-outs occur.
    * - sense_reset
      - reset in the middle of traffic, with faults and learning on
    * - sense_timebase

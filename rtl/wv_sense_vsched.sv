@@ -353,6 +353,28 @@ module wv_sense_vsched
   end
 
   // REQUEST AND TAG
+  // A request that the 5-tick rule held goes with less than its lead, and
+  // after a large lead raise by several ticks. Its miss then closes by 14
+  // ticks before its own subcycle start as well, so that its plan is in time.
+  localparam int unsigned DeadlineLead = 15;  // 14, and the request clock
+
+  logic [3:0] own_limit;
+  logic [3:0] request_limit;
+
+  always_comb begin
+    if (target_dist_q <= dist_t'(DeadlineLead)) begin
+      own_limit = '0;
+    end else if (target_dist_q - dist_t'(DeadlineLead) > dist_t'(15)) begin
+      own_limit = 4'd15;
+    end else begin
+      own_limit = 4'(target_dist_q - dist_t'(DeadlineLead));
+    end
+    request_limit = (mark_now && target_apply_q) ? marked_limit_q : close_limit_q;
+    if (own_limit < request_limit) begin
+      request_limit = own_limit;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vadc_req          <= 1'b0;
@@ -363,7 +385,7 @@ module wv_sense_vsched
       vadc_req <= issue;
       if (issue) begin
         sched_lead              <= lead_q;
-        sched_close_limit       <= (mark_now && target_apply_q) ? marked_limit_q : close_limit_q;
+        sched_close_limit       <= request_limit;
         sched_tag.sample_ok     <= 1'b0;
         sched_tag.apply         <= mark_now && target_apply_q;
         sched_tag.hold          <= 1'b0;

@@ -8,6 +8,8 @@ module wv_sense_chk
     input logic                                       rst_n,
     input logic                                       run,
     input tick_t                                      period,
+    input tick_t                                      tb_tick,
+    input logic                                       tb_period_start,
     input logic                                       vadc_req,
     input logic                                       vadc_strobe,
     input logic                                       cfg_copy,
@@ -101,10 +103,40 @@ module wv_sense_chk
     end
   end
 
-  // A miss closes at v_latency + v_timeout, or 14 ticks before the subcycle
-  // start of a request placed at its lead, or two clocks before the spacing
-  // bound D_bound of its N, whichever is sooner, never before v_latency.
+  // REQUEST LEAD
+  // Ticks from the request to the start of its subcycle, from the period
+  // number of its tag, and the ticks the 5-tick rule held it past its
+  // nominal instant
   int unsigned tag_count;  // N of the request tag, 0 taken as 1
+  period_id_t period_number_q;
+  period_id_t present_period;
+  int request_lead;
+  int nominal_lead;
+  int request_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_number_q <= '0;
+    end else if (tb_period_start) begin
+      period_number_q <= period_number_q + period_id_t'(1);
+    end
+  end
+
+  assign present_period = tb_period_start ? period_number_q + period_id_t'(1) : period_number_q;
+
+  always_comb begin
+    request_lead = int'(period_id_t'(sched_tag.period - present_period)) * int'(period)
+                 + int'(subcycle_start(32'(period), tag_count, 32'(sched_tag.subcycle)))
+                 - int'(tb_tick);
+    nominal_lead = int'(sched_lead)
+                 + ((int'(sched_tag.ripple_offset) * int'(sched_tag.sublen)) >> steps_delay[0]);
+    request_wait = (nominal_lead > request_lead) ? nominal_lead - request_lead : 0;
+  end
+
+  // A miss closes at v_latency + v_timeout, or 14 ticks before the subcycle
+  // start, or two clocks before the spacing bound D_bound of its N, whichever
+  // is sooner, never before v_latency. The lead is the one the request was
+  // placed with, or its own where the 5-tick rule held it.
   int close_age;
   int shortest;
   int spacing;
@@ -123,6 +155,7 @@ module wv_sense_chk
     if (sched_tag.apply && cfg_v_lead > sched_lead) limit = limit - int'(cfg_v_lead - sched_lead);
     close_age = int'(latency_q) + int'(timeout_q);
     if (int'(sched_lead) - 14 < close_age) close_age = int'(sched_lead) - 14;
+    if (request_lead - 14 < close_age) close_age = request_lead - 14;
     if (limit < close_age) close_age = limit;
     if (close_age < int'(latency_q)) close_age = int'(latency_q);
   end
@@ -189,15 +222,17 @@ module wv_sense_chk
 
   // REQUEST SPACING
   // A request follows the previous one by D_min at that request's N and the
-  // M it is placed with, less a raise of the lead at an apply, unless the
-  // previous request closed 4 or more clocks before. The first request after
-  // run rises or after a grid restart is not spaced.
+  // M it is placed with, less a raise of the lead at an apply and less the
+  // ticks the 5-tick rule held the previous request, unless the previous
+  // request closed 4 or more clocks before. The first request after run rises
+  // or after a grid restart is not spaced.
   logic spacing_armed_q;
   logic [9:0] request_age_q;  // clocks since the previous request
   logic [9:0] close_gap_q;  // clocks since the latest close
   count_t previous_count_q;
   logic previous_epoch_q;
   logic [LeadW-1:0] previous_lead_q;
+  logic [4:0] previous_wait_q;
   int spacing_rule;
 
   always_comb begin
@@ -205,6 +240,7 @@ module wv_sense_chk
     if (vadc_req) begin
       spacing_rule = request_spacing_min(32'(period), int'(previous_count_q), int'(steps_delay[0]));
       if (sched_lead > previous_lead_q) spacing_rule -= int'(sched_lead) - int'(previous_lead_q);
+      spacing_rule -= int'(previous_wait_q);
     end
   end
 
@@ -216,6 +252,7 @@ module wv_sense_chk
       previous_count_q <= count_t'(1);
       previous_epoch_q <= 1'b0;
       previous_lead_q  <= '0;
+      previous_wait_q  <= '0;
     end else begin
       if (vadc_req) begin
         spacing_armed_q  <= 1'b1;
@@ -223,6 +260,7 @@ module wv_sense_chk
         previous_count_q <= (sched_tag.count == '0) ? count_t'(1) : sched_tag.count;
         previous_epoch_q <= sched_tag.epoch;
         previous_lead_q  <= sched_lead;
+        previous_wait_q  <= (request_wait > 31) ? 5'd31 : 5'(request_wait);
       end else begin
         if (!run) spacing_armed_q <= 1'b0;
         if (request_age_q != '1) request_age_q <= request_age_q + 10'd1;
@@ -371,6 +409,8 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .rst_n               (rst_n),
     .run                 (run),
     .period              (tb_period),
+    .tb_tick             (tb_tick),
+    .tb_period_start     (tb_period_start),
     .vadc_req            (vadc_req),
     .vadc_strobe         (vadc_strobe),
     .cfg_copy            (sched_copy),

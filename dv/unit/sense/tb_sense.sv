@@ -743,7 +743,16 @@ module tb_sense;
   int stat_held_off;  // strobes dropped with a request outstanding
   bit ref_floor_seen;  // a time-out age held at v_latency above D_bound - 2 since run rose
   int ref_close_age;  // age at which the outstanding request closes as a miss
-  int ref_request_lead;  // lead the latest request was placed with
+  int ref_request_lead;  // lead the latest request was placed with, or its own if less
+  int ref_request_start;  // subcycle start of the latest request, or -1
+  int ref_out_start;  // the same for the request outstanding
+  bit ref_out_held;  // the request outstanding was held by the 5-tick rule
+  int ref_held_wait;  // ticks the 5-tick rule held the latest request
+  int ref_held_issue;
+  int ref_held_count;
+  int stat_held;  // requests held 2 ticks or more
+  int stat_after_held;  // requests that followed one by less than D_min
+  int stat_held_misses;  // time-outs of held requests, checked against their start
   int ref_request_limit;  // latest close age of the latest request
   int ref_timeout;  // copies of the scheduling fields
   int ref_latency;
@@ -1153,6 +1162,19 @@ module tb_sense;
       ref_miss_limit = int'(cfg.v_miss_limit);
     end
 
+    // A request held by the 5-tick rule goes with less than its lead, and a
+    // miss closes 14 ticks before its own start. The next request may then
+    // follow by less than D_min, by as much as this one was held.
+    ref_request_start = start_abs(target_period, target_sub);
+    if (ref_request_start - cyc < ref_request_lead) ref_request_lead = ref_request_start - cyc;
+    if (ref_held_wait > 0
+        && cyc - ref_held_issue < request_spacing_min(int'(cfg.period), ref_held_count, sched_steps))
+      stat_after_held++;
+    ref_held_wait = cyc > expected_nominal ? cyc - expected_nominal : 0;
+    ref_held_issue = cyc;
+    ref_held_count = period_count[target_period];
+    if (ref_held_wait >= 2) stat_held++;
+
     // Next target
     target_offset = (offset_index + 1) & 7;
     target_marked = 1'b0;
@@ -1170,6 +1192,8 @@ module tb_sense;
 
   task automatic reset_references();
     light_volt = -1;
+    ref_out_start = -1;
+    ref_held_wait = 0;
     light_have_pulse = 1'b0;
     light_last_known = 1'b0;
     light_total_free = 0;
@@ -1311,6 +1335,7 @@ module tb_sense;
         );
       check(run_log[(cyc-1)%Ring], "V request while stopped");
       ref_request_lead = sched_lead;
+      ref_request_start = -1;
       if (v_check && sched_locked) schedule_request();
       else request_tag = '0;
     end
@@ -1395,6 +1420,13 @@ module tb_sense;
       if (steps_late_held && int'(v_unexpected) == steps_unexpected + 1) stat_steps_dropped++;
       steps_late_at = -1;
     end
+    // A miss that is not held off closes 13 ticks or more before the start
+    // of its subcycle
+    if (timed_out && ref_age == ref_close_age && ref_out_start >= 0) begin
+      check(ref_out_start - cyc >= 13, $sformatf(
+            "V request for the subcycle at %0d timed out at %0d", ref_out_start, cyc));
+      if (ref_out_held) stat_held_misses++;
+    end
     if (close) begin
       ref_last_close = cyc;
       if (close_ok) ref_miss_run = 0;
@@ -1447,6 +1479,8 @@ module tb_sense;
       ref_out = 1'b1;
       ref_age = 1;
       ref_out_tag = request_tag;
+      ref_out_start = ref_request_start;
+      ref_out_held = ref_request_start >= 0 && ref_held_wait >= 2;
       ref_close_age = timeout_age(ref_latency, ref_timeout, ref_request_lead, ref_request_limit);
       if (ref_close_age > ref_request_limit) ref_floor_seen = 1'b1;
       if (steps_watch && steps_spacing < 0) steps_spacing = cyc - steps_issue;
@@ -1512,6 +1546,8 @@ module tb_sense;
       sublen = sublen_of(target_period, target_sub);
       nominal = start_abs(target_period, target_sub) - sched_lead - (
           ((target_marked ? 0 : target_offset & ((1 << sched_steps) - 1)) * sublen) >> sched_steps);
+      // after a lead raise the 5-tick rule can hold it past its nominal instant
+      if (nominal < last_request_log[cyc%Ring] + 5) nominal = last_request_log[cyc%Ring] + 5;
       check(cyc <= nominal + 2 || target_period >= MaxPeriods - 2, $sformatf(
             "no V request for period %0d subcycle %0d", target_period, target_sub));
     end
@@ -2523,6 +2559,75 @@ module tb_sense;
     marked_fault = 0;
   endtask
 
+  // Raise v_lead by an apply while switching and lower it again, three
+  // times, four periods apart
+  task automatic raise_segment(input int count, input int steps, input int from, input int to);
+    @(posedge clk);
+    cfg.count <= count_t'(count);
+    cfg.period <= tick_t'(64);
+    cfg.v_lead <= LeadW'(from);
+    cfg.ripple_steps <= RippleStepsW'(steps);
+    wait_ready();
+    @(posedge clk);
+    run <= 1'b1;
+    wait_clocks(4 * 64);
+    for (int round = 0; round < 6; round++) begin
+      @(posedge clk);
+      cfg.v_lead <= LeadW'(round % 2 == 0 ? to : from);
+      apply_kick = 1'b1;
+      wait_clocks(4 * 64);
+      check(!regs_apply_req, $sformatf("apply of lead %0d after %0d was not taken", to, from));
+    end
+    stop_and_drain();
+  endtask
+
+  // The request after a raise can be held by the 5-tick rule, and the next
+  // one then follows it by less than D_min. First the case of N = 8, P = 64,
+  // M = 1, ADC latency 5 and a raise from 19 to 24, then every raise from
+  // the lowest lead the notes allow at N = 8 and 4, P = 64, with misses.
+  task automatic test_lead_raise();
+    int latencies[3] = '{1, 2, 5};
+    int steps_list[3] = '{0, 1, 3};
+    int counts[2] = '{8, 4};
+    int segments;
+    cfg.v_miss_limit <= 8'd250;
+    v_latency = 5;
+    cfg.v_latency <= 3'd5;
+    cfg.v_timeout <= 3'd6;
+    cfg.v_blank <= 3'd1;
+    raise_segment(8, 0, 19, 24);
+    check(stat_after_held > 0, "no request followed a held one by less than D_min");
+    segments = 1;
+    fault_percent = 50;
+    foreach (latencies[l]) begin
+      foreach (steps_list[s]) begin
+        foreach (counts[c]) begin
+          int sublen;
+          int offsets;
+          int low;
+          int high;
+          int advance;
+          sublen = 64 / counts[c];
+          offsets = 1 << steps_list[s];
+          advance = sublen - 5 > 15 ? 15 : sublen - 5;
+          low = 13 + latencies[l] + ((offsets == 2 && sublen <= 10) ? 1 : 0);
+          high = 11 + latencies[l] + 2 * sublen - (((offsets - 1) * sublen) >> steps_list[s])
+               - advance;
+          v_latency = latencies[l];
+          cfg.v_latency <= 3'(latencies[l]);
+          cfg.v_timeout <= 3'd7;
+          cfg.v_blank <= 3'($urandom_range(0, 2));
+          for (int to = low + 1; to <= high; to++) begin
+            raise_segment(counts[c], steps_list[s], low, to);
+            segments++;
+          end
+        end
+      end
+    end
+    fault_percent = 0;
+    check(stat_marks >= 6 * segments, $sformatf("%0d marks in %0d segments", stat_marks, segments));
+  endtask
+
   task automatic test_reset();
     fault_percent = 10;
     dynamic_plans = 1'b0;
@@ -2590,6 +2695,12 @@ module tb_sense;
     stat_passed = 0;
     stat_delayed = 0;
     stat_forced = 0;
+    stat_held = 0;
+    stat_after_held = 0;
+    stat_held_misses = 0;
+    ref_held_wait = 0;
+    ref_out_start = -1;
+    ref_out_held = 1'b0;
     newest_off = 4;
     plan_index = 0;
     fault_percent = 0;
@@ -2649,6 +2760,7 @@ module tb_sense;
       "slow": test_slow();
       "apply": test_apply();
       "apply_steps": test_apply_steps();
+      "lead_raise": test_lead_raise();
       "reset": test_reset();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
@@ -2666,6 +2778,10 @@ module tb_sense;
         "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint, %0d corrected), %0d slow averages",
         test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, i_midpoint_checks,
         mid_corrections, slow_averages);
+    if (test_name == "lead_raise")
+      $display(
+          "%s: %0d requests held 2 ticks or more, %0d requests less than D_min after a held one, %0d time-outs of held requests",
+          test_name, stat_held, stat_after_held, stat_held_misses);
     if (test_name == "current_edges")
       $display(
           "%s: %0d starts without a plan, %0d on edges passed over, %0d delayed, %0d forced between starts",
@@ -2699,6 +2815,9 @@ module tb_sense;
       "current":
       check(i_requests > 500 && stat_collisions > 5 && ref_i_unblanked > 10
             && i_midpoint_checks > 400, "currents not exercised");
+      "lead_raise":
+      check(stat_held > 200 && stat_after_held > 150 && stat_held_misses > 20,
+            "raised leads not exercised");
       "current_edges":
       check(i_requests > 300 && stat_collisions > 5 && i_midpoint_checks > 200,
             "currents not exercised");
