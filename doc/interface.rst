@@ -192,13 +192,14 @@ outstanding from the clock after it is issued.
 
 The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 or
 D_bound - 2 (below) if either is smaller, but never below ``V_LATENCY``.
-``V_LEAD`` here is the value the request was placed with, and D_bound is
-taken for the N of the request's subcycle with P and ``RIPPLE_STEPS`` in
-force when the request is placed. For the request marked by an apply that
-raises ``V_LEAD``, D_bound - 2 is lowered by the raise. A request goes ``V_LEAD`` ticks or more ahead
-of its subcycle start, or one tick less where the 5-tick spacing delays it,
-so a miss closes 13 ticks or more before the start and its plan is in place
-when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
+``V_LEAD`` here is the value the request was placed with, or the ticks from
+the request to its subcycle start where those are fewer, which happens when
+a request is held by the 5-tick spacing. D_bound is taken for the N of the
+request's subcycle with P and ``RIPPLE_STEPS`` in force when the request is
+placed. For the request marked by an apply that raises ``V_LEAD``, D_bound -
+2 is lowered by the raise. No request goes less than 13 ticks plus the ADC
+latency ahead of its subcycle start, so a miss closes 13 ticks or more
+before the start and its plan is in place when the subcycle begins. ``V_LATENCY`` must not be below the ADC's latency, or every strobe
 comes after its time-out. A larger value only moves the time-out later, and
 its reset value of 6 suits every ADC.
 
@@ -239,15 +240,17 @@ next is issued. It closes as a miss, and its strobe, which comes in the
 clock after, is dropped. Software should choose M = 4 or 8 there to avoid
 the lost samples.
 
-Current requests go out at each phase's on-time midpoint, tagged with the
+Current requests go out at each phase's on-time midpoint, one for every
+pulse at ``pwm`` and none for a phase that does not turn on, tagged with the
 phase, at most one per clock. The ADC must sample on the rising edge of
 ``clk`` that ends the clock in which ``iadc_req`` is high. A request that did
 not wait behind another phase's request is placed so that this edge falls m
-ticks after the phase's on edge at ``pwm``, with m = (off_tick + 1) >> 1 for
-a newest pulse whose off edge is planned and m = (on + 1) >> 1 for a pulse
-whose end is not yet planned, where on is the phase's previous on-time in
-whole ticks (0 read as 1 in both). The sample then lies within half a tick of
-the midpoint of the planned on-time. With ``I_SLOPE`` set, the sense unit moves
+ticks after the phase's on edge at ``pwm``. For a pulse whose off edge is
+planned (a Mod plan), m = (W + 1) >> 1 with W its planned on-time in whole
+ticks from the on edge. For a pulse whose end is not planned (an On plan, or
+force-on between subcycle starts), m = (on + 1) >> 1, where on is the
+phase's previous on-time in whole ticks. Values below 2 are read as 2. The
+sample then lies within half a tick of the midpoint of the planned on-time. With ``I_SLOPE`` set, the sense unit moves
 each reading to the midpoint with the slope of the inductor current. Results return in request order, each
 with its phase. The slow channel alternates Vin and temperature requests and
 averages each over ``2^SLOW_AVG_LOG2`` results.
