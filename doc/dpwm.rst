@@ -373,15 +373,12 @@ the high time in 1/16 fine LSB is::
 n is a power of two, so this is a shift of n_high with rounding half up, and
 it is exact while WINDOW + HIGH_CYCLES is at most 11.
 
-The share approaches the high-time fraction as the ring transitions spread
-evenly over the clock period. A ring whose half period is close to a small
-ratio of whole clock periods spreads them slowly, and the change of code
-between windows and the length of the block are there to break such cases
-up. With a ring shaped like the testbench macro (t_ring = 8 taps) at 0.75 to
-1.25 of its nominal delay, a 45% to 55% clock and the reset settings, the high
-time stays within 1 LSB of the true value, rounding included (0.30 LSB worst
-in ``cal_random``). Rings of other fixed delays and shorter blocks were seen
-up to 2.3 LSB off, and the engine cannot tell such a case from a good one.
+The share approaches the high-time fraction only as far as the ring
+transitions spread over the clock period. A ring whose half period is close
+to a small ratio of whole clock periods keeps its transitions on a few clock
+phases. The change of code between windows does not break this up when the
+tap itself is such a ratio, and the engine cannot tell such a case from a
+good one. The accuracy at every setting is given in the error budget below.
 
 Acceptance
 ~~~~~~~~~~
@@ -394,7 +391,8 @@ Acceptance
   scales of its block spread by no more than 1/64 of the largest
   (max - min <= max >> 6, over every cycle whose division completed without
   overflow, before the scale limits). It moves into ``CAL_HIGH_TIME`` at the
-  end of its block.
+  end of its block. The limits are its only check, so a high time off by as
+  much as the error budget allows is accepted without a fault.
 * A block whose scales spread further saw a step of the tap delay, and its
   ring sampled the clock phase unevenly on either side of the step. Its high
   time is dropped. This is neither an acceptance nor a rejection, so
@@ -481,11 +479,101 @@ been accepted, at most two cycles, one period and the V lead after the step
 
 The high time reaches the distributor with 4 fraction bits, so its rounding
 moves an off edge launched on the falling clock edge by at most 1/32 LSB.
-Such an edge also carries the spread of the ring transitions, on top of the
+Such an edge also carries the error of the accepted high time, on top of the
 0.48 LSB of tap rounding at the slow extreme and the scale error times the
 sub-edge part (0.42 LSB at the budget limit for x below 282 fine LSB,
 0.07 LSB at a constant drift). Off edges launched on the rising clock edge
 carry no high-time error.
+
+The high-time error depends on the ratio of the ring to the clock. Within a
+window the code c is fixed, so consecutive transitions step by the same
+phase, in clock periods T::
+
+   alpha_c = 16 * (c * t_tap + t_ring) / T
+
+We take any whole q >= 1 and the whole p nearest q * alpha_c, with p and q
+coprime. Every q consecutive transitions then lie within |q * alpha_c - p|
+periods of a comb of q phases T/q apart, so a window of N = 2^(WINDOW+1)
+transitions places H within::
+
+   E_c = min over q = 1 .. N of 512 * (1/q + |q * alpha_c - p| + (N mod q) / N)
+
+fine LSB. Every window of a block counts N transitions, so the high time of
+a block is within (E_hi + E_lo) / 2 plus 1/32 LSB of rounding. This holds at
+every legal CAL_CODE, CAL_WINDOW and HIGH_CYCLES. HIGH_CYCLES does not enter,
+because the ring starts once, on the rising clock edge that raises
+``ring_en``, and nothing ensures that the windows of a block start at
+different clock phases. For a drifting tap the largest |q * alpha_c - p| of
+the window is taken and q times the change of alpha_c within it is added. Where alpha_c
+is a whole number the window sees one clock phase and E_c is 512 LSB. At the
+reset codes this happens at taps of k * T/624 for code 31 (300.5, 325.5,
+350.6, 375.6, 400.6, 425.7 and 450.7 ps) and at 3T/128 = 366.2 ps for code
+0, all inside the drift range of a 372 ps macro.
+
+When 16 * t_tap is exactly p0/q0 of T and t_ring is a whole number of taps,
+every transition lies on a comb of q0 phases fixed by the edge that started
+the ring, whatever the codes. Each turn of the comb then reads
+floor(q0 * H / T) or ceil(q0 * H / T) transitions in the high half, so the
+count can be off by up to T/q0, and no count of such a ring started from
+clock edges places H closer than T/(2 q0). With the testbench macro
+(t_ring = 8 taps) at the reset settings:
+
+.. list-table::
+   :header-rows: 1
+
+   * - tap
+     - 16 * t_tap
+     - E_hi (code 31)
+     - E_lo (code 0)
+     - bound
+     - best any count
+     - read in ``cal_cases``, 45% to 55%
+   * - exactly 0.75 of 1/42 tick (T/56)
+     - 2T/7
+     - 74.1
+     - 74.1
+     - 74.2 LSB
+     - 36.6 LSB
+     - 11.0 to 62.2 LSB
+   * - exactly 1/42 tick
+     - 8T/21
+     - 74.1
+     - 28.9
+     - 51.5 LSB
+     - 12.2 LSB
+     - 11.0 and 12.7 LSB
+   * - exactly 1.25 of 1/42 tick (T/33.6)
+     - 10T/21
+     - 73.6
+     - 24.9
+     - 49.3 LSB
+     - 12.2 LSB
+     - 11.0 and 37.9 LSB
+
+At WINDOW 8 to 12 the bounds are 73.3 to 74.2, 48.9 to 53.3 and 48.9 to
+51.3 LSB. Away from such ratios the bound is loose. The macro-shaped rings
+of ``cal_random`` (372.0 ps times 0.75 to 1.25) read within 0.30 LSB, with
+bounds of 6.0 and 9.9 LSB at 0.75 and 1.25, the tap of 1.0515 of 1/42 tick at a 50.5% clock
+reads 0.12 LSB (bound 8.8) and the short block (WINDOW 9, HIGH_CYCLES 0,
+codes 5 and 22, 281.2 ps, 7858 ps high) 1.24 LSB (bound 11.2). At the
+whole-clock taps of 400.6 ps (code 31) and 366.2 ps (code 0) the reset
+settings read up to 9.2 and 25.6 LSB (bounds 263.6 and 288.0).
+
+At an exactly commensurate tap the DPWM linearity target is not met. With
+an exact 1/42-tick nominal tap and the macro at 0.75 and 1.25 of it, the
+mean on-time over 16 periods misses the command by up to 31.6 LSB at 0.75
+and 35.7 LSB at 1.25 with a 45% clock, and by 5.2 to 11.2 LSB with a 55%
+clock, at P = 64 and 256 (``top_cal_linearity_exact_p64`` and ``_p256``).
+The accepted high times there are 5.0 to 35.2 LSB off. With the 372.0 ps
+model of the macro the same sweeps read within 0.61 LSB, with high times
+within 0.36 LSB.
+
+A real ring has jitter, which moves the comb against the clock edges. Once
+the jitter accumulated over a block reaches about T/q0 (2.2 ns at 0.75 and
+0.74 ns at 1.25) the windows of a block see different comb positions and
+the error falls towards that of an incommensurate ratio. With less it stays
+near the figures above. The budget relies on no jitter, and the testbench
+rings have none.
 
 Rules for verification
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -494,6 +582,11 @@ Rules for verification
   and the sampling rule, so a test that models the ring can predict
   ``CAL_SCALE`` and ``CAL_HIGH_TIME`` exactly. Transitions closer than 1 ps
   to a clock edge are left to either side.
+* Every accepted high time must lie within the bound of the error budget,
+  computed from the ring's own delays.
+* Linearity after calibration is measured at both extremes with the
+  372.0 ps macro model and with a model whose transitions keep the exact
+  lattice of a tap of exactly 1/42 tick times the drift.
 * The top-level testbench may read ``cal_dist_scale``,
   ``cal_dist_high_time``, ``cal_valid`` and ``cal_prot_fault`` of ``wv_top``
   by hierarchical name.
@@ -731,3 +824,11 @@ formal notes give the details.
        400 clocks
      - pass (seed 7). Worst error 9.2e-4 while drifting, back within
        budget 42,400 clocks after the step (bound 45,400)
+   * - cal_cases
+     - the high time against the sampling rule and against its bound from
+       the ring's own delays, with a valid result required, at taps of
+       exactly 0.75 (45% to 55% clock), 1.0 and 1.25 (45% and 55%) of
+       1/42 tick, 1.0515 of it at 50.5%, the short block of WINDOW 9,
+       HIGH_CYCLES 0, codes 5 and 22 (281.2 ps, 7858 ps high), and the two
+       whole-clock taps of the reset codes
+     - pass (seed 8). Errors and bounds as in the error budget

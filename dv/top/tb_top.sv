@@ -2854,6 +2854,8 @@ module tb_top;
     known.push_back("top_short_reset_powerup");
     known.push_back("top_cal_linearity_p64");
     known.push_back("top_cal_linearity_p256");
+    known.push_back("top_cal_linearity_exact_p64");
+    known.push_back("top_cal_linearity_exact_p256");
     known.push_back("top_cal_drift");
     known.push_back("top_cal_start");
     known.push_back("top_cal_faults");

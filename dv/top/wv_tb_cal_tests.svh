@@ -11,7 +11,7 @@
 
   // Macro at drift times its nominal tap, clock high for high_ps
   function automatic void set_macro(input real drift, input int high_ps);
-    power.tap_ps = 372.0 * drift;
+    power.tap_ps = power.nominal_tap_ps * drift;
     clock_high_ps = high_ps;
     sb.tap_fine = 512.0 * power.tap_ps / TickPs;
   endfunction
@@ -111,6 +111,19 @@
     end
   endtask
 
+  // The same with a nominal tap of exactly 1/42 tick, so the extremes are
+  // exactly T/56 and T/33.6 and the ring keeps to its lattice
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_linearity_exact_p64" || test_name == "top_cal_linearity_exact_p256")
+    begin
+      power.nominal_tap_ps = TickPs / 42.0;
+      power.ring_exact = 1'b1;
+      test_cal_linearity(test_name == "top_cal_linearity_exact_p64" ? 64 : 256);
+      finish_test();
+    end
+  end
+
   // DRIFT WHILE SWITCHING
   // A slow drift at the largest rate of the budget, then a step. After the
   // step the budget holds again within two cycles, one period and the lead.
@@ -147,7 +160,7 @@
 
     // step of 10% and back, each measured once the budget holds again
     for (int k = 0; k < 2; k++) begin
-      set_macro(power.tap_ps / 372.0 * (k == 0 ? 1.1 : 1.0 / 1.1), clock_high_ps);
+      set_macro(power.tap_ps / power.nominal_tap_ps * (k == 0 ? 1.1 : 1.0 / 1.1), clock_high_ps);
       ticks(47_000);  // 0.73 ms
       check_cal_values($sformatf("0.73 ms after a drift step %s", k == 0 ? "up" : "down"));
       linearity_sweep(12, "after drift step", worst);

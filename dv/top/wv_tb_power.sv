@@ -67,6 +67,7 @@ module wv_tb_power
 
   // SETTINGS
   real tap_ps = 372.0;  // delay of one tap, nominal times the drift factor
+  real nominal_tap_ps = 372.0;
   int min_on = 3;  // ticks, for the pin monitors
   int min_off = 3;
   int period = 64;
@@ -327,18 +328,29 @@ module wv_tb_power
   // code and the tap delay are read at the start of every half cycle, so
   // the ring follows tap_ps as it drifts. A stuck ring holds its level, and
   // a stretched one runs slow by that factor, as a broken replica would.
+  // With ring_exact set, every toggle is placed at the exact sum of the half
+  // periods since the enable, rounded once to the picosecond, so a tap that
+  // divides the clock period keeps its transitions on that lattice.
   longint ring_half_ps;
   bit ring_stuck = 1'b0;
   real ring_stretch = 1.0;
+  bit ring_exact = 1'b0;
+  real ring_time_ps = 0.0;  // exact time of the next toggle
 
   initial ring_out = 1'b0;
   always begin
     if (ring_en === 1'b1) begin
-      ring_half_ps = longint'((real'(ring_code) + 8.0) * tap_ps * 16.0 * ring_stretch + 0.5);
+      if (ring_exact) begin
+        ring_time_ps += (real'(ring_code) + 8.0) * tap_ps * 16.0 * ring_stretch;
+        ring_half_ps = longint'(ring_time_ps + 0.5) - longint'($realtime);
+      end else begin
+        ring_half_ps = longint'((real'(ring_code) + 8.0) * tap_ps * 16.0 * ring_stretch + 0.5);
+      end
       #(ring_half_ps);
       if (ring_en === 1'b1 && !ring_stuck) ring_out = ~ring_out;
     end else begin
       @(ring_en);
+      ring_time_ps = $realtime;
     end
   end
 

@@ -148,6 +148,8 @@ module tb_cal;
     int scale;
     bit block_end;
     bit steady;  // scales of the block within 1/64 of the largest
+    real high_error;  // LSB, against the true high time
+    real high_bound;  // LSB, the bound of the DPWM notes for this block
     int high_time;  // 1/16 fine LSB
     longint count_hi;
     longint count_lo;
@@ -179,6 +181,14 @@ module tb_cal;
   real worst_scale_error = 0.0;  // relative, against the true tap
   real worst_high_error = 0.0;  // LSB, against the true high time
   real worst_high_free = 0.0;  // the same for rings of any fixed delay
+  real worst_high_margin = -1.0e9;  // largest accepted error less its bound
+  real last_high_bound = 0.0;
+  real m_bound_sum;  // window bounds of the block so far
+  int m_bound_windows;
+  real m_alpha_open;  // phase step of the window, at its opening
+  bit bound_check = 1'b0;  // fail on an accepted high time outside its bound
+  int over_bound = 0;
+  real case_worst = 0.0;  // LSB, largest accepted high-time error of a case
   bit accuracy_round = 1'b0;  // macro-like ring at the reset settings
   int cycles_seen = 0;
   int blocks_seen = 0;
@@ -210,6 +220,51 @@ module tb_cal;
     m_high = 0;
     m_cycle = 0;
     m_scale_in_block = 1'b0;
+    m_bound_sum = 0.0;
+    m_bound_windows = 0;
+  endfunction
+
+  // HIGH-TIME BOUND
+  // Phase step of consecutive transitions at a code, in clock periods
+  function automatic real ring_alpha(input int code);
+    return 16.0 * (real'(code) * tap_ps + fix_ps) / TickPs;
+  endfunction
+
+  function automatic int gcd(input int a, input int b);
+    while (b != 0) begin
+      int t;
+      t = a % b;
+      a = b;
+      b = t;
+    end
+    return a;
+  endfunction
+
+  // Bound of one window of n transitions, the phase step moving from
+  // alpha_open to alpha_close, in fine LSB
+  function automatic real window_bound(input real alpha_open, input real alpha_close,
+                                       input int n);
+    real best;
+    best = 512.0;
+    for (int q = 1; q <= n; q++) begin
+      real p;
+      real e_open;
+      real e_close;
+      real drift;
+      real value;
+      p = real'(longint'(0.5 * real'(q) * (alpha_open + alpha_close)));
+      if (gcd(int'(p), q) != 1) continue;
+      e_open = real'(q) * alpha_open - p;
+      e_close = real'(q) * alpha_close - p;
+      if (e_open < 0.0) e_open = -e_open;
+      if (e_close < 0.0) e_close = -e_close;
+      drift = real'(q) * (alpha_close - alpha_open);
+      if (drift < 0.0) drift = -drift;
+      value = 512.0 * (1.0 / real'(q) + (e_open > e_close ? e_open : e_close) + drift
+                       + real'(n % q) / real'(n));
+      if (value < best) best = value;
+    end
+    return best;
   endfunction
 
   function automatic void model_code_change(input real t);
@@ -273,6 +328,8 @@ module tb_cal;
     r.block_end = m_cycle == (1 << blk_cycles);
     r.high_time = 0;
     r.steady = !m_scale_in_block || (m_block_max - m_block_min) <= (m_block_max >> 6);
+    r.high_error = 0.0;
+    r.high_bound = 0.0;
     if (r.block_end) begin
       shift = blk_window + blk_cycles - 7;
       rounded = ((m_high << HighFracW) + (longint'(1) << (shift - 1))) >> shift;
@@ -282,6 +339,9 @@ module tb_cal;
       if (rel < 0.0) rel = -rel;
       if (accuracy_round && rel > worst_high_error) worst_high_error = rel;
       if (!accuracy_round && rel > worst_high_free) worst_high_free = rel;
+      r.high_error = rel;
+      r.high_bound = m_bound_sum / real'(m_bound_windows) + 1.0 / 32.0;
+      last_high_bound = r.high_bound;
       blocks_seen++;
     end
     m_records.push_back(r);
@@ -299,6 +359,7 @@ module tb_cal;
       ModelArm: begin
         if (level == 1'b1) begin
           m_open = m;
+          m_alpha_open = ring_alpha(int'(m_code));
           m_periods = 0;
           m_state = ModelCount;
           if (!m_lo) m_true_at_hi = true_scale();
@@ -311,6 +372,8 @@ module tb_cal;
           if (!m_lo && m_periods == (1 << (blk_window - 1))) m_true_at_hi = true_scale();
           if (m_periods == (1 << blk_window)) begin
             m_state = ModelWait;
+            m_bound_sum += window_bound(m_alpha_open, ring_alpha(int'(m_code)), 2 << blk_window);
+            m_bound_windows++;
             if (!m_lo) m_count_hi = m - m_open;
             else model_cycle_end(m - m_open);
           end
@@ -419,6 +482,20 @@ module tb_cal;
           high_ok = r.block_end && r.high_time >= (limits[1] & 'h1ff) << HighFracW
                   && r.high_time <= ((limits[1] >> 16) & 'h1ff) << HighFracW;
           if (high_ok && !r.steady) steady_drops++;
+          if (high_ok && r.steady && r.high_error - r.high_bound > worst_high_margin) begin
+            worst_high_margin = r.high_error - r.high_bound;
+          end
+          if (high_ok && r.steady && r.high_error > case_worst) case_worst = r.high_error;
+          if (bound_check && high_ok && r.steady && r.high_error > r.high_bound) begin
+            over_bound++;
+            fail($sformatf(
+                 "high time %0d accepted %0.2f LSB off the true %0.2f, bound %0.2f LSB",
+                 r.high_time,
+                 r.high_error,
+                 512.0 * real'(high_ps) / TickPs,
+                 r.high_bound
+                 ));
+          end
           reject_count = 0;
           if (scale_ok) begin
             m_accepted++;
@@ -832,6 +909,54 @@ module tb_cal;
     check(steady_drops > 0, "the block across the step kept its high time");
   endtask
 
+  // Rings whose half period is a small ratio of the clock period, with the
+  // transitions locked to a few clock phases, and a short block. A high
+  // time must be accepted, and every accepted one must lie within its bound.
+  task automatic run_case(input real tap, input int high, input int lo, input int hi,
+                          input int window, input int cycles, input string name);
+    real high_true;
+    real error;
+    tap_ps  = tap;
+    fix_ps  = 8.0 * tap;
+    high_ps = high;
+    do_reset();
+    reg_write(WordCtrl, 0);
+    reg_write(WordCode, cal_code_word(.hi(hi), .lo(lo)));
+    reg_write(WordWindow, cal_window_word(.high_cycles(cycles), .window(window)));
+    case_worst = 0.0;
+    reg_write(WordCtrl, cal_ctrl_word(.enable(1)));
+    wait_cycles((1 << cycles) * 2 + 1);
+    check(status.valid, $sformatf("case %s: CAL_STATUS.VALID low after two blocks", name));
+    high_true = 512.0 * real'(high_ps) / TickPs;
+    error = real'(status.high_time) / 16.0 - high_true;
+    $display("case %s: tap %0.3f ps, high %0d ps (%0.2f LSB), CAL_HIGH_TIME %0d, %0.2f LSB off, worst accepted %0.2f LSB off, bound %0.2f LSB",
+             name, tap_ps, high_ps, high_true, status.high_time, error, case_worst,
+             last_high_bound);
+    measure($sformatf("cal_case_high_error_lsb_%s", name), case_worst, last_high_bound);
+  endtask
+
+  task automatic test_cases();
+    real nominal;
+    int  high[5];
+    nominal = TickPs / 42.0;
+    high = '{7031, 7422, 7813, 8204, 8594};  // 45% to 55%
+    bound_check = 1'b1;
+    foreach (high[i]) begin
+      run_case(0.75 * nominal, high[i], 0, 31, 9, 4, $sformatf("0.75_exact_%0d", high[i]));
+    end
+    run_case(nominal, 7031, 0, 31, 9, 4, "1.0_exact_7031");
+    run_case(nominal, 8594, 0, 31, 9, 4, "1.0_exact_8594");
+    run_case(1.25 * nominal, 7031, 0, 31, 9, 4, "1.25_exact_7031");
+    run_case(1.25 * nominal, 8594, 0, 31, 9, 4, "1.25_exact_8594");
+    run_case(1.0515 * nominal, 7891, 0, 31, 9, 4, "1.0515_7891");
+    run_case(281.2, 7858, 5, 22, 9, 0, "short_block");
+
+    // Half period a whole number of clocks at code 31, then at code 0
+    run_case(TickPs * 16.0 / 624.0, 7031, 0, 31, 9, 4, "whole_clocks_code31");
+    run_case(TickPs * 3.0 / 128.0, 8594, 0, 31, 9, 4, "whole_clocks_code0");
+    check(over_bound == 0, $sformatf("%0d accepted high times outside their bound", over_bound));
+  endtask
+
   function automatic void measure(input string name, input real value, input real limit);
     $display("MEASURE %s %0.3e limit %0.3e", name, value, limit);
   endfunction
@@ -850,6 +975,7 @@ module tb_cal;
       "cal_random": test_random(6);
       "cal_faults": test_faults();
       "cal_drift": test_drift();
+      "cal_cases": test_cases();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("cycles %0d, blocks %0d, rejections %0d, stops %0d", cycles_seen, blocks_seen,
@@ -858,6 +984,7 @@ module tb_cal;
              worst_scale_error, worst_high_error);
     $display("worst high time error %0.3f LSB for rings of any fixed delay and shorter blocks",
              worst_high_free);
+    $display("worst accepted high time error less its bound %0.3f LSB", worst_high_margin);
     if (test_name == "cal_random") begin
       measure("cal_scale_error", worst_scale_error, ScaleBudget);
       measure("cal_high_time_error_lsb", worst_high_error, 1.0);

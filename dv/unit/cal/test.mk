@@ -8,7 +8,7 @@ $(BUILD)/cal/tb: $(CAL_SOURCES) $(COVERAGE_FLAG)
 	$(VERILATOR) $(VFLAGS) --timescale 1ps/1fs --top-module tb_cal -Mdir $(BUILD)/cal -o tb \
 	  $(CAL_SOURCES)
 
-TESTS += test-cal_random test-cal_faults test-cal_drift
+TESTS += test-cal_random test-cal_faults test-cal_drift test-cal_cases
 
 test-cal_random: $(BUILD)/cal/tb
 	dv/scripts/run_test.sh cal_random 300 $(BUILD)/cal/tb +verilator+rand+reset+2 \
@@ -21,3 +21,7 @@ test-cal_faults: $(BUILD)/cal/tb
 test-cal_drift: $(BUILD)/cal/tb
 	dv/scripts/run_test.sh cal_drift 300 $(BUILD)/cal/tb +verilator+rand+reset+2 \
 	  +verilator+seed+7 +seed=7 +test=cal_drift
+
+test-cal_cases: $(BUILD)/cal/tb
+	dv/scripts/run_test.sh cal_cases 300 $(BUILD)/cal/tb +verilator+rand+reset+2 \
+	  +verilator+seed+8 +seed=8 +test=cal_cases
