@@ -267,6 +267,13 @@ is then tri-stated once both hold:
 A phase that has not switched on within the last P ticks is tri-stated at the
 first tick that meets the low-time condition.
 
+In diode emulation (``phase_dpwm_diode``) a low phase is tri-stated once two
+ticks have passed since the decision tick of its off edge. ``pwm_oe`` then
+falls on the second clock after the clock that launched the off edge, for a
+rising and for a falling launch alike. One tick less would release a falling
+launch on the next rising clock edge, while the delay line may still be
+holding the low level back.
+
 When ``switching`` is low no on edge starts. Every phase turns off once it
 has been on for its minimum on time and is tri-stated once it has been low
 for its minimum off time, without waiting for its slot. ``stage_en[n]`` is high while switching for every phase
@@ -657,7 +664,9 @@ after an On with its falling bit clear wherever the new plan asks for one,
 the phase is low and a period and the minimum off time have passed since
 its latest edges, a stable code around every coarse edge, no change on a
 tri-stated phase other than its first on edge, no ``pwm`` high while
-``pwm_oe`` is low, no pending plan overwritten before
+``pwm_oe`` is low, no fall of ``pwm_oe`` before the second clock after the
+clock that launched the off edge and, in diode emulation, a fall exactly
+there, no pending plan overwritten before
 use, and, from its own count of the periods, that a subcycle start makes
 active only the queued plan named for that subcycle or none, that a late
 plan never enters the queue and that ``dpwm_late_plans`` counts every late
@@ -703,7 +712,8 @@ formal notes give the details.
        and again in the period after next. Then at N = 1, P = 64 three
        forced plans taken after their event, each a forced On with the
        loop's Mod end at tick 20, and phase 0 must turn on at every period
-       start
+       start. Diode emulation at N = 1 with model plans and at N = 4 with
+       random plans, releases after rising and falling launches counted
      - pass (seeds 3 and 41), 34 late plans dropped, 18 of them at N = 1
        and 2
    * - cal_random

@@ -529,13 +529,13 @@ module wv_dpwm
                        && (stop || ((!populated || (plan.state == PhTri))
                                     && period_old));
 
-    // Diode emulation tri-states a phase one tick after its off edge, once
-    // the fine edge has driven the pin low.
+    // Diode emulation releases a phase two ticks after its off decision, so
+    // an off edge that the delay line holds back is low before pwm_oe falls.
     logic diode_event;
     logic low_event;
-
-    assign diode_event = (state_q == StageLow) && !on_event && phase_dpwm_diode && !hold_low;
-    assign low_event   = (state_q == StageTri) && hold_low && populated;
+    assign diode_event = (state_q == StageLow) && (age_q >= tick_t'(2)) && !on_event
+                         && phase_dpwm_diode && !hold_low;
+    assign low_event = (state_q == StageTri) && hold_low && populated;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -6,6 +6,7 @@ module wv_dpwm_chk
     input logic                                      rst_n,
     input logic                                      rst_req,
     input logic                                      prot_dpwm_low,
+    input logic                                      diode,
     input logic                                      tb_period_start,
     input count_t                                    tb_count,
     input tick_t                                     period_ticks,
@@ -349,11 +350,24 @@ module wv_dpwm_chk
         prot_dpwm_low
     ) && !pwm[n]));
 
+    // RELEASE AFTER AN OFF EDGE
+    // pwm_oe falls no earlier than the second clock after the clock that
+    // launched the off edge, for both launching edges, and exactly there in
+    // diode emulation.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $past(
         pwm_oe[n]
     ) && !pwm_oe[n] |-> !$past(
         pwm[n]
-    ));
+    ) && !$past(
+        pwm_mid[n]
+    ) && !$past(
+        pwm[n], 2
+    ))
+    else $error("phase %0d released less than two clocks after its off edge was launched", n);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      fell && pwm_oe[n] && diode && !prot_dpwm_low |-> ##1 pwm_oe[n] ##1 !pwm_oe[n])
+    else $error("phase %0d not released on the second clock after its off edge in diode emulation", n);
 
     // no on edge decided under the reset hold
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rose |-> !$past(
@@ -368,6 +382,7 @@ bind wv_dpwm wv_dpwm_chk u_dpwm_chk (
     .rst_n           (rst_n),
     .rst_req         (rst_req),
     .prot_dpwm_low   (prot_dpwm_low),
+    .diode           (phase_dpwm_diode),
     .tb_period_start (tb_period_start),
     .tb_count        (tb_count),
     .period_ticks    (cfg_take ? cfg.period : period_q),

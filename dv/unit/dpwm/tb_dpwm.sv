@@ -51,6 +51,7 @@ module tb_dpwm;
   logic force_on = 1'b0;
   logic grid_restart = 1'b0;
   logic plan_forced = 1'b0;
+  logic diode = 1'b0;
 
   edge_t [NumPhases-1:0] dpwm_sense_pending;
   edge_t [NumPhases-1:0] dpwm_sense_active;
@@ -83,7 +84,7 @@ module tb_dpwm;
       .bal_dpwm_cut          ('0),
       .nlt_dpwm_force_on     (force_on),
       .nlt_dpwm_force_off    (1'b0),
-      .phase_dpwm_diode      (1'b0),
+      .phase_dpwm_diode      (diode),
       .phase_dpwm_restart    (grid_restart),
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
@@ -125,6 +126,8 @@ module tb_dpwm;
   int seen_late_small = 0;  // of those, at N = 1 and 2
   int seen_missing = 0;  // live subcycle starts with no plan
   int seen_chain_waits = 0;  // low phases held off in a chain they missed
+  int seen_diode_rising = 0;  // diode releases after a rising-edge launch
+  int seen_diode_falling = 0;  // and after a falling-edge launch
   bit command_walk = 1;  // random walk of the distributor command
   bit model_on = 1;  // the model has no force levels or grid restarts
 
@@ -334,6 +337,14 @@ module tb_dpwm;
 
       go_tri = model_state[n] == ModelLow && !on && low_ok
                && (stop || ((!present || now[n].state == PhTri) && (x - model_on_at[n]) >= period));
+      // Diode emulation releases the stage two clocks after the off decision
+      if (model_state[n] == ModelLow && !on && diode && (x - model_off_at[n]) >= 2) begin
+        if (!go_tri && x - model_off_at[n] == 2) begin
+          if (history_fall[slot(model_off_at[n])][n]) seen_diode_falling++;
+          else seen_diode_rising++;
+        end
+        go_tri = 1;
+      end
 
       history_fall[slot(x)][n] = off && fine && now[n].falling;
       if (off && fine && sub_tick == 0) seen_chain_fine++;
@@ -1194,6 +1205,20 @@ module tb_dpwm;
       traffic(6);
     end
 
+    // diode emulation at N = 1 from the distributor model, then raw plans
+    mode = PlanDist;
+    restart(64, 1, 8, 3, 3);
+    diode = 1'b1;
+    command = 4000;
+    periods(60);
+    mode = PlanRaw;
+    restart(64, 4, 8, 4, 4);
+    traffic(40);
+    diode = 1'b0;
+    check(seen_diode_rising > 0 && seen_diode_falling > 0, $sformatf(
+          "diode releases: %0d after rising and %0d after falling launches", seen_diode_rising,
+          seen_diode_falling));
+
     missed_chain_forced();
     missed_chain_restart();
     missed_chain_late();
@@ -1214,6 +1239,8 @@ module tb_dpwm;
              seen_chain_fine, seen_late_drops, seen_late_small);
     $display("low phases held off in a missed chain %0d, live starts with no plan %0d",
              seen_chain_waits, seen_missing);
+    $display("diode releases after rising launches %0d, after falling launches %0d",
+             seen_diode_rising, seen_diode_falling);
     if (errors == 0 && checks > 0) $display("RESULT PASS");
     else if (checks == 0) $display("RESULT FAIL no checks ran");
     else $display("RESULT FAIL %s", first_error);
