@@ -288,10 +288,25 @@ Restart and switching low
 
 The ``restart`` input ends every phase's present period. A clock with
 ``restart`` high or ``switching`` low marks a restart as pending. The next
-token to arrive (a token arriving in that same clock included) takes it and
-is planned as if r, fp and every last[n] were zero and every st[n] were Off.
-A token already in the pipeline when the restart comes is planned and stored
-as usual.
+token of subcycle 0 that arrives while ``switching`` is high (a token
+arriving in that same clock included) takes it and is planned as if r, fp
+and every last[n] were zero and every st[n] were Off. A token already in the pipeline when the restart comes is
+planned and stored as usual.
+
+A token of any other subcycle that arrives with a restart pending, or in a
+clock with ``restart`` high or ``switching`` low, is held. It is planned as a
+token that arrives while ``switching`` is low (below), so it delivers and
+charges nothing, and the restart stays pending. Chains after a restart and
+after a start of switching therefore begin at subcycle 0, where fp = 0 names
+the slot of phase 0.
+
+We hold these tokens because the timebase and the V requests run before
+switching rises. The tokens of the first subcycles after the rise were then
+planned while stopped, so the output stage has no plan for those subcycles,
+and it keeps every low phase low from a second plan-less start up to the
+next period start. A chain started in the middle of that period would be
+charged to the residue and never reach the pins. After a grid restart the
+first token is the one of subcycle 0 anyway (phase manager notes).
 
 The comb adds the residue it reads in the clock before a token arrives, and
 a token that takes a restart must carry none of the old residue. So
@@ -319,7 +334,8 @@ this the residue from before the restart would reach the next token.
 
 A token that arrives while ``switching`` is low gets a plan with every phase
 n < N Off and every other phase Tri. It stores r = 0, fp = 0 and every phase
-Off, and it never sets the residue error.
+Off, it never sets the residue error, and it leaves the restart pending
+whatever its subcycle.
 
 The hold bit of the tag is not used by the distributor.
 
@@ -418,7 +434,9 @@ bound to the unit and asserts:
 * one plan per token, three clocks after it,
 * ``dist_comb_residue`` is zero in every clock with ``restart`` high,
   ``switching`` low or a restart pending, and a forced token that took a
-  restart stores a zero residue.
+  restart stores a zero residue,
+* a token of a subcycle other than 0 that finds a restart pending plans no
+  On or Mod phase and no amount.
 
 A second checker, ``wv_dist_edge_chk``, reads the stream of plans as the
 waveform at the pins and asserts the two-edge rule against its own model of
@@ -438,12 +456,14 @@ reads the residue of the latest plan. The same rules are proved at N of 2 and
        rotation at N of 2 and 8 (every phase must fire), trims at their clip
        limits, the residue bound and saturation, N changes with chains in
        flight, restart at every clock offset from a token, switching low,
-       tokens two and three clocks apart, apply of new minimum times and
-       calibration, reset at every clock offset from a token, followed by
-       random traffic
+       switching rising in front of every subcycle of N = 8, 5 and 1 while
+       the tokens of a running grid arrive, tokens two and three clocks
+       apart, apply of new minimum times and calibration, reset at every
+       clock offset from a token, followed by random traffic
    * - dist_random
      - 60000 random tokens mixing all of the above on a second seed
 
 Both runs count the special cases they reach (skips, skips after an N
-change, low and high trim clips, full chains, restarts, stopped tokens, N
-changes, saturation, bound) and fail if any count is zero.
+change, low and high trim clips, full chains, restarts, stopped tokens,
+tokens held for subcycle 0, N changes, saturation, bound) and fail if any
+count is zero.

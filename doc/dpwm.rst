@@ -113,10 +113,22 @@ continued are then unknown, so from that start up to the next period start
 no phase takes a planned on edge at a subcycle start (the first start after
 a stop, which follows no live subcycle, is the exception). Without this a
 phase that lost its slot would turn on as a chain in the next subcycle, less
-than a period before its next slot. The active register shows the plan of subcycle
-k, or zero, from the second tick of k up to and including the start tick of
-k+1. ``dpwm_sense_pending`` shows the head, which keeps its fields after it
-is taken until the next plan is written.
+than a period before its next slot.
+
+Switching can rise at any tick, because the timebase and the V requests run
+from the start of the soft start. The plans of the first subcycles after the
+rise come from tokens planned while stopped, so those starts have no plan,
+and from the second of them every low phase is held until the next period
+start. The distributor plans every token up to the first one of subcycle 0
+after the rise with every phase Off and charges nothing for them
+(distributor notes, Restart and switching low). The first planned on edge
+therefore comes at a period start, and nothing that the distributor charged
+is held back, at every V lead, N and P.
+
+The active register shows the plan of subcycle k, or zero, from the second
+tick of k up to and including the start tick of k+1. ``dpwm_sense_pending``
+shows the head, which keeps its fields after it is taken until the next plan
+is written.
 
 The queue holds two plans, so the plan for k must be written no earlier than
 the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the

@@ -89,18 +89,27 @@ module wv_dist
   assign high_time_now = token_cal ? cal_dist_high_time : high_time_q;
 
   // RESTART
+  // Only a token of subcycle 0 that arrives while switching takes a pending
+  // restart. One for a later subcycle is planned as if stopped and leaves
+  // the restart pending, because the output stage can be without plans for
+  // the first subcycles after switching rises and would not carry a chain
+  // started there.
   logic restart_event;
   logic restart_pending_q;
   logic restart_now;
+  logic restart_taken;
+  logic start_held;
 
   assign restart_event = restart || !switching;
   assign restart_now   = restart_pending_q || restart_event;
+  assign restart_taken = comb_dist_ctok.valid && switching && (comb_dist_ctok.tag.subcycle == '0);
+  assign start_held    = restart_now && (comb_dist_ctok.tag.subcycle != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pending_q <= 1'b0;
     end else begin
-      restart_pending_q <= comb_dist_ctok.valid ? 1'b0 : restart_now;
+      restart_pending_q <= restart_now && !restart_taken;
     end
   end
 
@@ -149,7 +158,7 @@ module wv_dist
     end else begin
       tag_s8      <= comb_dist_ctok.tag;
       command_s8  <= comb_dist_ctok.command;
-      running_s8  <= switching;
+      running_s8  <= switching && !start_held;
       restart_s8  <= restart_now;
       sublen_s8   <= {comb_dist_ctok.tag.sublen, FineFracW'(0)};
       min_on_s8   <= fine_t'({min_on_now, FineFracW'(0)});

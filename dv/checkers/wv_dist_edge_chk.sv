@@ -38,21 +38,24 @@ module wv_dist_edge_chk
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // TOKEN HISTORY
-  // The distributor takes a restart with the next token, so the pending
-  // flag is mirrored here.
+  // The distributor takes a restart with the next token of subcycle 0 that
+  // arrives while switching, so the pending flag is mirrored here. A token of
+  // a later subcycle that finds one pending is planned as stopped.
   logic restart_pending_q;
   logic token_restart;
+  logic token_held;
   logic [5:0] spacing_q;  // clocks since the latest token, saturating
   residue_t residue_read_q;  // what the comb added, one clock before the token
 
   assign token_restart = restart_pending_q || restart || !switching;
+  assign token_held = token_restart && comb_dist_ctok.tag.subcycle != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pending_q <= 1'b0;
       spacing_q         <= '1;
     end else begin
-      restart_pending_q <= comb_dist_ctok.valid ? 1'b0 : token_restart;
+      restart_pending_q <= token_restart && !(comb_dist_ctok.valid && switching && !token_held);
       if (comb_dist_ctok.valid) begin
         spacing_q <= 6'd1;
       end else if (spacing_q != '1) begin
@@ -78,7 +81,7 @@ module wv_dist_edge_chk
 
   assign token_now = '{
           restart: token_restart,
-          running: switching,
+          running: switching && !token_held,
           min_on: min_on,
           min_off: min_off,
           period: period,

@@ -229,6 +229,9 @@ module wv_formal_dist
       end
       assert (u_dist.restart_pending_q == u_dist.u_dist_edge_chk.restart_pending_q);
       assert (!switching || !u_dist.restart_pending_q || !plan_seen_q);
+      if (switching && u_dist.restart_pending_q) begin
+        assert (comb_dist_ctok.valid ? comb_dist_ctok.tag.subcycle == '0 : subcycle_q == '0);
+      end
 
       // configuration copies
       if (switching) begin
