@@ -106,6 +106,8 @@ module tb_dist;
   int unsigned seen_stopped;
   int unsigned seen_held;  // tokens of a later subcycle held for subcycle 0 while switching
   int unsigned seen_live_start;  // starts of switching with tokens of a running grid
+  int unsigned seen_young;  // newest passed over less than a period after its on edge
+  logic        young_newest_s9;
   int unsigned seen_full;
   int unsigned seen_saturated;
   int unsigned seen_count_change;
@@ -487,6 +489,8 @@ module tb_dist;
   task automatic directed();
     int periods[3] = '{64, 100, 256};
     int start_counts[3] = '{8, 5, 1};
+    int change_periods[2] = '{128, 64};
+    int change_counts[7] = '{4, 2, 3, 4, 1, 2, 8};
 
     foreach (periods[pi]) begin
       for (int n = 1; n <= NumPhases; n++) begin
@@ -577,6 +581,25 @@ module tb_dist;
         set_count(counts[c]);
         level = pick(0, 3) * sublen_of(period, count, 0) * 512 + pick(0, 511) * 64;
         for (int t = 0; t < 3 * count + int'($urandom_range(0, 2)); t++) token();
+      end
+    end
+
+    // N changes at period boundaries, with and without slot rotations, at
+    // P = 128 and 64. wv_dist_edge_chk asserts on edges a period apart and
+    // the model keeps each passed-over subcycle in the residue.
+    foreach (change_periods[pi]) begin
+      scenario = $sformatf("N change after rotations, P %0d", change_periods[pi]);
+      start(change_periods[pi], 4);
+      feedback  = 1'b1;
+      trim_mode = 0;
+      pick_trims();
+      for (int round = 0; round < 4; round++) begin
+        foreach (change_counts[c]) begin
+          set_count(change_counts[c]);
+          if (round % 2 == 0) level = 6000;
+          else level = int'(cfg.min_on) * 512 * 4 / 5;
+          for (int t = 0; t < 3 * count; t++) token();
+        end
       end
     end
 
@@ -745,6 +768,9 @@ module tb_dist;
 
   // Each named case must occur at least once, so a run that misses one fails.
   always @(posedge clk) begin
+    young_newest_s9 <= rst_n && u_dut.valid_s8 && u_dut.running_s8
+                       && u_dut.young_s8[u_dut.pointer_s8];
+    if (rst_n && u_dut.valid_s9 && u_dut.running_s9 && young_newest_s9 && u_dut.skip) seen_young++;
     if (rst_n && u_dut.valid_s9) begin
       if (!u_dut.running_s9) seen_stopped++;
       if (u_dut.running_s9 && u_dut.skip) seen_skip++;
@@ -794,6 +820,7 @@ module tb_dist;
         seen_reached);
     $display("tokens held for subcycle 0 %0d, starts with tokens in flight %0d", seen_held,
              seen_live_start);
+    $display("newest passed over less than a period after its on edge %0d", seen_young);
     expect_seen("newest pulse skipped", seen_skip);
     expect_seen("newest skipped after an N change", guard);
     expect_seen("trim clipped low", clip_low);
@@ -803,6 +830,7 @@ module tb_dist;
     expect_seen("forced token at a restart", seen_forced_restart);
     expect_seen("switching low", seen_stopped);
     expect_seen("token held for subcycle 0 after a start or restart", seen_held);
+    expect_seen("newest passed over less than a period after its on edge", seen_young);
     expect_seen("N change", seen_count_change);
     expect_seen("saturation", seen_saturated);
     expect_seen("residue bound", seen_reached);
