@@ -679,8 +679,7 @@ The checkers ``wv_timebase_chk`` and ``wv_dpwm_chk`` are bound to the units in
 every testbench. The DPWM checker asserts at most one on edge per phase per
 period, on edges of one phase at least P apart (counted from the subcycle
 start that asked for each, or from the edge itself under force-on, across
-N changes and restarts alike), the
-minimum on and off times at the pins, an on edge at N = 1 at the start
+N changes and restarts alike), the minimum on and off times at the pins, an on edge at N = 1 at the start
 after an On with its falling bit clear wherever the new plan asks for one,
 the phase is low and a period and the minimum off time have passed since
 its latest edges, a stable code around every coarse edge, no change on a
@@ -721,8 +720,8 @@ formal notes give the details.
        codes from the C model. Plans come from the C distributor model at
        P = 64, 100, 200, 256 with N changes, where no model plan may meet
        the period guard, and from a random generator that ignores the
-       minimum times and the period rule, where the guard must act. Also the chain Mod edge at c = S + 0.2 tick
-       (N = 8, P = 64), carries per 16 Mod plans, switching low, ``rst_req``
+       minimum times and the period rule, where the guard must act. Also
+       the chain Mod edge at c = S + 0.2 tick (N = 8, P = 64), carries per 16 Mod plans, switching low, ``rst_req``
        one clock into a pulse, core reset in mid-traffic, a plan in the
        first clock after reset, and late plans followed by on-time plans at
        N = 8, 5, 2 and 1, each dropped and counted. Last, two directed
