@@ -67,6 +67,8 @@ int wvm_dist_ontime(int phase);
 void wvm_dither_reset(void);
 // Steps phase's accumulator with a Mod plan's taps and returns the tap code.
 int wvm_dither_step(int phase, int taps);
+// Accumulator of phase, in 1/16 tap
+int wvm_dither_state(int phase);
 
 // Phase manager: current filter, N decision and light-load average
 void wvm_phase_reset(void);

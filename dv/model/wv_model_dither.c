@@ -14,3 +14,5 @@ int wvm_dither_step(int phase, int taps) {
   *sd = sum & 15;
   return code < 31 ? code : 31;
 }
+
+int wvm_dither_state(int phase) { return accumulator[phase & 7]; }
