@@ -216,7 +216,11 @@ module tb_top;
       .phase_comp_light  (dut.phase_comp_light),
       .phase_comp_entry  (dut.phase_comp_entry),
       .phase_comp_resume (dut.phase_comp_resume),
-      .high_ticks_sum    (high_ticks_sum)
+      .high_ticks_sum    (high_ticks_sum),
+      .pwm               (pwm),
+      .pwm_oe            (pwm_oe),
+      .stage_en          (stage_en),
+      .fine_code         (fine_code)
   );
 
   wv_tb_invariants inv (
@@ -2216,6 +2220,7 @@ module tb_top;
 `include "wv_tb_bal_tests.svh"
 `include "wv_tb_nlt_tests.svh"
 `include "wv_tb_phase_tests.svh"
+`include "wv_tb_grid_tests.svh"
   `include "wv_tb_prot_tests.svh"
 
   task automatic finish_test();
@@ -2299,6 +2304,22 @@ module tb_top;
     wait (started);
     if (test_name == "top_regulation_vin") begin
       test_regulation("vin");
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_grid_start") begin
+      test_grid_start();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_grid_count") begin
+      test_grid_count();
       finish_test();
     end
   end
@@ -2884,6 +2905,8 @@ module tb_top;
     known.push_back("top_phase_light_loop");
     known.push_back("top_phase_light_softstart");
     known.push_back("top_phase_light_reset");
+    known.push_back("top_grid_start");
+    known.push_back("top_grid_count");
     known.push_back("top_telem_registers");
     known.push_back("top_telem_accuracy");
     known.push_back("top_telem_extremes");

@@ -145,6 +145,13 @@ TESTS += test-top_phase_walk
 test-top_phase_walk: $(TOP_TB)
 	$(call TOP_RUN,top_phase_walk,900,61)
 
+TESTS += test-top_grid_start test-top_grid_count
+test-top_grid_start: $(TOP_TB)
+	$(call TOP_RUN,top_grid_start,900,121)
+
+test-top_grid_count: $(TOP_TB)
+	$(call TOP_RUN,top_grid_count,900,122)
+
 # BALANCE, TRANSIENT PATH AND PHASE MANAGER
 TOP_BAL_TESTS := top_bal_share_p64 top_bal_share_p100 top_bal_share_p256 top_bal_converge top_bal_change top_bal_limit_positions top_bal_limit_step top_bal_chain_bias
 TOP_NLT_TESTS := top_nlt_steps top_nlt_steps_p256 top_nlt_undershoot_n1 top_nlt_overshoot top_nlt_release_n1

@@ -14,8 +14,8 @@ task automatic invariants_on();
 endtask
 
 task automatic invariants_report(input string where);
-  $display("INFO invariants %s: checks %0d, N changes %0d, strict rises %0d, relaxed %0d, sheds %0d, adds %0d, windows %0d (%0d across an N change), unplanned subcycles %0d, worst %0.3f LSB per Mod edge",
-           where, inv.checks, inv.count_changes, inv.strict_rises, inv.relaxed_rises, inv.sheds,
+  $display("INFO invariants %s: checks %0d, N changes %0d, rises %0d, sheds %0d, adds %0d, windows %0d (%0d across an N change), unplanned subcycles %0d, worst %0.3f LSB per Mod edge",
+           where, inv.checks, inv.count_changes, inv.strict_rises, inv.sheds,
            inv.adds, inv.windows_checked, inv.windows_across_change, inv.unplanned_subcycles,
            inv.window_error_max);
   expect_true(inv.errors == inv_errors_mark, $sformatf("%0d pin invariant errors %s",

@@ -33,7 +33,12 @@ module wv_tb_scoreboard
     input logic                     phase_comp_light,
     input ontime_t                  phase_comp_entry,
     input ontime_t                  phase_comp_resume,
-    input real                      high_ticks_sum
+    input real                      high_ticks_sum,
+    // stage pins
+    input logic     [NumPhases-1:0] pwm,
+    input logic     [NumPhases-1:0] pwm_oe,
+    input logic     [NumPhases-1:0] stage_en,
+    input logic     [NumPhases-1:0][TapW-1:0] fine_code
 );
 
   timeunit 1ps; timeprecision 1ps;
@@ -121,6 +126,8 @@ module wv_tb_scoreboard
     input int phase,
     input int taps
   );
+  import "DPI-C" function int wvm_dither_state(input int phase);
+  import "DPI-C" function int wvm_dist_ontime(input int phase);
 
   localparam int ReportLimit = 20;
   localparam int ResidueBits = 21;  // signed, fine LSB
@@ -159,7 +166,10 @@ module wv_tb_scoreboard
     ctok_t ctok;
     longint close_edge;
     longint start_edge;
+    int commanded;  // comb output y, c less the residue added
+    int residue_in;
     bit switching;
+    bit held;  // arrived with a restart pending and not of subcycle 0
     bit restart;
     bit configure;
     int scale;
@@ -254,6 +264,7 @@ module wv_tb_scoreboard
   dist_entry_t dist_queue[$];
   saturation_t saturation_history[$];
   bit low_since_arrival;
+  bit restart_held;  // a restart still pending after the latest c token
   bit run_low_seen;
   bit [2:0] run_low_log;  // run low on the last three edges, newest in bit 0
   bit table_restart_due;  // run low since the launch of the last V token
@@ -271,10 +282,13 @@ module wv_tb_scoreboard
   // Plans waiting in the DPWM's two-entry pending queue, oldest first
   typedef struct {
     longint delivered;
+    longint seq;
     int period;
     int subcycle;
     int count;
     int mod_edges;
+    int amount[8];
+    int taps[8];
     int state[8];
     int off_tick[8];
     int falling[8];
@@ -339,6 +353,7 @@ module wv_tb_scoreboard
     dist_queue.delete();
     saturation_history.delete();
     low_since_arrival = 1;
+    restart_held = 1;
     run_low_seen = 1;
     run_low_log = '1;
     table_restart_due = 1;
@@ -437,6 +452,7 @@ module wv_tb_scoreboard
 
   always @(posedge clk) begin
     edge_count++;
+    edge_time = $realtime;
     if (!core_rst_n) started = 1;
     if (!core_rst_n || !started) begin
       reset_models();
@@ -461,6 +477,7 @@ module wv_tb_scoreboard
       if (phase_restart) begin
         epoch_now = !epoch_now;
         plan_queue.delete();
+        restart_held = 1;
       end
 
       // pending register and residue of the plan written on the last edge
@@ -493,6 +510,7 @@ module wv_tb_scoreboard
         // A head for an earlier subcycle leaves unused and is counted, and a
         // plan for this subcycle queued behind it is taken in its place.
         if (plan_queue.size() > 0 && plan_before_now(plan_queue[0].period, plan_queue[0].subcycle)) begin
+          charged_lost(plan_queue[0], "dropped unused");
           void'(plan_queue.pop_front());
           count_late();
         end
@@ -500,9 +518,12 @@ module wv_tb_scoreboard
             plan_queue[0].subcycle == int'(tb_subcycle)) begin
           next.delivered = plan_queue[0].delivered;
           next.mod_edges = plan_queue[0].mod_edges;
+          pulse_start(1'b1, plan_queue[0], plan_queue[0].seq);
           void'(plan_queue.pop_front());
         end else if (switching) begin
           starts_without_plan++;
+          if (plan_queue.size() > 0) pulse_start(1'b0, plan_queue[0], plan_queue[0].seq);
+          else pulse_start(1'b0, no_plan, plan_seq);
         end
         subcycles.push_back(next);
       end
@@ -514,6 +535,7 @@ module wv_tb_scoreboard
         comb_start_value = int'(preset_value);
       end
 
+      pulse_clock();
       hold_history[edge_count%32] = hold_now;
       pair_v();
       if (sense_comp_vtok.valid) take_vtok();
@@ -592,6 +614,7 @@ module wv_tb_scoreboard
     logic [ResidueBits-1:0] seen;
     logic [ResidueBits-1:0] held;
     logic [ResidueBits-1:0] expected;
+    bit pending;
     bit took;
     seen = comb_residue;
     held = ResidueBits'(residue_visible);
@@ -607,9 +630,14 @@ module wv_tb_scoreboard
     end
 
     // the distributor's pending flag and the restart bits of clocks 8 to 10
-    took = comb_dist_ctok.valid && (residue_pending || !switching || ctok_new_epoch);
+    // Only a token of subcycle 0 that arrives while switching ends a pending
+    // restart. Tokens of other subcycles are held and leave it pending.
+    pending = residue_pending || !switching || phase_restart ||
+        (comb_dist_ctok.valid && ctok_new_epoch);
+    took = comb_dist_ctok.valid && pending;
     restart_stages = {restart_stages[1:0], took};
-    residue_pending = !comb_dist_ctok.valid && (residue_pending || !switching);
+    residue_pending = pending &&
+        !(comb_dist_ctok.valid && switching && comb_dist_ctok.tag.subcycle == 0);
     if (comb_dist_ctok.valid) restart_window = 0;
   endfunction
 
@@ -809,6 +837,8 @@ module wv_tb_scoreboard
   // COMB TOKEN
   function automatic void take_ctok();
     bit epoch_change;
+    bit pending;
+    bit held;
     comb_entry_t entry;
     dist_entry_t next;
     int residue;
@@ -823,17 +853,23 @@ module wv_tb_scoreboard
     epoch_change = comb_dist_ctok.tag.epoch != ctok_epoch;
     ctok_new_epoch = epoch_change;
     ctok_epoch = comb_dist_ctok.tag.epoch;
-    residue = (low_since_arrival || epoch_change) ? 0 : residue_last;
+    pending = low_since_arrival || epoch_change || restart_held;
+    held = pending && switching && comb_dist_ctok.tag.subcycle != 0;
+    residue = pending ? 0 : residue_last;
     if (entry.start) wvm_comb_start(entry.start_value);
     expected_c = wvm_comb_step(int'(entry.utok.ontime), int'(entry.utok.tag.count), residue);
     if (plan_model_checks) compare("ctok command", int'(comb_dist_ctok.command), expected_c);
 
     // the distributor takes a pending restart and its configuration here
     next.ctok = comb_dist_ctok;
+    next.commanded = expected_c - residue;
+    next.residue_in = residue;
     next.close_edge = entry.close_edge;
     next.start_edge = entry.start_edge;
-    next.switching = switching;
-    next.restart = (low_since_arrival || epoch_change) && switching;
+    next.switching = switching && !held;
+    next.held = held;
+    next.restart = pending && switching && !held;
+    restart_held = pending && !(switching && comb_dist_ctok.tag.subcycle == 0);
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply ||
         (follow_cal && comb_dist_ctok.tag.subcycle == 0);
     next.scale = follow_cal ? cal_scale : int'(staged.scale);
@@ -862,6 +898,7 @@ module wv_tb_scoreboard
     saturation_t mark;
     bit kept;
     bit late;
+    int dither_before[8];
     if (dist_queue.size() == 0) begin
       fail("plan without a c token");
       return;
@@ -912,6 +949,7 @@ module wv_tb_scoreboard
         saturated,
         error
     );
+    for (int n = 0; n < NumPhases; n++) dither_before[n] = wvm_dither_state(n);
     for (int n = 0; n < NumPhases; n++) begin
       if (plan_model_checks) begin
         compare($sformatf("plan state phase %0d", n), int'(dist_dpwm_plan.phase[n].state), state[n]);
@@ -942,6 +980,7 @@ module wv_tb_scoreboard
     begin
       queued_plan_t record;
       record.delivered = longint'(entry.ctok.command) - longint'(residue);
+      record.seq = plan_seq;
       record.period = int'(dist_dpwm_plan.tag.period);
       record.subcycle = int'(dist_dpwm_plan.tag.subcycle);
       record.count = int'(dist_dpwm_plan.tag.count);
@@ -952,7 +991,10 @@ module wv_tb_scoreboard
         record.off_tick[n] = expected_off_tick[n];
         record.falling[n] = expected_falling[n];
         record.code[n] = expected_code[n];
+        record.amount[n] = wvm_dist_ontime(n);
+        record.taps[n] = taps[n];
       end
+      log_token(entry, record, residue, dither_before);
       // The head of the queue is what dpwm_sense_pending shows after the write
       if (switching && plan_queue.size() > 0) begin
         for (int n = 0; n < NumPhases; n++) begin
@@ -962,11 +1004,311 @@ module wv_tb_scoreboard
           expected_code[n] = plan_queue[0].code[n];
         end
       end
-      if (entry.switching && switching && kept && !late) begin
+      if ((entry.switching || entry.held) && switching && kept && !late) begin
         if (plan_queue.size() >= 2) fail("plan written into a full pending queue");
         else plan_queue.push_back(record);
+      end else begin
+        charged_lost(record, "never queued");
       end
     end
   endfunction
+
+  // PIN PULSES
+  // With pulse_checks set, every on and off edge at the pins must be the one
+  // that the plan taken at its subcycle start and the model's dither give.
+  // An on edge switches on the rising clock edge one clock after the start
+  // mark, an off edge off_tick ticks later on the planned clock edge with the
+  // planned code, and a start without a plan turns every high phase off. A
+  // span of whole subcycles then sums the on-time at the stage inputs
+  // against the commands y and the residue change.
+  localparam real TickPs = 15625.0;
+  localparam real EdgeTolerancePs = 2.0;
+  localparam real SpanToleranceLsb = 0.05;
+
+  typedef struct {
+    realtime at;
+    bit rise;
+    int code;
+    bit counted;  // belongs to the open span
+  } pin_edge_t;
+
+  typedef struct {
+    longint seq;
+    int commanded;
+    int residue_in;
+    int residue_out;
+    longint charged;
+    int dither_before[8];
+  } token_t;
+
+  bit pulse_checks;
+  real tap_ps;
+  int clock_high_ps;
+  int span_periods;  // period starts a span runs for
+  bit span_armed;  // open at the first plan of the next start of switching
+  bit span_request;  // open at the next subcycle start with a plan
+
+  int pin_edges_checked;
+  int pin_edges_missing;
+  int pin_edges_unplanned;
+  int charged_plans_lost;
+  int spans_checked;
+  real span_error_max;  // fine LSB
+  real span_rounding_max;  // fine LSB, tap rounding and dither held together
+
+  longint plan_seq;
+  queued_plan_t no_plan;
+  token_t token_log[$];
+  pin_edge_t pin_expected[NumPhases][$];
+  bit expected_high[NumPhases];
+  bit pin_high[NumPhases];
+  realtime edge_time;
+  bit span_open;
+  bit span_closing;
+  longint span_open_seq;
+  longint span_close_seq;
+  realtime span_end;
+  int span_starts;
+  real span_pins_ps;
+  real span_rounding;  // fine LSB
+  int span_edges;
+
+  initial begin
+    pulse_checks = 0;
+    tap_ps = TickPs / 42.0;
+    clock_high_ps = 7812;
+    span_periods = 4;
+    plan_seq = 0;
+    pulse_clear();
+    clear_pulse_results();
+  end
+
+  function automatic void clear_pulse_results();
+    pin_edges_checked = 0;
+    pin_edges_missing = 0;
+    pin_edges_unplanned = 0;
+    charged_plans_lost = 0;
+    spans_checked = 0;
+    span_error_max = 0.0;
+    span_rounding_max = 0.0;
+  endfunction
+
+  function automatic void pulse_clear();
+    for (int n = 0; n < NumPhases; n++) begin
+      pin_expected[n].delete();
+      expected_high[n] = 0;
+    end
+    span_open = 0;
+    span_closing = 0;
+  endfunction
+
+  function automatic string edge_name(input bit rise);
+    if (rise) return "on";
+    return "off";
+  endfunction
+
+  function automatic real tap_lsb();
+    return tap_ps / TickPs * 512.0;
+  endfunction
+
+  function automatic longint plan_charge(input queued_plan_t plan);
+    longint total;
+    total = 0;
+    for (int n = 0; n < NumPhases; n++) total += longint'(plan.amount[n]);
+    return total;
+  endfunction
+
+  function automatic void charged_lost(input queued_plan_t plan, input string why);
+    if (!pulse_checks || plan_charge(plan) == 0) return;
+    charged_plans_lost++;
+    fail($sformatf("plan of subcycle %0d charged %0d fine LSB and was %s", plan.subcycle,
+                   plan_charge(plan), why));
+  endfunction
+
+  function automatic void log_token(input dist_entry_t entry, input queued_plan_t plan,
+                                    input int residue, input int dither_before[8]);
+    token_t token;
+    token.seq = plan_seq;
+    token.commanded = entry.commanded;
+    token.residue_in = entry.residue_in;
+    token.residue_out = residue;
+    token.charged = plan_charge(plan);
+    token.dither_before = dither_before;
+    token_log.push_back(token);
+    if (token_log.size() > 256) void'(token_log.pop_front());
+    if (pulse_checks && span_armed && entry.switching && switching) begin
+      span_armed = 0;
+      span_begin(plan_seq, 0.0);
+    end
+    plan_seq++;
+  endfunction
+
+  function automatic void span_begin(input longint seq, input realtime at);
+    span_open = 1;
+    span_closing = 0;
+    span_open_seq = seq;
+    span_starts = 0;
+    span_pins_ps = 0.0;
+    span_rounding = 0.0;
+    span_edges = 0;
+    for (int n = 0; n < NumPhases; n++) if (expected_high[n]) span_pins_ps -= at;
+  endfunction
+
+  function automatic void push_edge(input int n, input realtime at, input bit rise, input int code,
+                                    input bit counted);
+    pin_edge_t item;
+    item.at = at;
+    item.rise = rise;
+    item.code = code;
+    item.counted = counted;
+    pin_expected[n].push_back(item);
+  endfunction
+
+  // Edges of the plan taken at this subcycle start, or of none
+  function automatic void pulse_start(input bit taken, input queued_plan_t plan, input longint seq);
+    realtime at;
+    bit counted;
+    if (!pulse_checks) return;
+    at = edge_time + TickPs;
+    if (span_request && taken) begin
+      span_request = 0;
+      span_begin(plan.seq, at);
+    end
+    if (span_open && !span_closing && tb_period_start && span_starts++ >= span_periods) begin
+      span_closing = 1;
+      span_close_seq = seq;
+      span_end = at + 3.0 * TickPs;
+      for (int n = 0; n < NumPhases; n++) if (expected_high[n]) span_pins_ps += at;
+    end
+    counted = taken && span_open && !span_closing && plan.seq >= span_open_seq;
+    for (int n = 0; n < NumPhases; n++) begin
+      int state;
+      state = taken ? plan.state[n] : int'(PhOff);
+      if ((state == int'(PhOn) || state == int'(PhMod)) && !expected_high[n]) begin
+        push_edge(n, at, 1'b1, 0, counted);
+        expected_high[n] = 1;
+      end
+      if (state == int'(PhMod)) begin
+        push_edge(n, at + real'(plan.off_tick[n]) * TickPs +
+                  (plan.falling[n] != 0 ? real'(clock_high_ps) : 0.0), 1'b0, plan.code[n], counted);
+        expected_high[n] = 0;
+        if (counted) begin
+          span_edges++;
+          span_rounding += (plan.falling[n] != 0 ? real'(clock_high_ps) / TickPs * 512.0 : 0.0) +
+              real'(plan.taps[n]) / 16.0 * tap_lsb() - real'(plan.amount[n] % 512);
+        end
+      end
+      if ((state == int'(PhOff) || state == int'(PhTri)) && expected_high[n]) begin
+        push_edge(n, at, 1'b0, 0, counted);
+        expected_high[n] = 0;
+      end
+    end
+  endfunction
+
+  // Sum of the span against commanded on-time plus the residue change
+  function automatic void span_finish();
+    longint commanded;
+    longint charged;
+    longint residue_in;
+    longint residue_out;
+    int dither_start[8];
+    int dither_end[8];
+    int tokens;
+    real held;
+    real pins;
+    real error;
+    bit found;
+    span_open = 0;
+    span_closing = 0;
+    commanded = 0;
+    charged = 0;
+    tokens = 0;
+    found = 0;
+    for (int n = 0; n < NumPhases; n++) dither_end[n] = wvm_dither_state(n);
+    foreach (token_log[k]) begin
+      if (token_log[k].seq == span_close_seq) dither_end = token_log[k].dither_before;
+      if (token_log[k].seq < span_open_seq || token_log[k].seq >= span_close_seq) continue;
+      if (!found) begin
+        found = 1;
+        residue_in = longint'(token_log[k].residue_in);
+        dither_start = token_log[k].dither_before;
+      end
+      commanded += longint'(token_log[k].commanded);
+      charged += token_log[k].charged;
+      residue_out = longint'(token_log[k].residue_out);
+      tokens++;
+    end
+    checks++;
+    if (!found || tokens != int'(span_close_seq - span_open_seq)) begin
+      fail($sformatf("span of plans %0d to %0d has %0d in the log", span_open_seq,
+                     span_close_seq, tokens));
+      return;
+    end
+    compare("span planned on-time", int'(charged), int'(commanded + residue_in - residue_out));
+    held = 0.0;
+    for (int n = 0; n < NumPhases; n++) held += real'(dither_end[n] - dither_start[n]);
+    held = held / 16.0 * tap_lsb();
+    pins = span_pins_ps / TickPs * 512.0;
+    error = pins - span_rounding + held - real'(commanded + residue_in - residue_out);
+    spans_checked++;
+    if ((error < 0 ? -error : error) > span_error_max) span_error_max = error < 0 ? -error : error;
+    if ((span_rounding - held < 0 ? held - span_rounding : span_rounding - held) > span_rounding_max)
+      span_rounding_max = span_rounding - held < 0 ? held - span_rounding : span_rounding - held;
+    $display("INFO span of %0d plans: pins %0.3f, commanded %0d, residue %0d to %0d, tap rounding %0.3f, dither held %0.3f, error %0.4f fine LSB",
+             tokens, pins, commanded, residue_in, residue_out, span_rounding, held, error);
+    checks++;
+    if ((error < 0 ? -error : error) > SpanToleranceLsb)
+      fail($sformatf("span on-time at the stage %0.3f fine LSB, commanded %0d with residue %0d to %0d, off by %0.3f",
+                     pins, commanded, residue_in, residue_out, error));
+  endfunction
+
+  // Missing edges, the end of a span and a stop, once per rising edge
+  function automatic void pulse_clock();
+    if (!pulse_checks || !switching) begin
+      if (pulse_checks && span_open) fail("switching stopped inside a pin span");
+      pulse_clear();
+      return;
+    end
+    for (int n = 0; n < NumPhases; n++) begin
+      while (pin_expected[n].size() > 0 && pin_expected[n][0].at + TickPs < edge_time) begin
+        pin_edges_missing++;
+        fail($sformatf("planned %s edge of phase %0d at %0t never reached the pins",
+                       edge_name(pin_expected[n][0].rise), n, pin_expected[n][0].at));
+        void'(pin_expected[n].pop_front());
+      end
+    end
+    if (span_closing && edge_time >= span_end) span_finish();
+  endfunction
+
+  always @(pwm or pwm_oe or stage_en) begin
+    for (int n = 0; n < NumPhases; n++) begin
+      bit high;
+      realtime at;
+      int code;
+      high = pwm[n] === 1'b1 && pwm_oe[n] === 1'b1 && stage_en[n] === 1'b1;
+      if (high == pin_high[n]) continue;
+      pin_high[n] = high;
+      if (!pulse_checks || !switching || !core_rst_n) continue;
+      at = $realtime;
+      code = high ? 0 : int'(fine_code[n]);
+      if (pin_expected[n].size() > 0 && pin_expected[n][0].rise == high &&
+          pin_expected[n][0].at - at < EdgeTolerancePs && at - pin_expected[n][0].at < EdgeTolerancePs) begin
+        pin_edges_checked++;
+        checks++;
+        if (code != pin_expected[n][0].code)
+          fail($sformatf("phase %0d off edge at %0t with code %0d, planned %0d", n, at, code,
+                         pin_expected[n][0].code));
+        if (pin_expected[n][0].counted && span_open)
+          span_pins_ps += high ? -at : at + real'(code) * tap_ps;
+        void'(pin_expected[n].pop_front());
+      end else begin
+        pin_edges_unplanned++;
+        fail($sformatf("phase %0d turned %s at %0t, next planned edge %s", n, edge_name(high), at,
+                       pin_expected[n].size() > 0 ? $sformatf("%s at %0t",
+                       edge_name(pin_expected[n][0].rise), pin_expected[n][0].at) : "none"));
+        if (span_open) span_pins_ps += high ? -at : at + real'(code) * tap_ps;
+      end
+    end
+  end
 
 endmodule
