@@ -1,10 +1,7 @@
-// STARTS OF SWITCHING AND PHASE-COUNT CHANGES AT THE PINS
-// The gains are zero and both integrator limits hold u, so every token
-// carries the same command. The plant is stopped at the target voltage, so
-// the V ADC answers every request with the target's code and neither soft
-// start nor protection acts on the pulses. The scoreboard compares every
-// edge at the pins with the plan the output stage takes and sums each span
-// of subcycles against the commands and the residue change.
+// GRID SETUP
+// The plant is stopped at the target voltage, so the V ADC answers every
+// request with the target's code and neither soft start nor protection acts
+// on the pulses, while the zero gains and equal integrator limits pin u.
 localparam real GridTapPs = TickPs / 42.0;  // exactly the tap of SCALE 43008
 localparam int GridLatency = 3;
 
