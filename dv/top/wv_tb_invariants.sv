@@ -77,6 +77,7 @@ module wv_tb_invariants
     longint boundary_edge;
     longint delivered;
     int mod_edges;
+    int count;
     bit hold;
     bit planned;
     bit count_change;
@@ -106,6 +107,7 @@ module wv_tb_invariants
   real window_seen;
   int window_mod_edges;
   bit window_across_change;
+  int window_count_max;  // largest N of the window's subcycles
 
   function automatic void fail(input string what);
     errors++;
@@ -132,6 +134,7 @@ module wv_tb_invariants
     window_seen = 0.0;
     window_mod_edges = 0;
     window_across_change = 0;
+    window_count_max = 1;
   endfunction
 
   function automatic void restart_all();
@@ -291,6 +294,7 @@ module wv_tb_invariants
       next.boundary_edge = edge_count + 1;
       next.delivered = 0;
       next.mod_edges = 0;
+      next.count = count_now;
       next.hold = 0;
       next.planned = 0;
       next.count_change = 0;
@@ -308,6 +312,7 @@ module wv_tb_invariants
           next.count_change = 1;
         end
         count_now = plan_queue[0].count;
+        next.count = count_now;
         void'(plan_queue.pop_front());
       end
       subcycles.push_back(next);
@@ -406,12 +411,14 @@ module wv_tb_invariants
         window_mod_edges += subcycle_now.mod_edges;
         window_subcycles++;
         if (subcycle_now.count_change) window_across_change = 1;
+        if (subcycle_now.count > window_count_max) window_count_max = subcycle_now.count;
         if (window_subcycles >= window_length) begin
           error = window_seen - real'(window_expected);
           error = error < 0 ? -error : error;
-          // Every phase keeps its own dither accumulator, so each may hold
-          // back up to one tap across the window ends.
-          bound = real'(window_mod_edges) + tap_fine * real'(count_now > 0 ? count_now : 1);
+          // Every phase keeps its own dither accumulator, so each phase that
+          // switched in the window may hold back up to one tap across its
+          // ends, shed phases included.
+          bound = real'(window_mod_edges) + tap_fine * real'(window_count_max);
           checks++;
           windows_checked++;
           if (window_across_change) windows_across_change++;
