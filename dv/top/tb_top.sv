@@ -2241,6 +2241,7 @@ module tb_top;
   `include "wv_tb_loop_tests.svh"
   `include "wv_tb_cal_tests.svh"
   `include "wv_tb_telem_tests.svh"
+  `include "wv_tb_control_tests.svh"
 
   initial begin
     rst_n = 0;
@@ -2816,6 +2817,46 @@ module tb_top;
   end
 
   initial begin
+    wait (started);
+    if (test_name == "top_current_requests") begin
+      test_current_requests();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_diode_release") begin
+      test_diode_release();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_balance_restart") begin
+      test_balance_restart();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_lead_raise") begin
+      test_lead_raise();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_reset_access") begin
+      test_reset_access();
+      finish_test();
+    end
+  end
+
+  initial begin
     string known[$];
     bit found;
     wait (started);
@@ -2893,6 +2934,11 @@ module tb_top;
     known.push_back("top_telem_power_good");
     known.push_back("top_telem_fault");
     known.push_back("top_telem_irq_sweep");
+    known.push_back("top_current_requests");
+    known.push_back("top_diode_release");
+    known.push_back("top_balance_restart");
+    known.push_back("top_lead_raise");
+    known.push_back("top_reset_access");
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;
     if (prot_is_test(test_name)) found = 1;

@@ -266,3 +266,23 @@ TESTS_FIRST := $(addprefix test-,$(TOP_BAL_TESTS) $(TOP_NLT_TESTS) $(TOP_PHASE_T
                test-top_loadline test-top_midpoint test-top_phase \
                $(addprefix test-,$(TOP_PROT_TESTS)) \
                $(foreach t,$(TOP_TELEM_SEEDS),test-$(word 1,$(subst :, ,$(t))))
+
+TESTS += test-top_current_requests
+test-top_current_requests: $(TOP_TB)
+	$(call TOP_RUN,top_current_requests,900,41)
+
+TESTS += test-top_diode_release
+test-top_diode_release: $(TOP_TB)
+	$(call TOP_RUN,top_diode_release,900,42)
+
+TESTS += test-top_balance_restart
+test-top_balance_restart: $(TOP_TB)
+	$(call TOP_RUN,top_balance_restart,900,43)
+
+TESTS += test-top_lead_raise
+test-top_lead_raise: $(TOP_TB)
+	$(call TOP_RUN,top_lead_raise,900,44)
+
+TESTS += test-top_reset_access
+test-top_reset_access: $(TOP_TB)
+	$(call TOP_RUN,top_reset_access,900,45)

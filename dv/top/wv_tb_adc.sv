@@ -55,6 +55,10 @@ module wv_tb_adc
   int temperature_code = 1100;
   real i_extra_amps[NumPhases];  // sensed on top of the plant current, an overcurrent at the stage
   bit s_hold = 1'b0;  // a due Vin strobe waits while this is set
+  int v_code_fixed = -1;  // every V sample reads this code when not negative
+  int v_code_shift = 0;  // added to every fixed V sample
+  int v_code_shift_next = 0;  // added to the next fixed V sample only
+  int i_code_fixed[NumPhases];  // every sample of the phase reads this code when not negative
   int s_strobes;  // slow strobes given, Vin and temperature
 
   int requests;
@@ -95,6 +99,7 @@ module wv_tb_adc
       i_gain_error[n]   = 1.0;
       i_offset_error[n] = 0.0;
       i_extra_amps[n]   = 0.0;
+      i_code_fixed[n]   = -1;
     end
     vadc_strobe = 0;
     vadc_valid = 0;
@@ -169,6 +174,10 @@ module wv_tb_adc
     // V requests
     if (v_req_seen) begin
       code = v_code(vout);
+      if (v_code_fixed >= 0) begin
+        code = v_code_fixed + v_code_shift + v_code_shift_next;
+        v_code_shift_next = 0;
+      end
       fault = fault_next;
       fault_next = FaultNone;
       if (fault == FaultNone && fault_rate > 0 && ($urandom % 1024) < fault_rate) begin
@@ -195,6 +204,7 @@ module wv_tb_adc
       int  slot;
       amps = phase_current[i_req_phase_seen] + i_extra_amps[i_req_phase_seen];
       code = int'($floor(i_code_exact(i_req_phase_seen, amps) + 0.5));
+      if (i_code_fixed[i_req_phase_seen] >= 0) code = i_code_fixed[i_req_phase_seen];
       if (code < 0) code = 0;
       if (code > 1023) code = 1023;
       slot = -1;

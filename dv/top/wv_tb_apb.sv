@@ -19,6 +19,10 @@ module wv_tb_apb (
 
   int transfers;
   int errors;  // protocol errors seen by the requester
+  bit sample_at_edge = 1'b0;  // take the response 1 ps before the rising edge that ends the clock
+  realtime rise_time;
+
+  always @(posedge clk) rise_time = $realtime;
 
   initial begin
     psel = 0;
@@ -77,6 +81,7 @@ module wv_tb_apb (
         waits   = 0;
         forever begin
           @(negedge clk);
+          if (sample_at_edge) #(rise_time + 15625.0 - $realtime - 1.0);
           if (pready === 1'b1) break;
           waits++;
           if (waits > WaitLimit) begin
