@@ -616,16 +616,18 @@ task automatic balance_restart_case(input int undershoots);
 endtask
 
 task automatic test_balance_restart();
-  if ($test$plusargs("scratch_assert_off")) $assertoff;
   balance_restart_case(30);
 endtask
 
 // REQUEST SPACING AFTER A LEAD RAISE
-// Subcycles are all S ticks long and M = 1, so D_min is S and every
-// request lies at a fixed tick of its subcycle. A request earlier than
-// its nominal instant was moved by blanking and may follow the previous one
-// by 5 ticks. The request after the marked one of an apply that raises the
-// lead may come sooner by the raise. Every other spacing is D_min or more.
+// Subcycles are all S ticks long and M = 1, so every request has a nominal
+// instant, its subcycle start less the lead it is placed with, and D_min is
+// S. A request before its instant was moved by blanking and may follow the
+// previous one by 5 ticks. One after it was held by the 5-tick spacing and
+// must come exactly 5 ticks after the previous one, with no less than the
+// lead before the raise. The request after the marked one may come sooner
+// than D_min by the raise, and the one after a held request by the ticks
+// of that hold. Every other spacing is D_min or more.
 bit vsp_watch = 1'b0;
 int vsp_lead_old;
 int vsp_lead_new;
@@ -633,63 +635,83 @@ int vsp_sublen;
 int vsp_requests;
 int vsp_errors;
 int vsp_raised_seen;
+int vsp_held_seen;
 longint vsp_clock;
-longint vsp_previous;  // clock of the previous request
 longint vsp_applied;  // clock of the boundary that took the raise
-longint vsp_marked;  // clock of the marked request
 longint vsp_request_clock[$];
-int vsp_request_tick[$];
 
 always @(posedge clk) begin
   vsp_clock++;
   if (vsp_watch) begin
-    if (vadc_req === 1'b1) begin
-      vsp_request_clock.push_back(vsp_clock);
-      vsp_request_tick.push_back(int'(dut.tb_tick));
-    end
+    if (vadc_req === 1'b1) vsp_request_clock.push_back(vsp_clock);
     if (dut.tb_apply_done === 1'b1) vsp_applied = vsp_clock;
   end
 end
 
+function automatic void vsp_error(input string what);
+  vsp_errors++;
+  fail(what);
+endfunction
+
 function automatic void vsp_judge(input string where);
   int marked;
   int dmin;
+  int raise;
+  int advance_limit;
+  longint nominal[$];
+  longint hold[$];
   dmin = vsp_sublen > 5 ? vsp_sublen : 5;
+  raise = vsp_lead_new - vsp_lead_old;
+  advance_limit = vsp_sublen - 5 < 15 ? vsp_sublen - 5 : 15;
   marked = -1;
   // The marked request is the last one at or before its nominal instant,
   // lead_old ticks ahead of the boundary that took the apply.
   foreach (vsp_request_clock[k])
     if (vsp_applied > 0 && vsp_request_clock[k] <= vsp_applied - vsp_lead_old) marked = k;
   if (vsp_applied == 0 || marked < 0) begin
-    fail($sformatf("%s: no apply boundary or marked request seen", where));
+    vsp_error($sformatf("%s: no apply boundary or marked request seen", where));
     return;
+  end
+  foreach (vsp_request_clock[k]) begin
+    if (k <= marked)
+      nominal.push_back(vsp_applied - longint'((marked - k) * vsp_sublen) - vsp_lead_old);
+    else nominal.push_back(vsp_applied + longint'((k - marked) * vsp_sublen) - vsp_lead_new);
+    hold.push_back(vsp_request_clock[k] - nominal[k]);
   end
   for (int k = 1; k < vsp_request_clock.size(); k++) begin
     int gap;
-    int lead;
-    int position;
-    bit early;
+    int least;
+    string which;
     gap = int'(vsp_request_clock[k] - vsp_request_clock[k-1]);
-    lead = k <= marked ? vsp_lead_old : vsp_lead_new;
-    position = (vsp_request_tick[k] + lead) % vsp_sublen;
-    early = position >= vsp_sublen - 3 && position != 0;
     vsp_requests++;
     checks++;
+    which = $sformatf("%s: request %0d after the marked one, at clock %0d", where, k - marked,
+                      vsp_request_clock[k]);
     if (gap < 5) begin
-      vsp_errors++;
-      fail($sformatf("%s: V requests %0d clocks apart at clock %0d", where, gap, vsp_request_clock[k]));
-    end else if (k == marked + 1) begin
-      vsp_raised_seen++;
-      if (gap < dmin - (vsp_lead_new - vsp_lead_old)) begin
-        vsp_errors++;
-        fail($sformatf("%s: request after the marked one %0d clocks after it, D_min %0d less the raise %0d",
-                       where, gap, dmin, vsp_lead_new - vsp_lead_old));
-      end
-    end else if (!early && gap < dmin) begin
-      vsp_errors++;
-      fail($sformatf("%s: request %0d after the marked one is %0d clocks after the previous, D_min %0d",
-                     where, k - marked, gap, dmin));
+      vsp_error($sformatf("%s, %0d clocks after the previous", which, gap));
+      continue;
     end
+    if (hold[k] < 0) begin
+      if (-hold[k] > advance_limit)
+        vsp_error($sformatf("%s, %0d ticks before its nominal instant", which, -hold[k]));
+      continue;
+    end
+    if (hold[k] > 0) begin
+      vsp_held_seen++;
+      if (gap != 5 || (k > marked && hold[k] > raise) || k <= marked)
+        vsp_error($sformatf("%s, held %0d ticks and %0d clocks after the previous", which,
+                            hold[k], gap));
+      continue;
+    end
+    least = dmin;
+    if (k == marked + 1) begin
+      vsp_raised_seen++;
+      if (dmin - raise < least) least = dmin - raise;
+    end
+    if (hold[k-1] > 0 && dmin - int'(hold[k-1]) < least) least = dmin - int'(hold[k-1]);
+    if (gap < least)
+      vsp_error($sformatf("%s, %0d clocks after the previous, least %0d (D_min %0d)", which, gap,
+                          least, dmin));
   end
 endfunction
 
@@ -711,7 +733,6 @@ task automatic lead_raise_case(input int count, input int lead_old, input int le
   vsp_lead_new = lead_new;
   vsp_applied = 0;
   vsp_request_clock.delete();
-  vsp_request_tick.delete();
   vsp_watch = 1;
   ticks(4 * 64);
   staged.v_lead = 7'(lead_new);
@@ -728,15 +749,16 @@ task automatic lead_raise_case(input int count, input int lead_old, input int le
 endtask
 
 task automatic test_lead_raise();
-  if ($test$plusargs("scratch_assert_off")) $assertoff;
   vsp_requests = 0;
   vsp_errors = 0;
   vsp_raised_seen = 0;
+  vsp_held_seen = 0;
   for (int lead = 20; lead <= 29; lead++) lead_raise_case(8, 19, lead);
   lead_raise_case(8, 18, 29);
   lead_raise_case(4, 19, 27);
-  $display("INFO lead raise: %0d spacings judged, %0d raises, %0d errors", vsp_requests,
-           vsp_raised_seen, vsp_errors);
+  $display("INFO lead raise: %0d spacings judged, %0d raises, %0d held requests, %0d errors",
+           vsp_requests, vsp_raised_seen, vsp_held_seen, vsp_errors);
+  expect_true(vsp_held_seen > 0, "no request held after a raise");
   measure("spacing_errors", "lead raises", real'(vsp_errors), 0.0, vsp_errors == 0);
 endtask
 
