@@ -181,7 +181,8 @@ STA_LOG  = $(BUILD)/pnr/sta_slow$(if $(filter wv_top,$(PNR_TOP)),,_$(PNR_TOP)).l
 # The netlist is rebuilt when an RTL file, the file list or the flow
 # settings change. The flow's own dependencies miss a changed file list, so
 # its first synthesis step is removed to force the run.
-RTL_SOURCES = $(RTL_F) $(shell grep -v '^\s*$$' $(RTL_F)) syn/config.mk syn/constraint.sdc syn/unit_budget.tcl
+RTL_SOURCES = $(RTL_F) $(shell grep -v '^\s*$$' $(RTL_F)) syn/config.mk syn/constraint.sdc syn/unit_budget.tcl \
+              syn/glue.tcl
 
 $(SYNTH_NETLIST): $(RTL_SOURCES)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -192,7 +193,8 @@ $(SYNTH_NETLIST): $(RTL_SOURCES)
 synth: $(SYNTH_NETLIST)
 
 sta: $(SYNTH_NETLIST)
-	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 STA_TOP=$(PNR_TOP) \
+	NETLIST=$(SYNTH_NETLIST) PLATFORM_DIR=$(FLOW_HOME)/platforms/ihp-sg13g2 \
+	  STA_TOP=$(if $(filter wv_top_glue,$(PNR_TOP)),wv_top,$(PNR_TOP)) \
 	  WV_ROOT=$(CURDIR) openroad -no_splash -exit syn/sta.tcl | tee $(STA_LOG)
 	@test "$$(grep -c '^worst slack max' $(STA_LOG))" -eq 2
 

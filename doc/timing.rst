@@ -11,6 +11,31 @@ and ``make sta`` take the whole design, or one unit with the same
 ``PNR_TOP``. The measured figures are in the README, each with the make
 target that took it.
 
+Every module is laid out in exactly one run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - run (``PNR_TOP``)
+     - holds
+   * - ``wv_reset_ctrl``, ``wv_regs``, ``wv_cal``, ``wv_phase``,
+       ``wv_timebase``, ``wv_sense``, ``wv_ref``, ``wv_nlt``, ``wv_comp``,
+       ``wv_comb``, ``wv_bal``, ``wv_dist``, ``wv_dpwm``, ``wv_prot``,
+       ``wv_telem``
+     - the unit and every module below it
+   * - ``wv_top_glue``
+     - the flops and gates of ``wv_top`` itself, ``wv_regs_cal``,
+       ``wv_regs_nlt`` and ``wv_regs_phase``
+
+The glue run (``syn/glue.tcl``, which the flow sources after it reads the
+RTL) flattens the three register windows into ``wv_top`` and removes every
+other unit. Each port of a removed unit that the remaining logic reads or
+drives becomes a port of ``wv_top`` named after the unit and the port
+(``wv_regs__observe``). A unit port that reaches no gate or flop of the
+glue is a wire between two units, or between a unit and a pin. It belongs
+to the routing of the chip and is left out. About 2,900 port bits remain,
+so the glue's pins are placed one track apart rather than two.
+
 Unit port budget
 ----------------
 
@@ -33,6 +58,78 @@ is no longer checked by a script. A register moved to or from a unit port
 needs a hand edit of the budget, and the whole-design ``make sta`` times
 every unit-to-unit path in one netlist.
 
+The glue sees every unit port from the other side. A glue input that
+stands for a unit output with output delay D gets 1 - D as input delay, and
+a glue output that stands for a unit input with input delay D gets 1 - D as
+output delay. A gate of ``wv_top`` between two units therefore has the 10%
+of the period that the budget keeps for it, and a window flop has what the
+unit at the other end leaves.
+
+Resets
+------
+
+The core reset (``core_rst_n``) and the APB port reset (``apb_rst_n``) are
+released on a clock edge by the flops of the reset synchronizers in
+``wv_reset_ctrl``. In every unit taken alone they arrive as ``rst_n`` and
+``apb_rst_n``, which are timed like any other port under the budget (30%
+of the period, as they come from a register). Recovery is checked at every
+flop against the maximum delay, and removal against the minimum delay of 0.
+
+Note that the falling-edge flops of the edge-combining cells are released
+by the same reset, so recovery there is a half-period path. The DPWM's reset
+tree must reach them within 20% of the period (3.1 ns) less the recovery
+time.
+
+Only the pins ``rst_n``, ``presetn``, ``stage_fault_n`` and ``ring_out``
+have no timing relation to ``clk``, and they stay out of timing. The
+first two are asserted asynchronously and reach only the synchronizer
+flops, where a release may be metastable by design, and the other two pass
+through two-flop synchronizers. ``rst_n`` and ``presetn`` are these pins
+only in ``wv_top`` and ``wv_reset_ctrl``. Inside ``wv_reset_ctrl`` the
+paths from its own flops into the clear of the synchronizers are timed.
+
+PWM launch skew
+---------------
+
+Each PWM pin is the AND of a flop clocked on the rising edge and a flop
+clocked on the falling edge (``wv_pwm_edge_cell``). An off edge launched on
+the falling clock edge is placed from the calibrated clock high time, so any
+difference between the two launch paths moves every such edge by that
+difference. The calibration cannot see it. For a falling-edge launch the
+error budget of the DPWM notes already spends 0.48 LSB on tap rounding,
+0.42 LSB on the scale error at its limit and 1/32 LSB on the rounding of the
+high time, which leaves 0.069 fine LSB (2.1 ps) of the ±1 LSB linearity
+target. We take 2.1 ps as the bound on the launch skew at both corners.
+Note that this leaves no room for an error of the high-time measurement
+itself, which has to fit in the same 0.069 LSB.
+
+The skew is the falling-edge launch less the rising-edge launch of a pin
+that falls, each from its own clock edge at the clock port. In a layout
+the clock tree and the clock inverter of the falling-edge flops are part of
+it. The flow's final step writes the worst pin of each corner with the slack
+figures, and ``make pnr-report`` fails when it is above 2.1 ps. The bound
+holds from the clock pin of the unit, so the integrator's hand-placed cell
+must match its two launch paths, clock included, within 2.1 ps at both
+corners. The stand-in cell is built from ordinary cells and does not meet
+it: the synthesized ``wv_dpwm`` gives 7.4 ps at the slow corner with an
+ideal clock, before the tree and the inverter are added.
+
+Clock skew between units
+------------------------
+
+Each unit is laid out on its own clock tree. Its port delays are taken from
+the clock at one of its own registers, with a minimum delay of 0 on both
+sides of a unit-to-unit path and a hold uncertainty of 0.1 ns in each unit.
+Of the 0.2 ns that the two units keep on such a path, 0.1 ns covers
+variation inside the units and 0.1 ns covers the skew between them.
+
+The integration must therefore keep the clock skew between any register of
+one unit and any register of another unit at 0.1 ns or less, at both
+corners, once the unit trees are joined. The glue run is timed the same
+way, so this holds for the flops of ``wv_top`` and the register windows as
+well. No run of the flow joins the trees, so this requirement is not
+checked here.
+
 Timing before placement
 -----------------------
 
@@ -50,14 +147,18 @@ put there (close to half of the synthesized cells are single buffers). The
 layout flow removes those buffers before placement and times the nets
 again after it. Removing them here as well, before ``repair_design``, gives
 a worse figure, because ``repair_design`` fixes only slew, capacitance and
-fanout, and the timing repair of the flow needs placement. Only data pins are timed,
-because the reset trees are unbuffered until placement. We read both as a
-guide and sign off on the routed figures of ``make pnr``.
+fanout, and the timing repair of the flow needs placement. Only data pins are timed
+in these two figures, because the reset trees are unbuffered as
+synthesized. After ``repair_design`` the worst recovery and removal slack
+follow, and for a netlist with PWM pins the launch skew with an ideal
+clock. We read all of them as a guide and sign off on the routed figures of
+``make pnr``.
 
-A unit netlist can mislead in one more way. ``repair_design`` leaves the
-timed ``core_rst_n`` input of ``wv_regs`` unbuffered, with over a thousand
-loads, so ``make sta PNR_TOP=wv_regs`` misses setup by far while the layout
-of the same unit meets every figure.
+A unit netlist can mislead in one more way. ``repair_design`` leaves an
+input port unbuffered, so a reset input with many loads (``rst_n`` of every
+unit, and ``core_rst_n`` of ``wv_regs``, which the APB response also reads
+as data) misses setup and recovery by far in ``make sta`` with
+``PNR_TOP``, while the layout flow buffers it.
 
 Structure kept for timing
 -------------------------
@@ -123,9 +224,13 @@ Reading and retiming layouts
 ----------------------------
 
 ``make pnr-report`` reads every ``make pnr`` run under ``build/pnr`` into one
-table of routing, router DRC violations, worst setup and hold slack at the
-slow and fast corners, cells and area. A missing report or an unparsed line
-fails it.
+table of what each run holds, routing, router DRC violations, worst setup,
+hold, recovery and removal slack at the slow and fast corners, the PWM
+launch skew where the run has PWM pins, cells and area. The setup and hold
+figures are the worst of every check of their kind, recovery and removal
+included. It fails on a missing report or an unparsed line, on recovery or
+removal without a constrained path, on a ``wv_dpwm`` run without a launch
+skew, and on a launch skew above its bound.
 
 ``make pnr-retime PNR_TOP=<unit>`` loads a finished routed database and runs
 the flow's final report again under the present SDC, after which ``make

@@ -1,9 +1,11 @@
 # The whole design is past what one layout run takes, so make pnr takes one
-# unit at a time (PNR_TOP=wv_sense and so on) from this file and the same SDC
+# unit at a time (PNR_TOP=wv_sense and so on) from this file and the same SDC.
+# PNR_TOP=wv_top_glue takes the logic of wv_top itself with the register
+# windows, and every other unit left out (syn/glue.tcl).
 PNR_TOP ?= wv_top
 # The SDC reads the unit port budget from the repository
 export WV_ROOT
-export DESIGN_NAME     = $(PNR_TOP)
+export DESIGN_NAME     = $(if $(filter wv_top_glue,$(PNR_TOP)),wv_top,$(PNR_TOP))
 export DESIGN_NICKNAME = $(if $(filter wv_top,$(PNR_TOP)),wehrlite_vr,wehrlite_vr_$(PNR_TOP))
 export PLATFORM        = ihp-sg13g2
 
@@ -34,6 +36,13 @@ endif
 # here. Signoff still requires no negative hold slack at either corner.
 ifeq ($(PNR_TOP),wv_timebase)
 export HOLD_SLACK_MARGIN = 0.05
+endif
+
+# The glue has close to 3,000 port bits on a core sized for 3,400 cells, so
+# its pins are placed one track apart rather than two
+ifeq ($(PNR_TOP),wv_top_glue)
+export SYNTH_CANONICALIZE_TCL = $(WV_ROOT)/syn/glue.tcl
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 export USE_FILL = 1
 

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Table of the make pnr runs under a flow work folder, one row per unit."""
+"""Table of the make pnr runs under a flow work folder, one row per run."""
 
 import argparse
 import json
@@ -9,8 +9,10 @@ from pathlib import Path
 
 PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
-CHECKS = ("setup", "hold")
-SLACK_LINE = re.compile(r"^(\w+) (setup|hold) (-?\d+(?:\.\d+)?|unconstrained)$")
+CHECKS = ("setup", "hold", "recovery", "removal")
+SLACK_LINE = re.compile(r"^(\w+) (setup|hold|recovery|removal) (-?\d+(?:\.\d+)?|unconstrained)$")
+SKEW_LINE = re.compile(r"^(\w+) edge_skew (-?\d+\.\d+) budget (\d+\.\d+)$")
+GLUE_SCRIPT = Path(__file__).with_name("glue.tcl")
 
 
 class Run:
@@ -47,17 +49,38 @@ class Run:
             self.problems.append(f"missing {path}")
             return found
         for number, line in enumerate(path.read_text().splitlines(), 1):
-            match = SLACK_LINE.match(line.strip())
-            if not match:
+            slack = SLACK_LINE.match(line.strip())
+            skew = SKEW_LINE.match(line.strip())
+            if slack:
+                corner, check, value = slack.groups()
+                found[corner, check] = value
+            elif skew:
+                corner, value, budget = skew.groups()
+                found[corner, "skew"] = f"{float(value) * 1000:.1f}"
+                if abs(float(value)) > float(budget):
+                    self.problems.append(
+                        f"{corner} edge skew {float(value) * 1000:.1f} ps is over the budget of "
+                        f"{float(budget) * 1000:.1f} ps"
+                    )
+            else:
                 self.problems.append(f"unparsed line {number} of {path}: {line!r}")
-                continue
-            corner, check, value = match.groups()
-            found[corner, check] = value
         for corner in CORNERS:
             for check in CHECKS:
                 if (corner, check) not in found:
                     self.problems.append(f"no {corner} {check} slack in {path}")
+                elif check in ("recovery", "removal") and found[corner, check] == "unconstrained":
+                    self.problems.append(f"{corner} {check} is unconstrained in {path}")
+            if self.name.endswith("wv_dpwm") and (corner, "skew") not in found:
+                self.problems.append(f"no {corner} edge skew in {path}")
         return found
+
+
+def holds(unit):
+    """What a run lays out: a unit with every module below it, or the glue."""
+    if unit != "wv_top_glue":
+        return unit
+    kept = re.search(r"^set kept_units \{([^}]*)\}", GLUE_SCRIPT.read_text(), re.MULTILINE)
+    return "wv_top's own logic" + "".join(f", {name}" for name in kept.group(1).split())
 
 
 def number(value, digits):
@@ -78,8 +101,9 @@ def main():
         print(f"no make pnr run under {run_root}", file=sys.stderr)
         return 1
 
-    header = ["unit", "routed", "DRC violations"]
+    header = ["run", "holds", "routed", "DRC violations"]
     header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
+    header += [f"edge skew {corner} (ps)" for corner in CORNERS]
     header += ["cells", "area (um2)"]
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
@@ -93,8 +117,9 @@ def main():
         slack = run.slacks()
         routed = "yes" if drc is not None and cells is not None else "no"
         unit = nickname.removeprefix("wehrlite_vr_") if nickname != "wehrlite_vr" else "wv_top"
-        row = [unit, routed, number(drc, 0)]
+        row = [unit, holds(unit), routed, number(drc, 0)]
         row += [slack.get((corner, check), "missing") for corner in CORNERS for check in CHECKS]
+        row += [slack.get((corner, "skew"), "-") for corner in CORNERS]
         row += [number(cells, 0), number(area, 0)]
         print("| " + " | ".join(row) + " |")
         for problem in run.problems:
