@@ -33,8 +33,16 @@ other unit. Each port of a removed unit that the remaining logic reads or
 drives becomes a port of ``wv_top`` named after the unit and the port
 (``wv_regs__observe``). A unit port that reaches no gate or flop of the
 glue is a wire between two units, or between a unit and a pin. It belongs
-to the routing of the chip and is left out. About 2,900 port bits remain,
-so the glue's pins are placed one track apart rather than two.
+to the routing of the chip and is left out. Where such a wire is one bit of
+a port that the glue otherwise drives (most of ``dist_dpwm_plan`` is a wire,
+and its valid bit is gated), that output bit is tied to 0 in this run, as
+it has no gate to time. About 2,900 port bits remain, so the glue's pins are
+placed one track apart rather than two.
+
+A path from a glue input straight to a glue output is timed for setup only.
+It runs between two units, and each of them keeps the hold uncertainty and a
+minimum delay of 0 at its own port, so delay added in the glue only helps
+hold.
 
 Unit port budget
 ----------------
@@ -111,8 +119,7 @@ figures, and ``make pnr-report`` fails when it is above 2.1 ps. The bound
 holds from the clock pin of the unit, so the integrator's hand-placed cell
 must match its two launch paths, clock included, within 2.1 ps at both
 corners. The stand-in cell is built from ordinary cells and does not meet
-it: the synthesized ``wv_dpwm`` gives 7.4 ps at the slow corner with an
-ideal clock, before the tree and the inverter are added.
+it, even with an ideal clock (``make sta PNR_TOP=wv_dpwm``).
 
 Clock skew between units
 ------------------------
@@ -230,7 +237,8 @@ launch skew where the run has PWM pins, cells and area. The setup and hold
 figures are the worst of every check of their kind, recovery and removal
 included. It fails on a missing report or an unparsed line, on recovery or
 removal without a constrained path, on a ``wv_dpwm`` run without a launch
-skew, and on a launch skew above its bound.
+skew, and on a launch skew above its bound, unless ``pnr_edge_skew`` is
+listed as a known issue, in which case that skew is reported as known.
 
 ``make pnr-retime PNR_TOP=<unit>`` loads a finished routed database and runs
 the flow's final report again under the present SDC, after which ``make

@@ -111,6 +111,14 @@ if {[llength $glue_ports] > 0} {
       }
     }
   }
+
+  # A path from a glue input straight to a glue output runs between two
+  # units, each of which keeps the hold uncertainty and a minimum delay of 0
+  # at its own port. Delay added here only helps, so hold is not timed from
+  # port to port. Hold of the glue's own flops is timed as usual.
+  set_false_path -hold \
+    -from [get_ports -quiet -filter "direction == input" wv_*__*] \
+    -to [get_ports -quiet -filter "direction == output" wv_*__*]
 }
 
 # ASYNCHRONOUS INPUTS

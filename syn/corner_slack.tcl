@@ -31,7 +31,7 @@ foreach corner $::env(CORNERS) {
   }
 
   # LAUNCH SKEW
-  if {[llength [get_ports -quiet {pwm[*]}]] > 0} {
+  if {[llength [pwm_pins]] > 0} {
     if {[catch {worst_edge_skew -scenes $corner} skew]} {
       puts $corner_file "$corner edge_skew failed: $skew"
     } else {

@@ -5,6 +5,17 @@
 # 1 - 0.48 - 0.42 - 1/32 = 0.069 fine LSB (2.1 ps) for it.
 set edge_skew_budget 0.0021
 
+# A pattern with a bus index stops OpenSTA where the bus does not exist
+proc pwm_pins {} {
+  set pins {}
+  foreach pin [get_ports -quiet pwm*] {
+    if {[regexp {^pwm\[[0-9]+\]$} [get_full_name $pin]]} {
+      lappend pins $pin
+    }
+  }
+  return $pins
+}
+
 # Falling-edge launch less rising-edge launch at every pwm bit, in ns, each
 # from its own clock edge at the clock port, so the tree and the clock
 # inverter of the falling-edge flop are included once the tree is built.
@@ -14,7 +25,7 @@ set edge_skew_budget 0.0021
 proc worst_edge_skew {args} {
   set half_period [expr {[get_property [get_clocks clk] period] / 2.0}]
   set worst {}
-  foreach pin [get_ports -quiet {pwm[*]}] {
+  foreach pin [pwm_pins] {
     set launch {}
     foreach start [get_fanin -to $pin -startpoints_only -flat] {
       set name [get_full_name $start]

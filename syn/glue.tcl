@@ -1,10 +1,6 @@
-# Glue of wv_top for a layout run of its own (make pnr PNR_TOP=wv_top_glue).
-# The flow sources this after it reads the design, with Yosys commands
-# imported. Every unit that has its own layout run leaves, and each of its
-# ports that the remaining logic reads or drives becomes a port of wv_top
-# named unit__port, which the SDC times against that unit's budget. The
-# register windows, which have no run of their own, stay in and are
-# flattened.
+# The flow sources this for PNR_TOP=wv_top_glue after it reads the RTL, with
+# the Yosys commands imported. The register windows have no run of their
+# own, so they stay and are flattened.
 set kept_units {wv_regs_cal wv_regs_nlt wv_regs_phase}
 
 proc names {args} {
@@ -12,6 +8,8 @@ proc names {args} {
 }
 
 # UNITS OUT
+# Each port of a unit becomes a port of wv_top named unit__port, which the
+# SDC times against that unit's budget.
 set everted {}
 foreach cell [names wv_top/t:wv_*] {
   set instance [lindex [split $cell /] end]
@@ -49,6 +47,12 @@ foreach port [names wv_top/x:*] {
     delete -port $port
   }
 }
+
+# A bit of a kept port can still be a wire from one unit to another, which
+# the two units' budgets time between them. Its buffer goes and the output
+# bit is tied to 0, as the run has no gate on it to time.
+delete wv_top/i:* %co1:+\$_BUF_\[A\] wv_top/o:* %ci1:+\$_BUF_\[Y\] %i wv_top/t:\$_BUF_ %i
+setundef -undriven -zero wv_top
 opt_clean -purge wv_top
 hierarchy -top wv_top
 check -assert

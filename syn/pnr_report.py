@@ -13,6 +13,7 @@ CHECKS = ("setup", "hold", "recovery", "removal")
 SLACK_LINE = re.compile(r"^(\w+) (setup|hold|recovery|removal) (-?\d+(?:\.\d+)?|unconstrained)$")
 SKEW_LINE = re.compile(r"^(\w+) edge_skew (-?\d+\.\d+) budget (\d+\.\d+)$")
 GLUE_SCRIPT = Path(__file__).with_name("glue.tcl")
+KNOWN_ISSUES = Path(__file__).parent.parent / "dv" / "known_issues.txt"
 
 
 class Run:
@@ -21,6 +22,7 @@ class Run:
         self.logs = work / "logs" / PLATFORM / nickname / "base"
         self.reports = work / "reports" / PLATFORM / nickname / "base"
         self.problems = []
+        self.known = []
         self.metric_files = {}
 
     def metric(self, file_name, key):
@@ -58,7 +60,9 @@ class Run:
                 corner, value, budget = skew.groups()
                 found[corner, "skew"] = f"{float(value) * 1000:.1f}"
                 if abs(float(value)) > float(budget):
-                    self.problems.append(
+                    listed = any(line.startswith("pnr_edge_skew ")
+                                 for line in KNOWN_ISSUES.read_text().splitlines())
+                    (self.known if listed else self.problems).append(
                         f"{corner} edge skew {float(value) * 1000:.1f} ps is over the budget of "
                         f"{float(budget) * 1000:.1f} ps"
                     )
@@ -122,6 +126,8 @@ def main():
         row += [slack.get((corner, "skew"), "-") for corner in CORNERS]
         row += [number(cells, 0), number(area, 0)]
         print("| " + " | ".join(row) + " |")
+        for problem in run.known:
+            print(f"KNOWN {nickname}: {problem} (pnr_edge_skew)", file=sys.stderr)
         for problem in run.problems:
             print(f"{nickname}: {problem}", file=sys.stderr)
         failed = failed or bool(run.problems)

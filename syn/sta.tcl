@@ -60,6 +60,6 @@ foreach {check delay} {recovery max removal min} {
 # LAUNCH SKEW
 # The clock here is ideal, so the tree and the inverter of the falling-edge
 # flops are missing from this figure.
-if {[llength [get_ports -quiet {pwm[*]}]] > 0} {
+if {[llength [pwm_pins]] > 0} {
   puts [format "=== edge skew %.4f ns, budget %.4f ns" [worst_edge_skew] $edge_skew_budget]
 }

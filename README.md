@@ -233,8 +233,20 @@ PNR_TOP=<unit>`, then `make pnr-report`):
 | wv_phase | yes | 0 | +0.20 ns | +0.52 ns | +1.28 ns | +0.16 ns | 15,653 | 0.181 mm2 | 1.0 |
 | wv_bal | yes | 0 | +0.96 ns | +0.53 ns | +2.06 ns | +0.15 ns | 21,482 | 0.304 mm2 | 1.0 |
 
-Every row was laid out on the RTL of release 1.0 under its budget, and
-every unit meets every figure at both corners.
+Every unit row was laid out on the RTL of release 1.0 under its budget and
+meets every setup and hold figure at both corners. Those runs took the unit
+resets (`rst_n`, `apb_rst_n`) as asynchronous, so recovery and removal at
+their flops were not checked, and the PWM launch skew of `wv_dpwm` had no
+bound. The present SDC times both, and the units are laid out again under
+it in the release round. The flops and gates of `wv_top` and the register
+windows `wv_regs_cal`, `wv_regs_nlt` and `wv_regs_phase` are laid out in
+the glue run (`PNR_TOP=wv_top_glue`), and `make pnr-report` says which run
+holds which modules.
+
+The hold sign-off of every run assumes that, once the unit clock trees are
+joined, the clock skew between the registers of any two units is 0.1 ns or
+less at both corners. The integration must hold it (timing and layout
+notes, Clock skew between units).
 
 Gate level, on the whole-design netlist of release 1.0: `make gl-reset`
 passes, with every control output known for 512 clocks after a power-up
@@ -285,6 +297,14 @@ beside the layout table.
   N change, shed phase, second period or complete stop.
 - `formal_dpwm_induction` is the open induction of the output stage's edge
   rules, which are therefore checked to 11 clocks only.
+
+- `pnr_edge_skew`: the stand-in edge-combining cell misses the 2.1 ps
+  bound on the difference between its rising-edge and falling-edge launch
+  paths, already before the clock tree is built. The hand-placed cell of
+  the integration must meet it.
+- `pnr_reset_release`: recovery and removal of the unit layouts of release
+  1.0 were not checked, and those units have not been laid out again under
+  the present SDC.
 
 These checks are narrower than the features they cover:
 
