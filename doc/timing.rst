@@ -36,8 +36,8 @@ glue is a wire between two units, or between a unit and a pin. It belongs
 to the routing of the chip and is left out. Where such a wire is one bit of
 a port that the glue otherwise drives (most of ``dist_dpwm_plan`` is a wire,
 and its valid bit is gated), that output bit is tied to 0 in this run, as
-it has no gate to time. About 2,900 port bits remain, so the glue's pins are
-placed one track apart rather than two.
+it has no gate to time. About 2,900 port bits remain, so the glue's pins
+take two metal layers in each direction.
 
 A path from a glue input straight to a glue output is timed for setup only.
 It runs between two units, and each of them keeps the hold uncertainty and a

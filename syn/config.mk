@@ -39,10 +39,12 @@ export HOLD_SLACK_MARGIN = 0.05
 endif
 
 # The glue has close to 3,000 port bits on a core sized for 3,400 cells, so
-# its pins are placed one track apart rather than two
+# its pins take two layers in each direction. With one layer and the pins one
+# track apart, detailed routing was left with shorts at the pins.
 ifeq ($(PNR_TOP),wv_top_glue)
 export SYNTH_CANONICALIZE_TCL = $(WV_ROOT)/syn/glue.tcl
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = Metal3 Metal5
+export IO_PLACER_V = Metal2 Metal4
 endif
 export USE_FILL = 1
 

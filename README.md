@@ -241,7 +241,8 @@ bound. The present SDC times both, and the units are laid out again under
 it in the release round. The flops and gates of `wv_top` and the register
 windows `wv_regs_cal`, `wv_regs_nlt` and `wv_regs_phase` are laid out in
 the glue run (`PNR_TOP=wv_top_glue`), and `make pnr-report` says which run
-holds which modules.
+holds which modules. The glue run does not yet route without router DRC
+violations, so it has no row above.
 
 The hold sign-off of every run assumes that, once the unit clock trees are
 joined, the clock skew between the registers of any two units is 0.1 ns or
@@ -302,6 +303,8 @@ beside the layout table.
   bound on the difference between its rising-edge and falling-edge launch
   paths, already before the clock tree is built. The hand-placed cell of
   the integration must meet it.
+- `pnr_glue_route`: the glue run ends detailed routing with metal spacing
+  and short violations at its pins on Metal3 and Metal5.
 - `pnr_reset_release`: recovery and removal of the unit layouts of release
   1.0 were not checked, and those units have not been laid out again under
   the present SDC.
