@@ -332,6 +332,12 @@ next period start. A chain started in the middle of that period would be
 charged to the residue and never reach the pins. After a grid restart the
 first token is the one of subcycle 0 anyway (phase manager notes).
 
+At the top level a grid restart reaches ``restart`` only with the first token
+of the new epoch, in the clock that token enters the comb, two clocks before
+it arrives here. Tokens of the old grid that arrive before it are planned as
+usual with the old residue added. Tokens are at least 4 clocks apart, so no
+token of the old grid can take the restart meant for that first token.
+
 The comb adds the residue it reads in the clock before a token arrives, and
 a token that takes a restart must carry none of the old residue. So
 ``dist_comb_residue`` reads zero in these clocks:

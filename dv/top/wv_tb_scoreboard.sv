@@ -472,12 +472,12 @@ module wv_tb_scoreboard
       if (run_low_log[2]) table_restart_due = 1;
 
       // A grid restart drops the pending plans and every plan requested
-      // before it, and the first token of the new epoch restarts the
-      // distributor.
+      // before it. The distributor's restart comes later, with the first
+      // token of the new epoch, so tokens of the old grid still on their way
+      // are planned as usual.
       if (phase_restart) begin
         epoch_now = !epoch_now;
         plan_queue.delete();
-        restart_held = 1;
       end
 
       // pending register and residue of the plan written on the last edge
@@ -632,8 +632,7 @@ module wv_tb_scoreboard
     // the distributor's pending flag and the restart bits of clocks 8 to 10
     // Only a token of subcycle 0 that arrives while switching ends a pending
     // restart. Tokens of other subcycles are held and leave it pending.
-    pending = residue_pending || !switching || phase_restart ||
-        (comb_dist_ctok.valid && ctok_new_epoch);
+    pending = residue_pending || !switching || (comb_dist_ctok.valid && ctok_new_epoch);
     took = comb_dist_ctok.valid && pending;
     restart_stages = {restart_stages[1:0], took};
     residue_pending = pending &&
