@@ -220,8 +220,10 @@ module wv_dpwm
     end
   end
 
-  // A full queue overwrites its second entry, which the checker flags
-  assign write_slot = pending_pop ? pending_valid_q[1] && !pending_skip : pending_valid_q[0];
+  // A full queue overwrites its second entry, which the checker flags. While
+  // switching is low every plan lands in the head.
+  assign write_slot = switching
+                    && (pending_pop ? pending_valid_q[1] && !pending_skip : pending_valid_q[0]);
 
   // Plans written while switching is low land in the head but stay invalid,
   // because the timebase may stop with no subcycle start to empty the queue,
