@@ -273,7 +273,6 @@ module wv_tb_scoreboard
   int previous_epoch;
   int ripple_steps_active;
   int expected_offset;
-  bit pending_check;
   int expected_state[8];
   int expected_off_tick[8];
   int expected_falling[8];
@@ -295,6 +294,12 @@ module wv_tb_scoreboard
     int code[8];
   } queued_plan_t;
   queued_plan_t plan_queue[$];
+
+  // What dpwm_sense_pending shows: the head, or the latest head once the
+  // queue has emptied. Unknown after reset and after the cases the notes
+  // leave open, up to the next plan written.
+  bit shown_known;
+  queued_plan_t shown;
 
   // Period number modulo 4, as the DPWM counts it from the period starts,
   // and the plans it should have counted as late
@@ -362,7 +367,7 @@ module wv_tb_scoreboard
     previous_epoch = -1;
     ripple_steps_active = 0;
     expected_offset = 0;
-    pending_check = 0;
+    shown_known = 0;
     residue_update = 0;
     residue_visible = 0;
     residue_pending = 1;
@@ -390,6 +395,12 @@ module wv_tb_scoreboard
 
   function automatic void count_late();
     if (late_plans < 65535) late_plans++;
+  endfunction
+
+  // The model's plan values are only trusted while they are checked
+  function automatic void show(input queued_plan_t plan);
+    shown = plan;
+    shown_known = plan_model_checks;
   endfunction
 
   function automatic void window_restart();
@@ -480,20 +491,19 @@ module wv_tb_scoreboard
         restart_held = 1;
       end
 
-      // pending register and residue of the plan written on the last edge
-      if (pending_check) begin
-        pending_check = 0;
+      // pending register in every clock, and the residue of the latest plan
+      if (plan_model_checks && shown_known) begin
         for (int n = 0; n < NumPhases; n++) begin
           compare($sformatf("pending state phase %0d", n), int'(dpwm_sense_pending[n].state),
-                  expected_state[n]);
-          if (expected_state[n] == int'(PhMod)) begin
+                  shown.state[n]);
+          if (shown.state[n] == int'(PhMod)) begin
             compare($sformatf("pending off_tick phase %0d", n),
-                    int'(dpwm_sense_pending[n].off_tick), expected_off_tick[n]);
+                    int'(dpwm_sense_pending[n].off_tick), shown.off_tick[n]);
             compare($sformatf("pending falling phase %0d", n), int'(dpwm_sense_pending[n].falling),
-                    expected_falling[n]);
+                    shown.falling[n]);
           end
           compare($sformatf("pending code phase %0d", n), int'(dpwm_sense_pending[n].code),
-                  expected_code[n]);
+                  shown.code[n]);
         end
       end
       if (residue_update) begin
@@ -504,15 +514,18 @@ module wv_tb_scoreboard
       // the pending plan becomes active at a subcycle start before any write
       if (tb_sub_start) begin
         subcycle_t next;
+        bit dropped;
         next.boundary_edge = edge_count + 1;
         next.delivered = 0;
         next.mod_edges = 0;
         // A head for an earlier subcycle leaves unused and is counted, and a
         // plan for this subcycle queued behind it is taken in its place.
+        dropped = 0;
         if (plan_queue.size() > 0 && plan_before_now(plan_queue[0].period, plan_queue[0].subcycle)) begin
           charged_lost(plan_queue[0], "dropped unused");
           void'(plan_queue.pop_front());
           count_late();
+          dropped = 1;
         end
         if (plan_queue.size() > 0 && plan_queue[0].period == period_now &&
             plan_queue[0].subcycle == int'(tb_subcycle)) begin
@@ -525,6 +538,12 @@ module wv_tb_scoreboard
           if (plan_queue.size() > 0) pulse_start(1'b0, plan_queue[0], plan_queue[0].seq);
           else pulse_start(1'b0, no_plan, plan_seq);
         end
+
+        // An entry left behind moves up and is shown. A taken head stays
+        // shown once the queue is empty, but the notes name no fields for a
+        // queue emptied by a dropped head.
+        if (plan_queue.size() > 0) show(plan_queue[0]);
+        else if (dropped) shown_known = 0;
         subcycles.push_back(next);
       end
 
@@ -964,7 +983,6 @@ module wv_tb_scoreboard
       expected_falling[n] = falling[n];
       expected_code[n] = (state[n] == int'(PhMod) && kept && !late) ? wvm_dither_step(n, taps[n]) : 0;
     end
-    pending_check = plan_model_checks && kept && !late;
     residue_update = 1;
     expected_residue = residue;
     residue_last = residue;
@@ -995,18 +1013,18 @@ module wv_tb_scoreboard
         record.taps[n] = taps[n];
       end
       log_token(entry, record, residue, dither_before);
-      // The head of the queue is what dpwm_sense_pending shows after the write
-      if (switching && plan_queue.size() > 0) begin
-        for (int n = 0; n < NumPhases; n++) begin
-          expected_state[n] = plan_queue[0].state[n];
-          expected_off_tick[n] = plan_queue[0].off_tick[n];
-          expected_falling[n] = plan_queue[0].falling[n];
-          expected_code[n] = plan_queue[0].code[n];
-        end
-      end
+      // A written plan lands in the head while switching is low or the queue
+      // is empty, and behind the head otherwise. A write into a full queue
+      // replaces the second entry.
+      if (kept && !late && (!switching || plan_queue.size() == 0)) show(record);
       if ((entry.switching || entry.held) && switching && kept && !late) begin
-        if (plan_queue.size() >= 2) fail("plan written into a full pending queue");
-        else plan_queue.push_back(record);
+        if (plan_queue.size() >= 2) begin
+          fail("plan written into a full pending queue");
+          charged_lost(plan_queue[1], "replaced in the pending queue");
+          plan_queue[1] = record;
+        end else begin
+          plan_queue.push_back(record);
+        end
       end else begin
         charged_lost(record, "never queued");
       end
