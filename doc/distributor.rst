@@ -33,11 +33,10 @@ register stages later, with the token's own tag.
        the trims and the active configuration
    * - 9
      - quotient bits 1 and 0 and the remainder m, positions, caps and
-       trim limits per phase, the age compare, tap counts for every
-       candidate fraction
+       trim limits per phase, tap counts for every candidate fraction
    * - 10
-     - Mod select, trim add and clip, state of every machine, on-edge
-       ages, firing pointer, plan registers
+     - Mod select, trim add and clip, state of every machine, firing
+       pointer, plan registers
    * - 11
      - delivered sum, residue, bound check, saturation flag
 
@@ -52,9 +51,8 @@ The data registers of clocks 8 and 9 have no enable. They load in every
 clock, and only the clock after a token reads them, under ``valid_s8`` or
 ``valid_s9``. With enables, each of the two valid bits would drive well over
 a thousand flops, which does not time at 64 MHz before placement. The
-registers that hold state between tokens (the plan, the machines, the
-on-edge ages, the firing pointer, the residue and the active configuration)
-keep their enables.
+registers that hold state between tokens (the plan, the machines, the firing
+pointer, the residue and the active configuration) keep their enables.
 
 Plan rule
 ---------
@@ -66,12 +64,9 @@ min_off and P::
    Sf = S << 9       on_f = min_on << 9       off_f = min_off << 9
 
 The state kept between plans is the residue r, the firing pointer fp, and for
-each phase n its state st[n] (Off, On, Mod or Tri), a bit last[n] that is
-set when phase n held the last position (N-1) in the plan before, and its
-on-edge age age[n]. The age is the number of ticks from the start of the
-subcycle in which phase n last turned on to the start of the subcycle being
-planned, saturating at 511. Reset leaves r, fp and every last[n] at zero,
-every st[n] at Off and every age[n] at 511.
+each phase n its state st[n] (Off, On, Mod or Tri) and a bit last[n] that is
+set when phase n held the last position (N-1) in the plan before. Reset
+leaves r, fp and every last[n] at zero and every st[n] at Off.
 
 Division
 ~~~~~~~~
@@ -110,11 +105,9 @@ to its number of fully loaded phases::
    base  = !ready ? 0 : (i < q) ? cap : (i == q) ? min(m, cap) : 0
 
 The newest phase (i = 0) is skipped when it is not already on and its pulse
-would break a minimum time or come less than a period after its latest on
-edge::
+would break a minimum time::
 
-   skip = (st[fp] != On) and (base < on_f or (st[fp] == Mod and !last[fp])
-                              or age[fp] < P)
+   skip = (st[fp] != On) and (base < on_f or (st[fp] == Mod and !last[fp]))
 
 A skipped phase gets an amount of zero. The second term of ``skip`` extends
 the rule of the microarchitecture notes, and this rule overrides it. Outside
@@ -124,12 +117,6 @@ is Off. After an N change it can come from the middle of a chain with an off
 edge up to one tick before the subcycle start, so it waits for one subcycle.
 The phase is then Off for a whole subcycle, which is longer than min_off
 under the limits below.
-
-The third term keeps on edges of one phase at least P ticks apart, counted
-from the subcycle starts that asked for them. Without an N change a phase's
-slots never come closer than P, because N consecutive subcycles make one
-period and a skip only moves slots later, so the term acts only across an N
-change (below).
 
 The state follows from the amount a (base, or zero when skipped)::
 
@@ -210,14 +197,10 @@ Residue, pointer and flags
    fp        = skip ? fp : (fp + 1) mod N
    st[n]     = state of phase n, Tri for n >= N
    last[n]   = (n < N) and (i == N-1)
-   on[n]     = (i == 0) and (plan state of n is On or Mod) and (st[n] != On)
-   age[n]    = on[n] ? S : min(511, age[n] + S)
 
 A skip therefore rotates slot ownership by one subcycle. The skipped phase
 stays newest, every later phase fires one subcycle later, every phase still
-takes its turn, and no phase period is shortened. The age update uses the
-states of the plan as it leaves, so a forced On of the newest phase counts
-as an on edge, and the st[n] of the plan before.
+takes its turn, and no phase period is shortened.
 
 ``dist_comp_saturated`` is the saturated flag of the latest plan. A plan with
 ``reached`` set raises ``dist_residue_error``, which stays high until reset,
@@ -299,38 +282,16 @@ before. The residue is kept, so nothing commanded is lost.
   this).
 * A remaining phase that was On continues in its new position under the
   ordinary chain rule.
-* The new grid can bring the slot of a remaining phase closer than P to its
-  latest on edge, for example when slot rotations had moved that edge late
-  into the old period. The age term of ``skip`` passes over such a slot. The
-  phase stays newest for the next subcycle, every later phase fires one
-  subcycle later, and the command of the passed-over subcycle stays in the
-  residue. This repeats until the phase's age reaches P, so the pass-overs
-  at one N change last at most P ticks.
 
 Restart and switching low
 -------------------------
 
 The ``restart`` input ends every phase's present period. A clock with
 ``restart`` high or ``switching`` low marks a restart as pending. The next
-token of subcycle 0 that arrives while ``switching`` is high (a token
-arriving in that same clock included) takes it and is planned as if r, fp
-and every last[n] were zero and every st[n] were Off. A token already in the pipeline when the restart comes is
-planned and stored as usual.
-
-A token of any other subcycle that arrives with a restart pending, or in a
-clock with ``restart`` high or ``switching`` low, is held. It is planned as a
-token that arrives while ``switching`` is low (below), so it delivers and
-charges nothing, and the restart stays pending. Chains after a restart and
-after a start of switching therefore begin at subcycle 0, where fp = 0 names
-the slot of phase 0.
-
-We hold these tokens because the timebase and the V requests run before
-switching rises. The tokens of the first subcycles after the rise were then
-planned while stopped, so the output stage has no plan for those subcycles,
-and it keeps every low phase low from a second plan-less start up to the
-next period start. A chain started in the middle of that period would be
-charged to the residue and never reach the pins. After a grid restart the
-first token is the one of subcycle 0 anyway (phase manager notes).
+token to arrive (a token arriving in that same clock included) takes it and
+is planned as if r, fp and every last[n] were zero and every st[n] were Off.
+A token already in the pipeline when the restart comes is planned and stored
+as usual.
 
 At the top level a grid restart reaches ``restart`` only with the first token
 of the new epoch, in the clock that token enters the comb, two clocks before
@@ -363,10 +324,8 @@ It was planned with r = 0, and a forced token otherwise holds r, so without
 this the residue from before the restart would reach the next token.
 
 A token that arrives while ``switching`` is low gets a plan with every phase
-n < N Off and every other phase Tri. It stores r = 0, fp = 0, every phase
-Off and every age at 511, it never sets the residue error, and it leaves the
-restart pending whatever its subcycle. A token that takes a restart is
-planned with every age at 511.
+n < N Off and every other phase Tri. It stores r = 0, fp = 0 and every phase
+Off, and it never sets the residue error.
 
 The hold bit of the tag is not used by the distributor.
 
@@ -465,15 +424,13 @@ bound to the unit and asserts:
 * one plan per token, three clocks after it,
 * ``dist_comb_residue`` is zero in every clock with ``restart`` high,
   ``switching`` low or a restart pending, and a forced token that took a
-  restart stores a zero residue,
-* a token of a subcycle other than 0 that finds a restart pending plans no
-  On or Mod phase and no amount.
+  restart stores a zero residue.
 
 A second checker, ``wv_dist_edge_chk``, reads the stream of plans as the
 waveform at the pins and asserts the two-edge rule against its own model of
 the firing order, the minimum on and off times across subcycles, on edges of
-one phase at least P apart across N changes, and that the next token reads
-the residue of the latest plan. The same rules are proved at N of 2 and
+one phase at least P apart while N is unchanged, and that the next token
+reads the residue of the latest plan. The same rules are proved at N of 2 and
 3 (see the formal notes).
 
 .. list-table::
@@ -486,17 +443,13 @@ the residue of the latest plan. The same rules are proved at N of 2 and
        and 256, the residue fed back at N of 5 and 7, min-on skipping with
        rotation at N of 2 and 8 (every phase must fire), trims at their clip
        limits, the residue bound and saturation, N changes with chains in
-       flight, N changes at period boundaries with and without slot
-       rotations at P of 128 and 64, restart at every clock offset from a
-       token, switching low,
-       switching rising in front of every subcycle of N = 8, 5 and 1 while
-       the tokens of a running grid arrive, tokens two and three clocks
-       apart, apply of new minimum times and calibration, reset at every
-       clock offset from a token, followed by random traffic
+       flight, restart at every clock offset from a token, switching low,
+       tokens two and three clocks apart, apply of new minimum times and
+       calibration, reset at every clock offset from a token, followed by
+       random traffic
    * - dist_random
      - 60000 random tokens mixing all of the above on a second seed
 
 Both runs count the special cases they reach (skips, skips after an N
-change, newest phases passed over for their on-edge age, low and high trim
-clips, full chains, restarts, stopped tokens, tokens held for subcycle 0, N
+change, low and high trim clips, full chains, restarts, stopped tokens, N
 changes, saturation, bound) and fail if any count is zero.

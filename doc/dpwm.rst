@@ -113,22 +113,10 @@ continued are then unknown, so from that start up to the next period start
 no phase takes a planned on edge at a subcycle start (the first start after
 a stop, which follows no live subcycle, is the exception). Without this a
 phase that lost its slot would turn on as a chain in the next subcycle, less
-than a period before its next slot.
-
-Switching can rise at any tick, because the timebase and the V requests run
-from the start of the soft start. The plans of the first subcycles after the
-rise come from tokens planned while stopped, so those starts have no plan,
-and from the second of them every low phase is held until the next period
-start. The distributor plans every token up to the first one of subcycle 0
-after the rise with every phase Off and charges nothing for them
-(distributor notes, Restart and switching low). The first planned on edge
-therefore comes at a period start, and nothing that the distributor charged
-is held back, at every V lead, N and P.
-
-The active register shows the plan of subcycle k, or zero, from the second
-tick of k up to and including the start tick of k+1. ``dpwm_sense_pending``
-shows the head, which keeps its fields after it is taken until the next plan
-is written.
+than a period before its next slot. The active register shows the plan of subcycle
+k, or zero, from the second tick of k up to and including the start tick of
+k+1. ``dpwm_sense_pending`` shows the head, which keeps its fields after it
+is taken until the next plan is written.
 
 The queue holds two plans, so the plan for k must be written no earlier than
 the edge that ends the ``tb_sub_start`` clock of k-2 and no later than the
@@ -259,15 +247,6 @@ the delay (P - 1 ticks after a delay of one tick).
 Every edge that is delayed or dropped this way adds one to
 ``dpwm_guard_corrections``, which saturates at 65535. Off edges held back by
 the reset hold or by switching low are not counted.
-
-On edges of one phase also stay a period apart. Each phase counts the ticks
-since the subcycle start that asked for its latest on edge, or since the edge
-itself when force-on made it, and a planned on edge at a subcycle start is
-passed over while that count is below P. The phase then waits for a later
-slot. The count is cleared while ``switching`` is low. The distributor
-already passes over every such slot when it plans (distributor notes, N
-change), so this guard acts only on plans that break that rule and is not
-counted in ``dpwm_guard_corrections``.
 
 Tri-state
 ~~~~~~~~~
@@ -771,8 +750,9 @@ Verification
 The checkers ``wv_timebase_chk`` and ``wv_dpwm_chk`` are bound to the units in
 every testbench. The DPWM checker asserts at most one on edge per phase per
 period, on edges of one phase at least P apart (counted from the subcycle
-start that asked for each, or from the edge itself under force-on, across
-N changes and restarts alike), the minimum on and off times at the pins, an on edge at N = 1 at the start
+start that asked for each, or from the edge itself under force-on, and
+relaxed only across an N change without a grid restart in between), the
+minimum on and off times at the pins, an on edge at N = 1 at the start
 after an On with its falling bit clear wherever the new plan asks for one,
 the phase is low and a period and the minimum off time have passed since
 its latest edges, a stable code around every coarse edge, no change on a
@@ -811,10 +791,9 @@ formal notes give the details.
        edge registers, last on-times, the guard counter and ``dpwm_rst_safe``
        every clock against a clock-accurate output-stage model, with dither
        codes from the C model. Plans come from the C distributor model at
-       P = 64, 100, 200, 256 with N changes, where no model plan may meet
-       the period guard, and from a random generator that ignores the
-       minimum times and the period rule, where the guard must act. Also
-       the chain Mod edge at c = S + 0.2 tick (N = 8, P = 64), carries per 16 Mod plans, switching low, ``rst_req``
+       P = 64, 100, 200, 256 with N changes, and from a random generator that
+       ignores the minimum times. Also the chain Mod edge at c = S + 0.2 tick
+       (N = 8, P = 64), carries per 16 Mod plans, switching low, ``rst_req``
        one clock into a pulse, core reset in mid-traffic, a plan in the
        first clock after reset, and late plans followed by on-time plans at
        N = 8, 5, 2 and 1, each dropped and counted. Last, two directed

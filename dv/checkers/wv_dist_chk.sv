@@ -177,41 +177,20 @@ module wv_dist_chk
 
   // RESTART
   // A restart is pending from a clock with the restart input high or
-  // switching low until a token of subcycle 0 takes it while switching. In every such
-  // clock the residue output is zero, the event clock included.
+  // switching low until the next token takes it. In every such clock the
+  // residue output is zero, the event clock included.
   logic pending_q;
-  logic pending_now;
-  logic held;  // token of a later subcycle that finds a restart pending
-
-  assign pending_now = pending_q || restart_in || !switching;
-  assign held = comb_dist_ctok.valid && pending_now && comb_dist_ctok.tag.subcycle != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q <= 1'b0;
     end else begin
-      pending_q <= pending_now && !(comb_dist_ctok.valid && switching
-                                   && comb_dist_ctok.tag.subcycle == '0);
+      pending_q <= !comb_dist_ctok.valid && (pending_q || restart_in || !switching);
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    pending_now |-> comb_residue == '0);
-
-  // A held token plans no pulse and charges nothing, so a chain after a
-  // restart or a start of switching begins at subcycle 0.
-  function automatic logic plan_idle(input plan_t value);
-    plan_idle = 1'b1;
-    for (int n = 0; n < NumPhases; n++) begin
-      if (value.phase[n].state inside {PhOn, PhMod}) plan_idle = 1'b0;
-    end
-  endfunction
-
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    held |-> ##3 plan_idle(dist_dpwm_plan) && amount == '0 && !running)
-  else $error("token of subcycle %0d planned a pulse with a restart pending", $past(
-      comb_dist_ctok.tag.subcycle, 3
-  ));
+    pending_q || restart_in || !switching |-> comb_residue == '0);
 
   // ROTATION
   // A skipped newest phase keeps the pointer, any other plan advances it.

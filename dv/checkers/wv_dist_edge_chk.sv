@@ -38,24 +38,21 @@ module wv_dist_edge_chk
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // TOKEN HISTORY
-  // The distributor takes a restart with the next token of subcycle 0 that
-  // arrives while switching, so the pending flag is mirrored here. A token of
-  // a later subcycle that finds one pending is planned as stopped.
+  // The distributor takes a restart with the next token, so the pending
+  // flag is mirrored here.
   logic restart_pending_q;
   logic token_restart;
-  logic token_held;
   logic [5:0] spacing_q;  // clocks since the latest token, saturating
   residue_t residue_read_q;  // what the comb added, one clock before the token
 
   assign token_restart = restart_pending_q || restart || !switching;
-  assign token_held = token_restart && comb_dist_ctok.tag.subcycle != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       restart_pending_q <= 1'b0;
       spacing_q         <= '1;
     end else begin
-      restart_pending_q <= token_restart && !(comb_dist_ctok.valid && switching && !token_held);
+      restart_pending_q <= comb_dist_ctok.valid ? 1'b0 : token_restart;
       if (comb_dist_ctok.valid) begin
         spacing_q <= 6'd1;
       end else if (spacing_q != '1) begin
@@ -81,7 +78,7 @@ module wv_dist_edge_chk
 
   assign token_now = '{
           restart: token_restart,
-          running: switching && !token_held,
+          running: switching,
           min_on: min_on,
           min_off: min_off,
           period: period,
@@ -183,7 +180,7 @@ module wv_dist_edge_chk
   logic [NumPhases-1:0] slot_ok;  // turns on only in its own slot
   logic [NumPhases-1:0] on_time_ok;
   logic [NumPhases-1:0] off_time_ok;
-  logic [NumPhases-1:0] period_ok;  // on edges a period apart, across N changes too
+  logic [NumPhases-1:0] period_ok;  // on edges a period apart within one grid
 
   function automatic time_t add_time(input time_t a, input time_t b);
     return (a > TimeMax - b) ? TimeMax : a + b;
@@ -194,7 +191,7 @@ module wv_dist_edge_chk
     time_t                       low_q;  // low time since the off edge
     logic                        low_known_q;  // an off edge since the history began
     time_t                       since_on_q;  // time from the latest on edge to this subcycle
-    logic                        same_grid_q;  // no grid jump since that edge
+    logic                        same_grid_q;  // no N change or grid jump since that edge
     logic         [MinTimeW-1:0] edge_min_on_q;  // min on at the on edge
     logic         [MinTimeW-1:0] edge_min_off_q;  // min off at the off edge
 
@@ -229,7 +226,7 @@ module wv_dist_edge_chk
     assign slot_ok[n] = !on_edge || n == int'(newest);
     assign on_time_ok[n] = !(off_inside || off_at_start) || pulse >= time_t'(pulse_min);
     assign off_time_ok[n] = !on_edge || !low_known_q || fresh || low_q >= time_t'(gap_min);
-    assign period_ok[n] = !on_edge || !same_grid_q || fresh || !grid_next
+    assign period_ok[n] = !on_edge || !same_grid_q || fresh || !grid_next || count_change
                         || since_on_q >= time_t'({planned.period, FineFracW'(0)});
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -264,7 +261,7 @@ module wv_dist_edge_chk
           same_grid_q <= !fresh;
         end else begin
           since_on_q  <= add_time(since_on_q, time_t'(sublen));
-          same_grid_q <= same_grid_q && !fresh && grid_next;
+          same_grid_q <= same_grid_q && !fresh && grid_next && !count_change;
         end
       end
     end

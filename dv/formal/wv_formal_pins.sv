@@ -399,8 +399,8 @@ module wv_formal_pins
   // For every unforced token that finds switching on, delivered + r(k) -
   // r(k-1) = y, with r(k-1) the residue the comb added and r(k) the one
   // stored one clock after the plan. A forced token keeps the residue, a token that
-  // takes a restart adds none, and a token that finds switching off or is
-  // held for subcycle 0 by a pending restart stores none.
+  // takes a restart adds none and a token that finds switching off stores
+  // none.
   localparam int unsigned WideW = CmdW + 4;
 
   typedef logic signed [WideW-1:0] wide_t;
@@ -410,7 +410,6 @@ module wv_formal_pins
     wide_t command;
     wide_t added;
     logic  restart;
-    logic  held;
     logic  stopped;
   } flight_t;
 
@@ -427,9 +426,10 @@ module wv_formal_pins
   always_ff @(posedge clk) begin
     if (first) begin
       low_seen_q <= 1'b0;
-    end else begin
-      low_seen_q <= (low_seen_q || dist_restart || !switching_q)
-                    && !(comb_dist_ctok.valid && switching_q && comb_dist_ctok.tag.subcycle == '0);
+    end else if (token) begin
+      low_seen_q <= 1'b0;
+    end else if (!switching_q) begin
+      low_seen_q <= 1'b1;
     end
   end
 
@@ -453,10 +453,9 @@ module wv_formal_pins
       flight_q[0].command <= wide_t'(command_in);
       flight_q[0].added   <= wide_t'(comb_residue);
       flight_q[0].restart <= restart_due;
-      flight_q[0].held    <= restart_due && token_subcycle != '0;
       flight_q[0].stopped <= 1'b0;
       for (int i = 1; i < 5; i++) flight_q[i] <= flight_q[i-1];
-      flight_q[1].stopped <= flight_q[0].valid && (!switching_q || flight_q[0].held);
+      flight_q[1].stopped <= flight_q[0].valid && !switching_q;
       delivered_q         <= delivered;
       forced_q            <= dist_dpwm_forced;
       stored_before_q     <= wide_t'(u_dist.residue_q);

@@ -49,6 +49,7 @@ module wv_tb_invariants
   int adds;
   int diode_offs;
   int count_changes;
+  int relaxed_rises;  // rises checked against the bound of an N change
   int strict_rises;
   int windows_checked;
   int windows_across_change;
@@ -61,6 +62,8 @@ module wv_tb_invariants
   level_e level[NumPhases];
   longint last_rise[NumPhases];
   longint last_fall[NumPhases];
+  bit count_changed_since[NumPhases];
+  bit restart_since[NumPhases];
   bit ever_rose[NumPhases];
   longint last_sub_start;
   longint sub_start_edges[$];
@@ -120,6 +123,7 @@ module wv_tb_invariants
     adds = 0;
     diode_offs = 0;
     count_changes = 0;
+    relaxed_rises = 0;
     strict_rises = 0;
     windows_checked = 0;
     cut_windows = 0;
@@ -141,6 +145,8 @@ module wv_tb_invariants
     for (int n = 0; n < NumPhases; n++) begin
       last_rise[n] = -1;
       last_fall[n] = -1;
+      count_changed_since[n] = 0;
+      restart_since[n] = 0;
       ever_rose[n] = 0;
     end
     sub_start_edges.delete();
@@ -172,21 +178,33 @@ module wv_tb_invariants
     return pwm[n] === 1'b1 ? LevelHigh : LevelLow;
   endfunction
 
+  function automatic int smallest_subcycle();
+    return period / NumPhases;
+  endfunction
+
   // ON EDGES
-  // Two-edge rule against the phase's own period, across N changes and
-  // restarts alike
+  // Two-edge rule against the phase's own period. A restart keeps the full
+  // period. Only an N change may shorten it, to no less than one subcycle.
   function automatic void phase_rise(input int n);
     longint spacing;
     rise_alignment(n);
     if (last_rise[n] >= 0) begin
       spacing = edge_count - last_rise[n];
       checks++;
-      strict_rises++;
-      if (spacing < longint'(period))
-        fail($sformatf("phase %0d turned on again after %0d ticks, period %0d, N %0d changed %0d ticks ago",
-                       n, spacing, period, count_now, edge_count - count_change_edge));
+      if (count_changed_since[n] && !restart_since[n]) begin
+        relaxed_rises++;
+        if (spacing < longint'(smallest_subcycle()))
+          fail($sformatf("phase %0d turned on again after %0d ticks across an N change", n, spacing));
+      end else begin
+        strict_rises++;
+        if (spacing < longint'(period))
+          fail($sformatf("phase %0d turned on again after %0d ticks, period %0d, N %0d changed %0d ticks ago",
+                         n, spacing, period, count_now, edge_count - count_change_edge));
+      end
     end
     last_rise[n] = edge_count;
+    count_changed_since[n] = 0;
+    restart_since[n] = 0;
     ever_rose[n] = 1;
     rises[n]++;
   endfunction
@@ -246,12 +264,11 @@ module wv_tb_invariants
     end
     sheds++;
     since = edge_count - last_rise[n];
-    // A phase that rested through a slot rotation is past its period when
-    // the N change sheds it, so it goes at the subcycle start of the change.
-    if (last_rise[n] >= 0 && since < 2 * period && since != longint'(period) &&
-        !(since > period && edge_count - count_change_edge <= PinDelay + 1))
-      fail($sformatf("phase %0d tri-stated %0d ticks after its on edge, period %0d, N changed %0d ticks ago",
-                     n, since, period, edge_count - count_change_edge));
+    if (last_rise[n] >= 0 && since < 2 * period) begin
+      if (since != longint'(period))
+        fail($sformatf("phase %0d tri-stated %0d ticks after its on edge, period %0d", n, since,
+                       period));
+    end
   endfunction
 
   // An added phase leaves tri-state at its first on edge.
@@ -310,6 +327,7 @@ module wv_tb_invariants
           count_changes++;
           count_change_edge = edge_count;
           next.count_change = 1;
+          for (int n = 0; n < NumPhases; n++) count_changed_since[n] = 1;
         end
         count_now = plan_queue[0].count;
         next.count = count_now;
@@ -359,6 +377,7 @@ module wv_tb_invariants
       // A restart drops every pending plan, and a plan still waiting for
       // its residue is one the output stage drops with them.
       if (restart) begin
+        for (int n = 0; n < NumPhases; n++) restart_since[n] = 1;
         plan_queue.delete();
         residue_wait = 0;
       end

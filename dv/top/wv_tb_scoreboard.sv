@@ -169,7 +169,6 @@ module wv_tb_scoreboard
     int commanded;  // comb output y, c less the residue added
     int residue_in;
     bit switching;
-    bit held;  // arrived with a restart pending and not of subcycle 0
     bit restart;
     bit configure;
     int scale;
@@ -264,7 +263,6 @@ module wv_tb_scoreboard
   dist_entry_t dist_queue[$];
   saturation_t saturation_history[$];
   bit low_since_arrival;
-  bit restart_held;  // a restart still pending after the latest c token
   bit run_low_seen;
   bit [2:0] run_low_log;  // run low on the last three edges, newest in bit 0
   bit table_restart_due;  // run low since the launch of the last V token
@@ -358,7 +356,6 @@ module wv_tb_scoreboard
     dist_queue.delete();
     saturation_history.delete();
     low_since_arrival = 1;
-    restart_held = 1;
     run_low_seen = 1;
     run_low_log = '1;
     table_restart_due = 1;
@@ -649,13 +646,10 @@ module wv_tb_scoreboard
     end
 
     // the distributor's pending flag and the restart bits of clocks 8 to 10
-    // Only a token of subcycle 0 that arrives while switching ends a pending
-    // restart. Tokens of other subcycles are held and leave it pending.
     pending = residue_pending || !switching || (comb_dist_ctok.valid && ctok_new_epoch);
     took = comb_dist_ctok.valid && pending;
     restart_stages = {restart_stages[1:0], took};
-    residue_pending = pending &&
-        !(comb_dist_ctok.valid && switching && comb_dist_ctok.tag.subcycle == 0);
+    residue_pending = !comb_dist_ctok.valid && (residue_pending || !switching);
     if (comb_dist_ctok.valid) restart_window = 0;
   endfunction
 
@@ -856,7 +850,6 @@ module wv_tb_scoreboard
   function automatic void take_ctok();
     bit epoch_change;
     bit pending;
-    bit held;
     comb_entry_t entry;
     dist_entry_t next;
     int residue;
@@ -871,8 +864,7 @@ module wv_tb_scoreboard
     epoch_change = comb_dist_ctok.tag.epoch != ctok_epoch;
     ctok_new_epoch = epoch_change;
     ctok_epoch = comb_dist_ctok.tag.epoch;
-    pending = low_since_arrival || epoch_change || restart_held;
-    held = pending && switching && comb_dist_ctok.tag.subcycle != 0;
+    pending = low_since_arrival || epoch_change;
     residue = pending ? 0 : residue_last;
     if (entry.start) wvm_comb_start(entry.start_value);
     expected_c = wvm_comb_step(int'(entry.utok.ontime), int'(entry.utok.tag.count), residue);
@@ -884,10 +876,8 @@ module wv_tb_scoreboard
     next.residue_in = residue;
     next.close_edge = entry.close_edge;
     next.start_edge = entry.start_edge;
-    next.switching = switching && !held;
-    next.held = held;
-    next.restart = pending && switching && !held;
-    restart_held = pending && !(switching && comb_dist_ctok.tag.subcycle == 0);
+    next.switching = switching;
+    next.restart = pending && switching;
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply ||
         (follow_cal && comb_dist_ctok.tag.subcycle == 0);
     next.scale = follow_cal ? cal_scale : int'(staged.scale);
@@ -1016,7 +1006,7 @@ module wv_tb_scoreboard
       // is empty, and behind the head otherwise. A write into a full queue
       // replaces the second entry.
       if (kept && !late && (!switching || plan_queue.size() == 0)) show(record);
-      if ((entry.switching || entry.held) && switching && kept && !late) begin
+      if (entry.switching && switching && kept && !late) begin
         if (plan_queue.size() >= 2) begin
           fail("plan written into a full pending queue");
           charged_lost(plan_queue[1], "replaced in the pending queue");

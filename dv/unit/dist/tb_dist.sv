@@ -104,10 +104,6 @@ module tb_dist;
   int unsigned seen_restart;
   int unsigned seen_forced_restart;
   int unsigned seen_stopped;
-  int unsigned seen_held;  // tokens of a later subcycle held for subcycle 0 while switching
-  int unsigned seen_live_start;  // starts of switching with tokens of a running grid
-  int unsigned seen_young;  // newest passed over less than a period after its on edge
-  logic        young_newest_s9;
   int unsigned seen_full;
   int unsigned seen_saturated;
   int unsigned seen_count_change;
@@ -161,7 +157,6 @@ module tb_dist;
   // Mirrors the clock that the DUT is about to sample.
   task automatic mirror_inputs();
     logic event_now;
-    logic held;
     event_now = restart || !switching;
     if (!switching || (ctok.valid && ctok.tag.apply)) begin
       active = '{
@@ -179,17 +174,13 @@ module tb_dist;
       item.due = cycle + Latency;
       item.tag = ctok.tag;
       item.restart = pending || event_now;
-      // Only a token of subcycle 0 that arrives while switching takes the
-      // restart. A later one is planned as stopped and leaves it pending.
-      held = item.restart && ctok.tag.subcycle != '0;
-      if (held && switching) seen_held++;
       wvm_dist_config(active.min_on, active.min_off, active.period, active.scale, active.high_time);
       wvm_dist_force(int'(force_on), 0, '{default: 0});
       item.residue = wvm_dist_step(
           int'(ctok.command),
           int'(ctok.tag.count),
           int'(ctok.tag.sublen),
-          int'(switching && !held),
+          int'(switching),
           int'(item.restart),
           trims,
           item.state,
@@ -200,11 +191,11 @@ module tb_dist;
           item.error
       );
       item.pointer = wvm_dist_firing_pointer();
-      item.reached = int'(switching && !held && active.period != 0 &&
+      item.reached = int'(switching && active.period != 0 &&
                           (item.residue == active.period * 2048 ||
                            item.residue == -active.period * 2048));
       queue.push_back(item);
-      pending = item.restart && !(switching && ctok.tag.subcycle == '0);
+      pending = 1'b0;
     end else begin
       pending = pending || event_now;
     end
@@ -488,9 +479,6 @@ module tb_dist;
   // DIRECTED SCENARIOS
   task automatic directed();
     int periods[3] = '{64, 100, 256};
-    int start_counts[3] = '{8, 5, 1};
-    int change_periods[2] = '{128, 64};
-    int change_counts[7] = '{4, 2, 3, 4, 1, 2, 8};
 
     foreach (periods[pi]) begin
       for (int n = 1; n <= NumPhases; n++) begin
@@ -584,25 +572,6 @@ module tb_dist;
       end
     end
 
-    // N changes at period boundaries, with and without slot rotations, at
-    // P = 128 and 64. wv_dist_edge_chk asserts on edges a period apart and
-    // the model keeps each passed-over subcycle in the residue.
-    foreach (change_periods[pi]) begin
-      scenario = $sformatf("N change after rotations, P %0d", change_periods[pi]);
-      start(change_periods[pi], 4);
-      feedback  = 1'b1;
-      trim_mode = 0;
-      pick_trims();
-      for (int round = 0; round < 4; round++) begin
-        foreach (change_counts[c]) begin
-          set_count(change_counts[c]);
-          if (round % 2 == 0) level = 6000;
-          else level = int'(cfg.min_on) * 512 * 4 / 5;
-          for (int t = 0; t < 3 * count; t++) token();
-        end
-      end
-    end
-
     // restart in every position relative to a token
     scenario = "restart";
     start(100, 4);
@@ -630,25 +599,6 @@ module tb_dist;
     for (int t = 0; t < 6; t++) token();
     stop_switching(12);
     for (int t = 0; t < 6; t++) token();
-
-    // Switching rises while the tokens of a running grid arrive, at every
-    // subcycle of N = 8, 5 and 1 and a command of 2.2 subcycles. Every token
-    // before the next subcycle 0 plans no pulse and charges nothing, and the
-    // chain starts at subcycle 0 with phase 0 newest.
-    feedback  = 1'b0;
-    trim_mode = 0;
-    pick_trims();
-    foreach (start_counts[ci]) begin
-      for (int k = 0; k < start_counts[ci]; k++) begin
-        scenario = $sformatf("start at subcycle %0d, N %0d", k, start_counts[ci]);
-        start(64, start_counts[ci]);
-        switching = 1'b0;
-        for (int t = 0; t < start_counts[ci] + k; t++) token_fixed(11 * 64 * 512 / 5);
-        switching = 1'b1;
-        seen_live_start++;
-        for (int t = 0; t < 3 * start_counts[ci]; t++) token_fixed(11 * 64 * 512 / 5);
-      end
-    end
 
     // tokens every second and third clock, the fastest the unit takes
     scenario  = "back to back";
@@ -768,9 +718,6 @@ module tb_dist;
 
   // Each named case must occur at least once, so a run that misses one fails.
   always @(posedge clk) begin
-    young_newest_s9 <= rst_n && u_dut.valid_s8 && u_dut.running_s8
-                       && u_dut.young_s8[u_dut.pointer_s8];
-    if (rst_n && u_dut.valid_s9 && u_dut.running_s9 && young_newest_s9 && u_dut.skip) seen_young++;
     if (rst_n && u_dut.valid_s9) begin
       if (!u_dut.running_s9) seen_stopped++;
       if (u_dut.running_s9 && u_dut.skip) seen_skip++;
@@ -818,9 +765,6 @@ module tb_dist;
         "restarts %0d (%0d forced), stopped %0d, N changes %0d, saturated %0d, bound reached %0d",
         seen_restart, seen_forced_restart, seen_stopped, seen_count_change, seen_saturated,
         seen_reached);
-    $display("tokens held for subcycle 0 %0d, starts with tokens in flight %0d", seen_held,
-             seen_live_start);
-    $display("newest passed over less than a period after its on edge %0d", seen_young);
     expect_seen("newest pulse skipped", seen_skip);
     expect_seen("newest skipped after an N change", guard);
     expect_seen("trim clipped low", clip_low);
@@ -829,8 +773,6 @@ module tb_dist;
     expect_seen("restart", seen_restart);
     expect_seen("forced token at a restart", seen_forced_restart);
     expect_seen("switching low", seen_stopped);
-    expect_seen("token held for subcycle 0 after a start or restart", seen_held);
-    expect_seen("newest passed over less than a period after its on edge", seen_young);
     expect_seen("N change", seen_count_change);
     expect_seen("saturation", seen_saturated);
     expect_seen("residue bound", seen_reached);
