@@ -7,8 +7,10 @@ loop once per subcycle and places every off edge with 15-bit effective
 resolution through an external delay line. It is written in SystemVerilog
 for IHP SG13G2 and runs on one 64 MHz clock.
 
-This is release 1.0. The ID register reads 0x57560100 (block code 0x5756,
-version 1.0).
+The ID register reads 0x57560100 (block code 0x5756, version 1.0). Two
+defects at the pins are open and listed under Known issues: on-time lost in
+the first period after a start of switching at the longest V leads, and a
+second on edge of one phase within its period at an N change.
 
 ```
              fast command ──► wv_ref ──────────────┐ reference
@@ -134,7 +136,14 @@ requirements give none, a row gives the bound of the unit notes or reads
 | mean Vout after the transient events, path on, N = 2, 4, 8, P = 64 | within 0.5 mV | 0.30 mV worst (N = 2) | `test-top_transient` |
 | mean Vout after a restart at N = 1, P = 256 and at N = 8, and at N = 1 and 4, P = 256 | within 0.5 mV | +0.03 and -0.06 mV, and +0.07 and +0.01 mV | `test-top_reset`, `test-top_review_8` |
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
-| phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.106 A worst, mean within 0.014 A | `test-top_midpoint` |
+| phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.108 A worst, mean within 0.011 A | `test-top_midpoint` |
+| current requests against the pulses at the pins, a start of switching at N = 8, P = 64, V_LEAD 27 and force-on between subcycle starts at N = 4, P = 128 | one request per pulse at its midpoint, none for a phase that stays low | no missing, extra or misplaced request at a start or under force-on | `test-top_current_requests` |
+| pwm_oe fall in diode emulation, N = 1, P = 64, rising and falling launches | second clock after the launching clock | every release there, 96 falling and 112 rising launches | `test-top_diode_release` |
+| balance trims with grid restarts during updates, N = 2 of 3, P = 64 | an update for every period boundary (balance notes) | trims equal to the rule in 2856 compares, 30 restarts during an update | `test-top_balance_restart`, `test-bal_random` |
+| V request spacing after applies that raise `V_LEAD`, N = 8 and 4, P = 64 | D_min, or the shorter spacing the sense notes allow after a held request | no spacing error in 1197 spacings over 4 raises, latency 11 clocks | `test-top_lead_raise`, `test-sense_lead_raise` |
+| APB writes with presetn falling around their completing edge, and accesses in the first clocks after each reset | the outcome of the presetn notes, no partial write | as the notes give in 280 cases | `test-top_reset_access`, `test-regs_random`, `test-regs_skew` |
+| on-time planned after a start of switching against the pins, N = 8, P = 64, V_LEAD 16 to 27, and eight other N and P | every planned pulse at the pins | lost at V_LEAD 27, 63 planned edges missing over three starts; every pulse delivered at 26 and below (unmet, listed) | `test-top_grid_start` |
+| on edges of one phase across N changes, P = 64 to 256 | at least P ticks apart | 96 to 118 ticks apart at P = 128, also short at P = 64 and 100 (unmet, listed) | `test-top_grid_count` |
 | light-load average against the plant's mean inductor current, diode emulation at N = 1 with a 0.7 V body diode, 1 and 4.5 A at P = 256, 1 A at P = 64 | within 10% or 0.25 A | 0.040 A worst (at 4.5 A), 0.016 A at 1 A | `test-top_phase_light_current` |
 | mean Vout and u spread in steady diode emulation at N = 1, 1 A, P = 256 and 64, ripple learning at reset | within 0.5 mV, 2 LSB | -0.08 mV and 0 LSB at P = 256, 0.07 mV and 0.5 LSB at P = 64 | `test-top_phase_light_loop` |
 | largest deviation after 4 to 1 A (diode emulation entered) and 1 to 8 A (left), N = 1, against the same steps with diode emulation off on the same plant | no deeper | 35.7334 against 35.7328 mV (from 9.96 A) and 13.24 against 32.06 mV at P = 256, 6.0766 against 6.0766 mV and 13.17 against 13.46 mV at P = 64 (unmet at the P = 256 entry) | `test-top_phase_light_loop` |
@@ -142,6 +151,8 @@ requirements give none, a row gives the bound of the unit notes or reads
 | steady-state duty command spread | within 2 LSB | 0.5 LSB worst of 42 regulation, load-step and restart points | `test-top_regulation_p64`, `_p100`, `_p256`, `_vin`, `test-top_review_2`, `_3`, `_8`, `test-top_extremes`, `test-top_reset` |
 | DPWM mean on-time over 16 periods, drift 0.75 and 1.25 | within 1 LSB | 0.44 LSB worst | `test-top_review_4` |
 | DPWM mean on-time over 16 periods after calibration, drift 0.75 and 1.25, clock 45% and 55%, P = 64 and 256 | within 1 LSB | 0.61 LSB worst at each P | `test-top_cal_linearity_p64`, `_p256` |
+| the same with a nominal tap of exactly 1/42 tick, so 0.75 and 1.25 are exact ratios of the clock | within 1 LSB | 31.6, 5.2, 29.6 and 8.8 LSB at P = 64, 31.5, 11.1, 35.7 and 11.2 LSB at P = 256 (unmet, listed) | `test-top_cal_linearity_exact_p64`, `_p256` |
+| accepted high time against the bound of the DPWM notes, exact taps of 0.75, 1.0 and 1.25 of 1/42 tick, 1.0515 at a 50.5% clock, a short block, two taps whose ring half period is a whole number of clocks | within the bound | every value within its bound, worst 62.2 LSB against 74.2 at 0.75 | `test-cal_cases` |
 | calibrated scale and high time against the macro and clock | 1.5e-3, 1 LSB | below 5e-5, 0.36 LSB | `test-top_cal_linearity_p64`, `_p256` |
 | DPWM mean on-time while the macro drifts by 1.5e-3 per ms, and 0.73 ms after a 10% step of the macro delay | within 1 LSB | 0.54 and 0.64 LSB worst | `test-top_cal_drift` |
 | stopped and implausible ring: counted, flagged, last good scale kept | every case | both cases | `test-top_cal_faults` |
@@ -192,8 +203,8 @@ requirements give none, a row gives the bound of the unit notes or reads
 
 ## Synthesis, layout and run time
 
-Every figure in this section was taken on release 1.0. doc/timing.rst
-describes how they are taken.
+Every figure in this section was taken on the RTL of release 1.0 unless a
+row says otherwise. doc/timing.rst describes how they are taken.
 
 Whole design before placement at the slow corner:
 
@@ -237,8 +248,13 @@ Every unit row was laid out on the RTL of release 1.0 under its budget and
 meets every setup and hold figure at both corners. Those runs took the unit
 resets (`rst_n`, `apb_rst_n`) as asynchronous, so recovery and removal at
 their flops were not checked, and the PWM launch skew of `wv_dpwm` had no
-bound. The present SDC times both, and the units are laid out again under
-it in the release round. The flops and gates of `wv_top` and the register
+bound. The present SDC times both, and no unit has been laid out under it.
+The RTL of `wv_dpwm`, `wv_sense`, `wv_bal` and `wv_reset_ctrl` has changed
+since those rows were taken, and those four units have not been laid out
+again. Before placement (`make sta PNR_TOP=<unit>`, slow corner, data pins,
+the earlier SDC) the changed RTL gives +2.29 ns for `wv_dpwm`, +1.35 ns for
+`wv_sense`, +2.22 ns for `wv_bal` and +2.47 ns for `wv_reset_ctrl`. The
+whole design was not synthesized again, and `make gl` was not run on it. The flops and gates of `wv_top` and the register
 windows `wv_regs_cal`, `wv_regs_nlt` and `wv_regs_phase` are laid out in
 the glue run (`PNR_TOP=wv_top_glue`), and `make pnr-report` says which run
 holds which modules. The glue run does not yet route without router DRC
@@ -276,19 +292,36 @@ times its own ports against the budget.
 | run | cores | wall | CPU (user + sys) | command |
 |---|---|---|---|---|
 | `.ci/run` on a clean clone of release 1.0, empty HOME | 2 (cores 0 and 1, the rest of the machine busy with layout runs) | 56 minutes | 85 minutes | `taskset -c 0,1 bash .ci/run` |
+| `.ci/run` on a clean clone of this version before its README edits, empty HOME | 8, shared with other builds | 22 minutes | (not measured) | `bash .ci/run` |
 
 The two-core run was taken on the release code before the last changes to
 the README and the timing notes. It passed 134 tests and failed the 2 listed ones, killed 44
 of 44 mutants, gave every proof as listed and reached 99.1% of lines,
-99.2% of branches and 91 of 91 cover points.
+99.2% of branches and 91 of 91 cover points. The run on this version passed 143 tests
+and failed the 6 listed ones, killed 44 of 44 mutants, gave every proof as
+listed and reached 99.1% of lines, 99.3% of branches and 91 of 91 cover
+points. No two-core run was taken on this version.
 
 ## Known issues
 
 Failing tests and proofs stay in the suite and are listed in
 dv/known_issues.txt, one line each with its reason. `make test` and `make
 formal` report them as KNOWN and do not fail on them. None is a data
-corruption or a hang. The timing misses of the earlier layouts are given
+corruption or a hang except `test-top_grid_start`, which loses on-time at
+a start of switching. The timing misses of the earlier layouts are given
 beside the layout table.
+
+- `test-top_grid_start`: at N = 8, P = 64 and V_LEAD 27, the longest lead
+  the sense notes allow there, 19578 fine LSB of planned on-time never reach
+  the pins in the first periods after every start of switching. Leads of 26
+  and below deliver every planned pulse.
+- `test-top_grid_count`: at an N change a phase can turn on a second time
+  53 to 118 ticks after its previous on edge, which breaks the two-edge rule
+  at the pins. Delivered on-time still follows the plans.
+- `test-top_cal_linearity_exact_p64` and `_p256`: with a delay-line tap that
+  is an exact small ratio of the clock, the clock high time is measured only
+  to within the bound of the DPWM notes, so falling-edge off edges miss the
+  1 LSB linearity target by up to 35.7 LSB.
 
 - `test-top_phase_light_loop` enters diode emulation at P = 256 with a
   deviation of 35.7334 mV against 35.7328 mV with diode emulation off.
@@ -298,7 +331,6 @@ beside the layout table.
   N change, shed phase, second period or complete stop.
 - `formal_dpwm_induction` is the open induction of the output stage's edge
   rules, which are therefore checked to 11 clocks only.
-
 - `pnr_edge_skew`: the stand-in edge-combining cell misses the 2.1 ps
   bound on the difference between its rising-edge and falling-edge launch
   paths, already before the clock tree is built. The hand-placed cell of
