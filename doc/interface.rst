@@ -250,8 +250,10 @@ planned (a Mod plan), m = (W + 1) >> 1 with W its planned on-time in whole
 ticks from the on edge. For a pulse whose end is not planned (an On plan, or
 force-on between subcycle starts), m = (on + 1) >> 1, where on is the
 phase's previous on-time in whole ticks. Values below 2 are read as 2. The
-sample then lies within half a tick of the midpoint of the planned on-time. With ``I_SLOPE`` set, the sense unit moves
-each reading to the midpoint with the slope of the inductor current. Results return in request order, each
+sample then lies within half a tick of the midpoint of the planned on-time.
+A pulse that force-off or the current limit ends early keeps this request,
+which may then come after its off edge. With ``I_SLOPE`` set, the sense unit
+moves each reading to the midpoint with the slope of the inductor current. Results return in request order, each
 with its phase. The slow channel alternates Vin and temperature requests and
 averages each over ``2^SLOW_AVG_LOG2`` results.
 

@@ -606,11 +606,11 @@ after the on edge at the pin:
   clock after ``dpwm_sense_on_edge``. Pulses are at least 3 ticks long, so
   this only acts on the first On pulse after reset.
 
-An on edge at a subcycle start has d = 0, and its request lands where it did
-when pulses were taken from the plans. The off edge follows the plan by the
-same two clocks, plus the falling-edge launch and the tap code, so a request
-that does not wait samples within half a tick of the midpoint of the planned
-on-time. A phase that does not turn on is not sampled and keeps its last
+An on edge at a subcycle start has d = 0. The off edge follows the plan by
+the same two clocks, plus the falling-edge launch and the tap code, so a
+request that does not wait samples within half a tick of the midpoint of the
+planned on-time. A pulse that force-off or the current limit ends early keeps
+this request, which may then come after its off edge. A phase that does not turn on is not sampled and keeps its last
 value. That includes a planned on edge that the stage passes over and a
 subcycle start where it takes no plan.
 

@@ -7,10 +7,7 @@ loop once per subcycle and places every off edge with 15-bit effective
 resolution through an external delay line. It is written in SystemVerilog
 for IHP SG13G2 and runs on one 64 MHz clock.
 
-The ID register reads 0x57560100 (block code 0x5756, version 1.0). Two
-defects at the pins are open and listed under Known issues: on-time lost in
-the first period after a start of switching at the longest V leads, and a
-second on edge of one phase within its period at an N change.
+The ID register reads 0x57560100 (block code 0x5756, version 1.0).
 
 ```
              fast command ──► wv_ref ──────────────┐ reference
