@@ -599,12 +599,17 @@ after the on edge at the pin:
 
 * For a pulse whose plan is Mod with ``off_tick`` above d (a newest pulse,
   whose end is planned), W = ``off_tick`` - d and m = (W + 1) >> 1.
-* For every other pulse, m = (``dpwm_sense_last_ontime[n]`` + 1) >> 1. This
-  covers On plans (a chained pulse, or one that stays on for the whole
-  subcycle) and force-on pulses between starts, whose end is not planned.
+* For every other pulse, m = (T + 1) >> 1. This covers On plans (a chained
+  pulse, or one that stays on for the whole subcycle) and force-on pulses
+  between starts, whose end is not planned. T is the latest value of
+  ``dpwm_sense_last_ontime[n]`` since ``run`` rose that is at most
+  P - ``min_off``, or 0 if there is none, with P from ``tb_period`` and
+  ``min_off`` (read as 3 below 3) from the configuration copy, taken with
+  ``i_blank``. An on-time that force-on stretched (up to 4095 ticks) is
+  passed over, so the request samples near the midpoint of an ordinary pulse.
 * A value below 2 is raised to 2, because the earliest request is in the
   clock after ``dpwm_sense_on_edge``. Pulses are at least 3 ticks long, so
-  this only acts on the first On pulse after reset.
+  this only acts where T is 0.
 
 An on edge at a subcycle start has d = 0. The off edge follows the plan by
 the same two clocks, plus the falling-edge launch and the tap code, so a

@@ -10,10 +10,12 @@ module wv_sense_isample
     input  logic                       run,
     input  logic                       cfg_copy,
     input  logic       [          2:0] cfg_i_blank,
+    input  logic       [ MinTimeW-1:0] cfg_min_off,
     input  ioffset_t   [NumPhases-1:0] cfg_i_offset,
     input  gain_t      [NumPhases-1:0] cfg_i_gain,
     input  logic                       tb_sub_start,
     input  count_t                     tb_count,
+    input  tick_t                      tb_period,
     input  logic       [NumPhases-1:0] dpwm_sense_on_edge,
     input  edge_t      [NumPhases-1:0] dpwm_sense_active,
     input  tick_t      [NumPhases-1:0] dpwm_sense_last_ontime,
@@ -69,6 +71,50 @@ module wv_sense_isample
     end
   end
 
+  // LOOP ON-TIME
+  // Force-on can hold a phase for up to 4095 ticks, so a pulse without a
+  // planned end takes the latest on-time that the loop itself can give, at
+  // most P - MIN_OFF. That keeps its request within half a period. The kept
+  // value is cleared while stopped, because P can change only then.
+  localparam logic [MinTimeW-1:0] MinOffFloor = MinTimeW'(3);
+
+  logic [MinTimeW-1:0] min_off;
+  tick_t ontime_limit_q;
+  tick_t [NumPhases-1:0] ontime_kept_q;
+  logic [NumPhases-1:0] ontime_fits;
+  tick_t [NumPhases-1:0] ontime;
+
+  assign min_off = (cfg_min_off < MinOffFloor) ? MinOffFloor : cfg_min_off;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ontime_limit_q <= '0;
+    end else if (cfg_copy) begin
+      ontime_limit_q <= tb_period - tick_t'(min_off);
+    end
+  end
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      ontime_fits[n] = dpwm_sense_last_ontime[n] <= ontime_limit_q;
+      ontime[n] = ontime_fits[n] ? dpwm_sense_last_ontime[n] : ontime_kept_q[n];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ontime_kept_q <= '0;
+    end else begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (!run) begin
+          ontime_kept_q[n] <= '0;
+        end else if (ontime_fits[n]) begin
+          ontime_kept_q[n] <= dpwm_sense_last_ontime[n];
+        end
+      end
+    end
+  end
+
   // PULSE STARTS
   // dpwm_sense_on_edge is high in the clock after the on decision, and the pin
   // rises on the edge that ends that clock. The active register then holds the
@@ -96,7 +142,7 @@ module wv_sense_isample
 
   // A pulse whose planned off edge still lies ahead is a Mod pulse of the
   // remaining width. Any other pulse (On, force-on, or an on edge that came
-  // after its off tick) takes half the previous on-time. The earliest request
+  // after its off tick) takes half the loop on-time. The earliest request
   // is two ticks after the pin edge, one clock after the registered on edge.
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
@@ -109,7 +155,7 @@ module wv_sense_isample
       if (planned_mod[n]) begin
         half = ({1'b0, width[n]} + (TickW + 1)'(1)) >> 1;
       end else begin
-        half = ({1'b0, dpwm_sense_last_ontime[n]} + (TickW + 1)'(1)) >> 1;
+        half = ({1'b0, ontime[n]} + (TickW + 1)'(1)) >> 1;
       end
       midpoint[n] = (half < (TickW + 1)'(MidpointFloor)) ? tick_t'(MidpointFloor) : tick_t'(half);
 

@@ -375,13 +375,17 @@ module wv_sense_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wait_age_q[n] < 4'd8);
   end
 
-  // One request per on edge, due before the phase's next on edge, and none
-  // for a phase that has not turned on
+  // One request per on edge, due within half a period of it and so before
+  // the phase's next on edge, and none for a phase that has not turned on.
+  // The age counts clocks since the on edge, so the sample of a request due
+  // now falls age + 1 ticks after the on edge at the pin.
   logic [NumPhases-1:0] pulse_open_q;
+  tick_t [NumPhases-1:0] pulse_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pulse_open_q <= '0;
+      pulse_age_q  <= '0;
     end else begin
       for (int n = 0; n < NumPhases; n++) begin
         if (!run) begin
@@ -390,6 +394,11 @@ module wv_sense_chk
           pulse_open_q[n] <= 1'b1;
         end else if (request_due[n]) begin
           pulse_open_q[n] <= 1'b0;
+        end
+        if (dpwm_sense_on_edge[n]) begin
+          pulse_age_q[n] <= tick_t'(1);
+        end else if (pulse_age_q[n] != '1) begin
+          pulse_age_q[n] <= pulse_age_q[n] + tick_t'(1);
         end
       end
     end
@@ -400,6 +409,8 @@ module wv_sense_chk
       request_due[n] |-> pulse_open_q[n]);
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       run && dpwm_sense_on_edge[n] |-> !pulse_open_q[n] || request_due[n]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      request_due[n] |-> 2 * (int'(pulse_age_q[n]) + 1) <= int'(period));
   end
 
 endmodule

@@ -550,12 +550,185 @@ module tb_sense;
         end
       end
     end
+    if (pin_mode) pin_step(decide);
     on_edge_q <= decide;
 
     if (!rst_n || !light_mode) begin
       light_diode <= 1'b0;
     end else if (run && tb_sub_start) begin
       light_diode <= int'($urandom_range(0, 99)) < light_diode_percent;
+    end
+  end
+
+  // PIN STAND-IN
+  // Each phase turns on in its own slot at least a period after its latest
+  // on edge and a minimum off time after its off edge, and stays on for a
+  // drawn on-time. After a few such pulses force-on holds it for a drawn
+  // length, from its slot start or from any clock between starts. The off
+  // edge reports the on-time on last_ontime in the next clock, saturated at
+  // 511 ticks, as the DPWM does.
+  localparam int ForceLengthMax = 4095;  // UNDER_MAX
+  bit pin_mode;
+  bit pin_high[NumPhases];
+  int pin_off_at[NumPhases];  // decision clock of the off edge
+  int pin_last_on[NumPhases];  // decision clock of the latest on edge
+  int pin_last_off[NumPhases];
+  int pin_ordinary_left[NumPhases];  // pulses before the next forced one
+  int pin_force_at[NumPhases];  // earliest clock of the next forced on edge
+  bit pin_force_slot[NumPhases];  // the next forced on edge comes at a slot start
+  int pin_length[NumPhases];  // on-time of the pulse now high or of the latest one
+  int stat_force_near;  // forced pulses longer than P - MIN_OFF and at most P
+  int stat_force_short_long;  // longer than P and shorter than 2P
+  int stat_force_long;  // 2P or more
+  int stat_force_saturated;  // 512 or more
+
+  function automatic int min_off_ticks();
+    return cfg.min_off < 5'd3 ? 3 : int'(cfg.min_off);
+  endfunction
+
+  function automatic int draw_forced_length(input int period);
+    case ($urandom_range(0, 4))
+      0: return int'($urandom_range(period - min_off_ticks() + 1, period));
+      1, 2: return int'($urandom_range(period + 1, 2 * period - 1));
+      3: return int'($urandom_range(2 * period, 4 * period));
+      default: return int'($urandom_range(512, ForceLengthMax));
+    endcase
+  endfunction
+
+  task automatic pin_step(inout logic [NumPhases-1:0] decide);
+    int count;
+    int period;
+    count = legal(int'(tb_count));
+    period = int'(cfg.period);
+    for (int n = 0; n < NumPhases; n++) begin
+      if (!rst_n || !run) begin
+        pin_high[n] = 1'b0;
+        pin_last_on[n] = -100000;
+        pin_last_off[n] = -100000;
+        pin_force_at[n] = 0;
+        pin_force_slot[n] = 1'b0;
+        pin_ordinary_left[n] = int'($urandom_range(0, 3));
+      end else if (pin_high[n]) begin
+        if (cyc == pin_off_at[n]) begin
+          pin_high[n] = 1'b0;
+          pin_last_off[n] = cyc;
+          last_ontime[n] <= tick_t'(pin_length[n] > 511 ? 511 : pin_length[n]);
+        end
+      end else if (n < count && cyc - pin_last_on[n] >= period
+                   && cyc - pin_last_off[n] >= min_off_ticks()) begin
+        bit slot;
+        bit force_now;
+        slot = tb_sub_start && int'(tb_subcycle) == n;
+        force_now = pin_ordinary_left[n] == 0 && cyc >= pin_force_at[n]
+                    && (slot || !pin_force_slot[n]);
+        if (force_now || slot) begin
+          if (force_now) begin
+            pin_length[n] = draw_forced_length(period);
+            pin_ordinary_left[n] = int'($urandom_range(1, 4));
+            if (pin_length[n] <= period) stat_force_near++;
+            else if (pin_length[n] < 2 * period) stat_force_short_long++;
+            else stat_force_long++;
+            if (pin_length[n] >= 512) stat_force_saturated++;
+          end else begin
+            // the longest pulse of the loop now and then
+            pin_length[n] = int'($urandom_range(3, period - min_off_ticks()));
+            if ($urandom_range(0, 5) == 0) pin_length[n] = period - min_off_ticks();
+            if (pin_ordinary_left[n] > 0) pin_ordinary_left[n]--;
+            if (pin_ordinary_left[n] == 0 && cyc >= pin_force_at[n]) begin
+              // the next forced on edge in its slot or between starts
+              pin_force_slot[n] = 1'($urandom_range(0, 1));
+              pin_force_at[n] = cyc + int'($urandom_range(period, 2 * period));
+            end
+          end
+          pin_high[n] = 1'b1;
+          pin_last_on[n] = cyc;
+          pin_off_at[n] = cyc + pin_length[n];
+          decide[n] = 1'b1;
+          edge_plan[n] = make_edge(PhOn, 0, 1'b0);
+          edge_decision_tick[n] = edge_sub_tick;
+        end
+      end
+    end
+  endtask
+
+  // PULSE SCOREBOARD
+  // Every on edge opens a pulse. Its request must sample m ticks after the
+  // on edge at the pin, m = max(2, (T + 1) >> 1) with T the latest
+  // last_ontime of at most P - MIN_OFF since run rose (0 if there is none),
+  // or later by exactly the clocks in which the ADC took another phase. The
+  // pulse closes with its request, which must come before the phase's next
+  // on edge and no later than half a period plus those clocks.
+  bit pulse_check;
+  bit pulse_open[NumPhases];
+  int pulse_due[NumPhases];  // clock of iadc_req if it does not wait
+  int pulse_pin[NumPhases];  // clock that begins with the on edge at the pin
+  int pulse_m[NumPhases];
+  int pulse_waited[NumPhases];
+  bit pulse_after_long[NumPhases];  // the phase's previous pulse was longer than P - MIN_OFF
+  int pulse_kept[NumPhases];  // latest last_ontime of at most P - MIN_OFF since run rose
+  int pulse_ontime[NumPhases];  // T of the notes at the on edge
+  int pulse_checked;
+  int pulse_checked_after_long;
+  int pulse_waits;
+
+  always @(posedge clk) begin
+    int limit;
+    limit = int'(cfg.period) - min_off_ticks();
+    for (int n = 0; n < NumPhases; n++) begin
+      if (!rst_n || !run || !pulse_check) pulse_open[n] = 1'b0;
+    end
+    if (rst_n && run && pulse_check) begin
+      if (iadc_req) begin
+        int p;
+        p = int'(iadc_req_phase);
+        check(pulse_open[p], $sformatf("I request of phase %0d with no pulse open", p));
+        if (pulse_open[p]) begin
+          int offset;
+          offset = cyc + 1 - pulse_pin[p];
+          check(cyc == pulse_due[p] + pulse_waited[p], $sformatf(
+                "phase %0d samples %0d ticks after its on edge, expected %0d (m = %0d, %0d clocks waited)",
+                p, offset, pulse_m[p] + pulse_waited[p], pulse_m[p], pulse_waited[p]));
+          check(2 * (offset - pulse_waited[p]) <= int'(cfg.period), $sformatf(
+                "phase %0d sample due %0d ticks after its on edge, more than half of P = %0d",
+                p, offset - pulse_waited[p], cfg.period));
+          pulse_open[p] = 1'b0;
+          pulse_checked++;
+          if (pulse_after_long[p]) pulse_checked_after_long++;
+        end
+      end
+      for (int n = 0; n < NumPhases; n++) begin
+        if (pulse_open[n] && cyc >= pulse_due[n] + pulse_waited[n]) begin
+          if (iadc_req) begin
+            pulse_waited[n]++;
+            pulse_waits++;
+          end else begin
+            check(1'b0, $sformatf(
+                  "phase %0d: no I request %0d ticks after its on edge (m = %0d, on-time %0d)",
+                  n, pulse_m[n], pulse_m[n], pulse_ontime[n]));
+            pulse_open[n] = 1'b0;
+          end
+        end
+      end
+      for (int n = 0; n < NumPhases; n++) begin
+        if (on_edge_q[n]) begin
+          int ontime;
+          check(!pulse_open[n], $sformatf(
+                "phase %0d turns on again with the request of its pulse from clock %0d still to come",
+                n, pulse_pin[n] - 1));
+          ontime = int'(last_ontime[n]) <= limit ? int'(last_ontime[n]) : pulse_kept[n];
+          pulse_ontime[n] = ontime;
+          pulse_m[n] = (ontime + 1) / 2 < 2 ? 2 : (ontime + 1) / 2;
+          pulse_open[n] = 1'b1;
+          pulse_due[n] = cyc + pulse_m[n];
+          pulse_pin[n] = cyc + 1;
+          pulse_waited[n] = 0;
+          pulse_after_long[n] = int'(last_ontime[n]) > limit;
+        end
+      end
+    end
+    for (int n = 0; n < NumPhases; n++) begin
+      if (!rst_n || !run) pulse_kept[n] = 0;
+      else if (int'(last_ontime[n]) <= limit) pulse_kept[n] = int'(last_ontime[n]);
     end
   end
 
@@ -804,6 +977,7 @@ module tb_sense;
   int i_on_pin[Ring][NumPhases];  // by due clock, clock that begins with the pin on edge
   int i_ontime_x2[Ring][NumPhases];  // by due clock, on-time at the pin in half ticks
   int i_midpoint_checks;
+  int i_ontime[NumPhases];  // latest last_ontime of at most P - MIN_OFF since run rose
 
   // Pin and ADC timing of the specification. The on edge reaches the pin at
   // the start of the second clock after its decision clock, and the ADC
@@ -1251,6 +1425,7 @@ module tb_sense;
     for (int n = 0; n < NumPhases; n++) begin
       ref_current[n] = 0;
       i_waiting[n]   = 1'b0;
+      i_ontime[n]    = 0;
       ref_corr[n]    = 1 << 13;
       mid_start_cyc[n] = -100000;
       mid_mod[n] = 1'b0;
@@ -1625,7 +1800,15 @@ module tb_sense;
 
     // Pulse starts, one per on edge, in the clock after its decision. A Mod
     // plan whose off tick lies after the decision is a pulse of the remaining
-    // width, and every other pulse is half the previous on-time, at least 2.
+    // width, and every other pulse is half the latest on-time of at most
+    // P - MIN_OFF since run rose, at least 2.
+    for (int n = 0; n < NumPhases; n++) begin
+      if (!run) begin
+        i_ontime[n] = 0;
+      end else if (int'(last_ontime[n]) <= int'(cfg.period) - min_off_ticks()) begin
+        i_ontime[n] = int'(last_ontime[n]);
+      end
+    end
     if (run) begin
       for (int n = 0; n < NumPhases; n++) begin
         if (on_edge_q[n]) begin
@@ -1637,10 +1820,10 @@ module tb_sense;
           bit mod;
           width = int'(edge_plan[n].off_tick) - edge_decision_tick[n];
           mod = edge_plan[n].state == PhMod && width > 0;
-          half = mod ? (width + 1) / 2 : (int'(last_ontime[n]) + 1) / 2;
+          half = mod ? (width + 1) / 2 : (i_ontime[n] + 1) / 2;
           if (half < 2) half = 2;
           on_pin = cyc + PinOnDelay - 1;
-          ontime_x2 = mod ? 2 * width + int'(edge_plan[n].falling) : 2 * int'(last_ontime[n]);
+          ontime_x2 = mod ? 2 * width + int'(edge_plan[n].falling) : 2 * i_ontime[n];
 
           // the sample edge is half the on-time after the pin on edge
           request_at = on_pin + half - SampleDelay;
@@ -2366,6 +2549,35 @@ module tb_sense;
     check(mid_corrections > 100, $sformatf("only %0d midpoint corrections", mid_corrections));
   endtask
 
+  // Force-on pulses from just over P - MIN_OFF to UNDER_MAX, each followed
+  // by pulses whose end is not planned. Every pulse must be sampled from the
+  // latest on-time of the loop, within half a period of its on edge.
+  task automatic test_current_forced();
+    int counts [3] = '{1, 4, 8};
+    int periods[3] = '{64, 100, 256};
+    i_check = 1'b1;
+    pulse_check = 1'b1;
+    pin_mode = 1'b1;
+    for (int n = 0; n < NumPhases; n++) begin
+      static_plan[n] = make_edge(PhOn, 0, 1'b0);
+      last_ontime[n] = tick_t'($urandom_range(3, 40));
+    end
+    foreach (counts[c]) begin
+      foreach (periods[p]) begin
+        cfg.min_off <= 5'($urandom_range(2, 9));
+        cfg.i_blank <= 3'($urandom_range(0, 3));
+        run_segment(counts[c], periods[p], 20, 0, 16000 / periods[p]);
+      end
+    end
+    check(stat_force_near > 5 && stat_force_short_long > 10 && stat_force_long > 5
+          && stat_force_saturated > 5, $sformatf(
+          "forced pulses not exercised: %0d up to P, %0d from P to 2P, %0d of 2P or more, %0d of 512 or more",
+          stat_force_near, stat_force_short_long, stat_force_long, stat_force_saturated));
+    check(pulse_checked > 1000 && pulse_checked_after_long > 100 && pulse_waits > 20, $sformatf(
+          "only %0d pulses checked, %0d after a forced one, %0d waits",
+          pulse_checked, pulse_checked_after_long, pulse_waits));
+  endtask
+
   // One stretch at N = 1 with Vin, V and the diode drop held, after the slow
   // average has settled on the Vin code. Pulses may be skipped for a while
   // from period skip_at on.
@@ -2691,6 +2903,15 @@ module tb_sense;
     edge_pass_percent = 0;
     edge_delay_percent = 0;
     edge_force_permille = 0;
+    pin_mode = 1'b0;
+    pulse_check = 1'b0;
+    pulse_checked = 0;
+    pulse_checked_after_long = 0;
+    pulse_waits = 0;
+    stat_force_near = 0;
+    stat_force_short_long = 0;
+    stat_force_long = 0;
+    stat_force_saturated = 0;
     stat_noplan = 0;
     stat_passed = 0;
     stat_delayed = 0;
@@ -2756,6 +2977,7 @@ module tb_sense;
       "ripple": test_ripple();
       "current": test_current();
       "current_edges": test_current_edges();
+      "current_forced": test_current_forced();
       "light": test_light();
       "slow": test_slow();
       "apply": test_apply();
@@ -2786,6 +3008,11 @@ module tb_sense;
       $display(
           "%s: %0d starts without a plan, %0d on edges passed over, %0d delayed, %0d forced between starts",
           test_name, stat_noplan, stat_passed, stat_delayed, stat_forced);
+    if (test_name == "current_forced")
+      $display(
+          "%s: %0d forced pulses up to P, %0d from P to 2P, %0d of 2P or more (%0d of 512 or more), %0d pulses checked, %0d after a forced one",
+          test_name, stat_force_near, stat_force_short_long, stat_force_long, stat_force_saturated,
+          pulse_checked, pulse_checked_after_long);
     if (test_name == "apply_steps")
       $display(
           "%s: marked requests on the limit of the old M: %0d timed out within 2 clocks of the next request, %0d cut short by it, %0d late strobes dropped",
