@@ -168,7 +168,10 @@ The V ADC gets exactly one ``vadc_req`` per subcycle while the regulator
 runs. It samples Vout at the request and answers with one ``vadc_strobe``
 after a fixed latency of 1 to 6 clocks, which software writes to
 ``V_LATENCY``. Requests and strobes pair in order, and a request is
-outstanding from the clock after it is issued.
+outstanding from the clock after it is issued. A request follows the
+previous one by max(5, ``V_LATENCY`` + 1) ticks or more, so with
+``V_LATENCY`` at or above the ADC's latency every strobe comes before the
+next request.
 
 * A strobe in a clock where a request is outstanding pairs with it and
   closes it, whatever its age, except in the clocks given below.
@@ -194,7 +197,7 @@ The time-out age a is ``V_LATENCY`` + ``V_TIMEOUT``, or ``V_LEAD`` - 14 or
 D_bound - 2 (below) if either is smaller, but never below ``V_LATENCY``.
 ``V_LEAD`` here is the value the request was placed with, or the ticks from
 the request to its subcycle start where those are fewer, which happens when
-a request is held by the 5-tick spacing. D_bound is taken for the N of the
+a request is held by the request spacing. D_bound is taken for the N of the
 request's subcycle with P and ``RIPPLE_STEPS`` in force when the request is
 placed. For the request marked by an apply that raises ``V_LEAD``, D_bound -
 2 is lowered by the raise. No request goes less than 13 ticks plus the ADC
@@ -233,12 +236,6 @@ No token waits at all when D_min is at least ``V_LATENCY`` + 2,
 past its time-out. The second condition holds whenever ``V_TIMEOUT`` + 4 is
 at most D_min. Requests are never less than 5 ticks apart, so
 ``V_TIMEOUT`` of 0 or 1 meets it at every setting.
-
-With M = 2 and subcycles of 8 to 11 ticks, two requests can come 5 ticks
-apart. With an ADC latency of 6 the first is then still outstanding when the
-next is issued. It closes as a miss, and its strobe, which comes in the
-clock after, is dropped. Software should choose M = 4 or 8 there to avoid
-the lost samples.
 
 Current requests go out at each phase's on-time midpoint, one for every
 pulse at ``pwm`` and none for a phase that does not turn on, tagged with the

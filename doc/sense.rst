@@ -161,17 +161,25 @@ For target subcycle k the values used are:
   the start of k.
 
 The request goes at its nominal instant unless blanking moves it earlier. It
-never follows the previous request by less than 5 ticks, and a nominal
-instant that comes sooner waits until then (the request is held). This
-happens in two cases:
+never follows the previous request by less than H = max(5, ``v_latency`` + 1)
+ticks, with the ``v_latency`` in force in its decision clock, and a nominal
+instant that comes sooner waits until then (the request is held). The
+strobe of the previous request has then come, so the issue of a request
+never closes the one before while its strobe is still due. A request is held
+in two cases:
 
-* With M = 2 and subcycles of 8 to 10 ticks, where it costs one tick of
-  lead.
-* After an apply that raises ``v_lead`` by more than the spacing less 5.
+* Where a nominal spacing D(k, o) (Request spacing) is below H, which takes
+  two or more sampling offsets and short subcycles. At S = 8 and M = 2
+  every second request is held by H - 4 ticks.
+* After an apply that raises ``v_lead`` by more than the spacing less H.
   The request after the marked one is then held by the excess, and when
-  the raise is larger than the spacing, several requests in a row go 5
-  ticks apart until their nominal instants catch up. Each of them still
-  goes with at least the lead before the raise.
+  the raise is larger than the spacing, several requests in a row go H
+  ticks apart until their nominal instants catch up.
+
+Every subcycle is at least 8 ticks long, longer than H, so a held request
+goes with more lead than the request before it. No request therefore goes
+with less than ``v_lead``, or after a raise with less than the lead before
+the raise.
 
 While no request has been issued since ``run`` rose, a target whose nominal
 instant has passed when it is first decided is skipped, so the first token
@@ -182,17 +190,17 @@ clear tick. After that, a target whose nominal instant has already passed
 (which only a larger ``v_lead`` applied while running can cause) is requested
 at once.
 
-``v_lead`` must be at least 13 plus the ADC latency, and one more with M = 2
-and subcycles of 8 to 10 ticks. No request then goes with less than 13 plus
-the ADC latency, held requests included. The request may belong to a subcycle two or more ahead, and the
-tag names that subcycle.
+``v_lead`` must be at least 13 plus the ADC latency. No request then goes
+with less than 13 plus the ADC latency, held requests included. The request
+may belong to a subcycle two or more ahead, and the tag names that subcycle.
 
 The DPWM queues two pending plans, so a plan must not arrive before the
 subcycle two ahead of its own has started. With L the ADC latency and S the
 shortest subcycle, software must keep ``v_lead`` plus the largest ripple
 offset ``((M - 1) * S) >> ripple_steps`` plus the largest blanking advance
 at or below ``11 + L + 2 * S``. At P = 64 and N = 8 that is
-``v_lead <= 17 + L`` with M = 8.
+``v_lead <= 17 + L`` with M = 8. A hold only makes a request later, so a
+held request stays within this bound.
 
 When ``run`` falls the scheduler drops its target and a pending arm. The next
 rise of ``run`` starts again as above.
@@ -209,17 +217,18 @@ spacing the scheduler gives is the least of these, and never below 5::
 
 S(N) is S(0) of the next period. A request follows the previous one by
 D_min or more, with N that of the previous request's subcycle and M the one
-the later request is placed with. A marked request has o = 0, so this also
-holds across an apply that changes N or ``ripple_steps``. A held request
-brings the next one nearer by the ticks it was held. With M = 2 that
-spacing still meets D_min, but after a lead raise it can fall below. For
-example, at N = 8, P = 64, M = 1 and a raise of ``v_lead`` from 19 to 24,
-the marked request goes at clock R, the next is held from R + 3 to R + 5,
-and the one after goes at its nominal instant R + 11, 6 ticks later with
-D_min at 8. We keep that spacing rather than hold the following requests
-as well, because at M = 1 the nominal spacing is D_min itself, and a
-request held to D_min after a held one would pass its hold on to every
-later request and shorten every later lead.
+the later request is placed with, and by H or more in any case. A marked
+request has o = 0, so this also holds across an apply that changes N or
+``ripple_steps``. A held request brings the next one nearer by the ticks it
+was held. Without a lead raise that spacing still meets D_min, because a
+request is then held only where D_min is below H. After a raise it can fall
+below. For example, at N = 8, P = 64, M = 1, ``v_latency`` of 4 (H = 5) and
+a raise of ``v_lead`` from 19 to 24, the marked request goes at clock R,
+the next is held from R + 3 to R + 5, and the one after goes at its nominal
+instant R + 11, 6 ticks later with D_min at 8. We keep that spacing rather
+than hold the following requests as well, because at M = 1 the nominal
+spacing is D_min itself, and a request held to D_min after a held one would
+pass its hold on to every later request and shorten every later lead.
 
 D_min is reached wherever its pair of subcycle and offset occurs and
 blanking leaves the first request of the pair in place. Which pairs occur
@@ -227,14 +236,14 @@ depends on the subcycle of the first request after a start or a mark, so
 the rule takes every pair. These requests may come sooner:
 
 * A request moved earlier by blanking. It goes only 4 or more ticks after
-  the previous request closed (Blanking), and then as little as 5 ticks
+  the previous request closed (Blanking), and then as little as H ticks
   after that request.
 * The request after an apply that raises ``v_lead``, which comes earlier by
   the raise.
 * The request after a held request, which comes earlier by the ticks of the
   hold.
-* The first request after ``run`` rises or after a grid restart, which is
-  held only to the 5 ticks.
+* The first request after ``run`` rises or after a grid restart, which
+  keeps only the spacing H.
 
 The settings of the strobe tests give:
 
@@ -336,13 +345,13 @@ request, is issued early when all of these hold in its decision clock:
 
 * Tick t is not blanked.
 * Every tick after t up to and including the nominal instant is blanked.
-* No request is outstanding at t, t is at least 5 ticks after the previous
+* No request is outstanding at t, t is at least H ticks after the previous
   request, and at least 4 ticks after the previous request closed (strobe or
   miss), so that two conversions never overlap and tokens stay 4 ticks apart.
 
 The request therefore goes at the latest clear tick before the nominal
 instant, judged by what is known in its decision clock. If no tick qualifies,
-the request goes at the nominal instant (or later by the 5-tick rule), and
+the request goes at the nominal instant (or later by the hold H), and
 ``sense_v_unblanked`` counts it when that tick is blanked.
 
 Apply
@@ -410,7 +419,9 @@ after it is issued.
   the apply, or the request's own lead where that is less (a held request).
   D_bound is taken for the N of the request's subcycle (Token timing).
 * If the next request is issued while one is still outstanding, the
-  outstanding one closes as a miss in that clock.
+  outstanding one closes as a miss in that clock. The spacing H (V request
+  scheduling) lets this happen only to a request whose strobe is missing or
+  late.
 * A strobe while no request is outstanding is ignored and counted in
   ``sense_v_unexpected``. A doubled strobe, or one late past its time-out,
   that comes before the next request is therefore ignored. One that comes
@@ -910,6 +921,17 @@ note. Every test runs with random initial state and a cycle watchdog.
        the requests faulty. Every time-out that is not held off must close
        13 ticks or more before its subcycle start, and the test fails unless
        held requests, shorter spacings after them and their time-outs occur.
+   * - sense_lead_raise_latency
+     - the same raises with a fault-free ADC at every latency from 1 to 6,
+       ``v_latency`` equal to it and ``v_miss_limit`` 2 after each raise,
+       every case from reset: first N = 8, P = 64, M = 1 and 19 to 30, and
+       N = 6, P = 256 and 33 to 84 and 23 to 82 at latency 6, then every
+       raise from 13 + L to the highest lead the notes allow at N = 8,
+       P = 64 with every M, and raises in steps at N = 4, P = 64 and N = 6,
+       P = 256. No sample may be lost and no strobe ignored. Requests must
+       be H or more apart, with leads from 13 + L to 11 + L + 2 * S, one
+       token must come per subcycle, and each token must start at most one
+       clock after its strobe and write its plan before its subcycle starts.
    * - sense_reset
      - reset in the middle of traffic, with faults and learning on
    * - sense_timebase

@@ -116,6 +116,7 @@ module wv_sense
       .cfg_v_lead          (cfg.v_lead),
       .cfg_v_blank         (cfg.v_blank),
       .cfg_ripple_steps    (cfg.ripple_steps),
+      .cfg_v_latency       (cfg.v_latency),
       .tb_period_start     (tb_period_start),
       .tb_count            (tb_count),
       .tb_starts           (tb_starts),

@@ -16,6 +16,7 @@ module wv_sense_vsched
     input logic [LeadW-1:0] cfg_v_lead,
     input logic [2:0] cfg_v_blank,
     input logic [RippleStepsW-1:0] cfg_ripple_steps,
+    input logic [2:0] cfg_v_latency,
     input logic tb_period_start,
     input count_t tb_count,
     input tick_t [NumPhases-1:0][NumPhases-1:0] tb_starts,
@@ -37,6 +38,7 @@ module wv_sense_vsched
   localparam int unsigned Window = 16;  // latest tick looked at for an early request
   localparam int unsigned AdvanceLimit = 15;
   localparam int unsigned RequestGap = 5;
+  localparam int unsigned LatencyMax = 6;
 
   typedef logic [DistW-1:0] dist_t;
   typedef logic signed [DistW:0] early_t;
@@ -55,6 +57,11 @@ module wv_sense_vsched
   logic [LeadW-1:0] lead_q;
   logic [2:0] blank_q;
   logic [RippleStepsW-1:0] steps_q;
+  logic [2:0] hold_q;  // least clocks from a request to the next decision
+  logic [2:0] latency;
+
+  assign latency = (cfg_v_latency == 3'd0 || cfg_v_latency > 3'(LatencyMax))
+                 ? 3'(LatencyMax) : cfg_v_latency;
 
   // TARGET SUBCYCLE
   logic locked_q;
@@ -209,10 +216,10 @@ module wv_sense_vsched
   assign early_ok = (early >= early_t'(1)) && (early <= early_t'(advance_max_q))
                   && !blanked[1] && blocked_through[early_index]
                   && pair_idle_next && spaced;
-  // A request never follows the previous one by less than five ticks. At
-  // S = 8 and M = 2 the nominal instants are four ticks apart, and that
-  // request goes one tick late.
-  assign spaced = since_request_q >= 3'(RequestGap - 1);
+  // A request follows the previous one by v_latency + 1 ticks or more, and
+  // never by less than five, so the previous strobe has come before it. The
+  // pairing would otherwise close that request as a miss at the issue.
+  assign spaced = since_request_q >= hold_q;
   assign nominal_now = spaced && (started_q ? (early <= early_t'(0)) : (early == early_t'(0)));
   assign skip = !started_q && (early < early_t'(0));
   assign issue = locked_q && settled && run && (nominal_now || early_ok);
@@ -251,10 +258,12 @@ module wv_sense_vsched
       lead_q  <= '0;
       blank_q <= '0;
       steps_q <= '0;
+      hold_q  <= 3'(LatencyMax);
     end else if (sched_copy) begin
       lead_q  <= cfg_v_lead;
       blank_q <= cfg_v_blank;
       steps_q <= cfg_ripple_steps;
+      hold_q  <= (latency > 3'(RequestGap - 1)) ? latency : 3'(RequestGap - 1);
     end
   end
 
@@ -353,7 +362,7 @@ module wv_sense_vsched
   end
 
   // REQUEST AND TAG
-  // A request that the 5-tick rule held goes with less than its lead, and
+  // A request that the spacing rule held goes with less than its lead, and
   // after a large lead raise by several ticks. Its miss then closes by 14
   // ticks before its own subcycle start as well, so that its plan is in time.
   localparam int unsigned DeadlineLead = 15;  // 14, and the request clock

@@ -45,16 +45,6 @@ module wv_sense_chk
   // V REQUESTS
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vadc_req |-> $past(run));
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) vadc_req |-> !$past(
-      vadc_req, 1
-  ) && !$past(
-      vadc_req, 2
-  ) && !$past(
-      vadc_req, 3
-  ) && !$past(
-      vadc_req, 4
-  ));
-
   // Every request closes exactly once, so launches trail requests by at most
   // the one in flight and the one in the hold.
   logic [15:0] requests_q;
@@ -105,7 +95,7 @@ module wv_sense_chk
 
   // REQUEST LEAD
   // Ticks from the request to the start of its subcycle, from the period
-  // number of its tag, and the ticks the 5-tick rule held it past its
+  // number of its tag, and the ticks the spacing rule held it past its
   // nominal instant
   int unsigned tag_count;  // N of the request tag, 0 taken as 1
   period_id_t period_number_q;
@@ -136,7 +126,7 @@ module wv_sense_chk
   // A miss closes at v_latency + v_timeout, or 14 ticks before the subcycle
   // start, or two clocks before the spacing bound D_bound of its N, whichever
   // is sooner, never before v_latency. The lead is the one the request was
-  // placed with, or its own where the 5-tick rule held it.
+  // placed with, or its own where the spacing rule held it.
   int close_age;
   int shortest;
   int spacing;
@@ -223,7 +213,7 @@ module wv_sense_chk
   // REQUEST SPACING
   // A request follows the previous one by D_min at that request's N and the
   // M it is placed with, less a raise of the lead at an apply and less the
-  // ticks the 5-tick rule held the previous request, unless the previous
+  // ticks the spacing rule held the previous request, unless the previous
   // request closed 4 or more clocks before. The first request after run rises
   // or after a grid restart is not spaced.
   logic spacing_armed_q;
@@ -232,7 +222,7 @@ module wv_sense_chk
   count_t previous_count_q;
   logic previous_epoch_q;
   logic [LeadW-1:0] previous_lead_q;
-  logic [4:0] previous_wait_q;
+  int previous_wait_q;
   int spacing_rule;
 
   always_comb begin
@@ -240,7 +230,7 @@ module wv_sense_chk
     if (vadc_req) begin
       spacing_rule = request_spacing_min(32'(period), int'(previous_count_q), int'(steps_delay[0]));
       if (sched_lead > previous_lead_q) spacing_rule -= int'(sched_lead) - int'(previous_lead_q);
-      spacing_rule -= int'(previous_wait_q);
+      spacing_rule -= previous_wait_q;
     end
   end
 
@@ -252,7 +242,7 @@ module wv_sense_chk
       previous_count_q <= count_t'(1);
       previous_epoch_q <= 1'b0;
       previous_lead_q  <= '0;
-      previous_wait_q  <= '0;
+      previous_wait_q  <= 0;
     end else begin
       if (vadc_req) begin
         spacing_armed_q  <= 1'b1;
@@ -260,7 +250,7 @@ module wv_sense_chk
         previous_count_q <= (sched_tag.count == '0) ? count_t'(1) : sched_tag.count;
         previous_epoch_q <= sched_tag.epoch;
         previous_lead_q  <= sched_lead;
-        previous_wait_q  <= (request_wait > 31) ? 5'd31 : 5'(request_wait);
+        previous_wait_q  <= request_wait;
       end else begin
         if (!run) spacing_armed_q <= 1'b0;
         if (request_age_q != '1) request_age_q <= request_age_q + 10'd1;
@@ -276,6 +266,22 @@ module wv_sense_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     vadc_req && spacing_armed_q && sched_tag.epoch == previous_epoch_q
     |-> int'(request_age_q) >= spacing_rule || (!outstanding_q && close_gap_q >= 10'd4));
+
+  // A request follows the previous one by v_latency + 1 ticks or more, and
+  // by 5 at least, with the v_latency of its decision clock. The marked
+  // request therefore keeps the value from before the apply.
+  logic [2:0] hold_latency_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_latency_q <= 3'd6;
+    end else begin
+      hold_latency_q <= latency_q;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    vadc_req |-> int'(request_age_q) >= ((hold_latency_q > 3'd4) ? int'(hold_latency_q) + 1 : 5));
 
   // A token leaves in every clock where a request closes or one waits, once
   // the previous token is four clocks back

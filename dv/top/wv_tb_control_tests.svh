@@ -623,15 +623,17 @@ endtask
 // Subcycles are all S ticks long and M = 1, so every request has a nominal
 // instant, its subcycle start less the lead it is placed with, and D_min is
 // S. A request before its instant was moved by blanking and may follow the
-// previous one by 5 ticks. One after it was held by the 5-tick spacing and
-// must come exactly 5 ticks after the previous one, with no less than the
-// lead before the raise. The request after the marked one may come sooner
-// than D_min by the raise, and the one after a held request by the ticks
-// of that hold. Every other spacing is D_min or more.
+// previous one by H = max(5, V_LATENCY + 1) ticks. One after it was held by
+// the request spacing and must come exactly H ticks after the previous one,
+// with no less than the lead before the raise. The request after the
+// marked one may come sooner than D_min by the raise, and the one after a
+// held request by the ticks of that hold. Every other spacing is D_min or
+// more.
 bit vsp_watch = 1'b0;
 int vsp_lead_old;
 int vsp_lead_new;
 int vsp_sublen;
+int vsp_hold;  // least request spacing H
 int vsp_requests;
 int vsp_errors;
 int vsp_raised_seen;
@@ -687,7 +689,7 @@ function automatic void vsp_judge(input string where);
     checks++;
     which = $sformatf("%s: request %0d after the marked one, at clock %0d", where, k - marked,
                       vsp_request_clock[k]);
-    if (gap < 5) begin
+    if (gap < vsp_hold) begin
       vsp_error($sformatf("%s, %0d clocks after the previous", which, gap));
       continue;
     end
@@ -698,7 +700,7 @@ function automatic void vsp_judge(input string where);
     end
     if (hold[k] > 0) begin
       vsp_held_seen++;
-      if (gap != 5 || (k > marked && hold[k] > raise) || k <= marked)
+      if (gap != vsp_hold || (k > marked && hold[k] > raise) || k <= marked)
         vsp_error($sformatf("%s, held %0d ticks and %0d clocks after the previous", which,
                             hold[k], gap));
       continue;
@@ -729,6 +731,7 @@ task automatic lead_raise_case(input int count, input int lead_old, input int le
   ticks(20 * 64);
   sb.clear_measurements();
   vsp_sublen = 64 / count;
+  vsp_hold = int'(staged.v_latency) + 1 > 5 ? int'(staged.v_latency) + 1 : 5;
   vsp_lead_old = lead_old;
   vsp_lead_new = lead_new;
   vsp_applied = 0;

@@ -746,8 +746,8 @@ module tb_sense;
   int ref_request_lead;  // lead the latest request was placed with, or its own if less
   int ref_request_start;  // subcycle start of the latest request, or -1
   int ref_out_start;  // the same for the request outstanding
-  bit ref_out_held;  // the request outstanding was held by the 5-tick rule
-  int ref_held_wait;  // ticks the 5-tick rule held the latest request
+  bit ref_out_held;  // the request outstanding was held by the spacing rule
+  int ref_held_wait;  // ticks the spacing rule held the latest request
   int ref_held_issue;
   int ref_held_count;
   int stat_held;  // requests held 2 ticks or more
@@ -1009,9 +1009,15 @@ module tb_sense;
     return start_abs(p + 1, 0);
   endfunction
 
+  // Least spacing of a V request from the previous one, which keeps the
+  // previous strobe ahead of the next request
+  function automatic int request_hold(input int latency);
+    return latency + 1 > 5 ? latency + 1 : 5;
+  endfunction
+
   function automatic bit allowed(input int t);
     if (out_log[t%Ring]) return 1'b0;
-    if (t - last_request_log[(t-1)%Ring] < 5) return 1'b0;
+    if (t - last_request_log[(t-1)%Ring] < request_hold(ref_latency)) return 1'b0;
     if (t - last_close_log[(t-1)%Ring] < 4) return 1'b0;
     return 1'b1;
   endfunction
@@ -1037,7 +1043,8 @@ module tb_sense;
       end
       if (ok) return t;
     end
-    if (nominal < last_request_log[(cyc-1)%Ring] + 5) nominal = last_request_log[(cyc-1)%Ring] + 5;
+    if (nominal < last_request_log[(cyc-1)%Ring] + request_hold(ref_latency))
+      nominal = last_request_log[(cyc-1)%Ring] + request_hold(ref_latency);
     unblanked = blanked(nominal - 2, nominal, sched_blank);
     return nominal;
   endfunction
@@ -1162,7 +1169,7 @@ module tb_sense;
       ref_miss_limit = int'(cfg.v_miss_limit);
     end
 
-    // A request held by the 5-tick rule goes with less than its lead, and a
+    // A request held by the spacing rule goes with less than its lead, and a
     // miss closes 14 ticks before its own start. The next request may then
     // follow by less than D_min, by as much as this one was held.
     ref_request_start = start_abs(target_period, target_sub);
@@ -1293,6 +1300,7 @@ module tb_sense;
       log_edges();
       monitor_slope();
       monitor_v();
+      watch_raise();
       monitor_light();
       monitor_i();
       monitor_slow();
@@ -1546,8 +1554,9 @@ module tb_sense;
       sublen = sublen_of(target_period, target_sub);
       nominal = start_abs(target_period, target_sub) - sched_lead - (
           ((target_marked ? 0 : target_offset & ((1 << sched_steps) - 1)) * sublen) >> sched_steps);
-      // after a lead raise the 5-tick rule can hold it past its nominal instant
-      if (nominal < last_request_log[cyc%Ring] + 5) nominal = last_request_log[cyc%Ring] + 5;
+      // the spacing rule can hold it past its nominal instant
+      if (nominal < last_request_log[cyc%Ring] + request_hold(ref_latency))
+        nominal = last_request_log[cyc%Ring] + request_hold(ref_latency);
       check(cyc <= nominal + 2 || target_period >= MaxPeriods - 2, $sformatf(
             "no V request for period %0d subcycle %0d", target_period, target_sub));
     end
@@ -2137,14 +2146,15 @@ module tb_sense;
       run_segment(8, 64, 19 + int'($urandom_range(0, 10)), round % 2 == 0 ? 0 : 3, 10);
     end
     // D_min below v_latency + 2, with eight and with two sampling offsets. A
-    // late strobe soon after the previous token starts is dropped, and at
-    // M = 2 every first request is still outstanding at the next.
+    // late strobe soon after the previous token starts is dropped. At M = 2
+    // every second request is held to v_latency + 1 ticks after the one
+    // before.
     for (int round = 0; round < 4; round++) begin
       cfg.v_timeout <= 3'd7;
       cfg.v_latency <= 3'd6;
       cfg.v_miss_limit <= 8'd200;
       v_latency = 6;
-      run_segment(8, 64, 20, round % 2 == 0 ? 3 : 1, 10);
+      run_segment(8, 64, 20, round % 2 == 0 ? 3 : 1, 30);
     end
     // a dead ADC raises the fault
     fault_percent = 0;
@@ -2581,7 +2591,7 @@ module tb_sense;
     stop_and_drain();
   endtask
 
-  // The request after a raise can be held by the 5-tick rule, and the next
+  // The request after a raise can be held by the spacing rule, and the next
   // one then follows it by less than D_min. First the case of N = 8, P = 64,
   // M = 1, ADC latency 5 and a raise from 19 to 24, then every raise from
   // the lowest lead the notes allow at N = 8 and 4, P = 64, with misses.
@@ -2610,7 +2620,7 @@ module tb_sense;
           sublen = 64 / counts[c];
           offsets = 1 << steps_list[s];
           advance = sublen - 5 > 15 ? 15 : sublen - 5;
-          low = 13 + latencies[l] + ((offsets == 2 && sublen <= 10) ? 1 : 0);
+          low = 13 + latencies[l];
           high = 11 + latencies[l] + 2 * sublen - (((offsets - 1) * sublen) >> steps_list[s])
                - advance;
           v_latency = latencies[l];
@@ -2626,6 +2636,180 @@ module tb_sense;
     end
     fault_percent = 0;
     check(stat_marks >= 6 * segments, $sformatf("%0d marks in %0d segments", stat_marks, segments));
+  endtask
+
+  // LEAD RAISES AT EVERY ADC LATENCY
+  // With a fault-free ADC at V_LATENCY, every request gets its strobe. The
+  // watch checks the spacing and lead of every request and the clock of every
+  // token against its strobe and its subcycle start.
+  bit raise_watch;
+  int raise_latency;  // ADC latency and V_LATENCY of the segment
+  int raise_last_request;
+  int raise_issue[$];  // requests without a token, oldest first
+  int raise_start[$];
+  bit raise_have_tag;
+  tag_t raise_last_tag;
+  int stat_raise_requests;
+  int stat_raise_tokens;
+  int stat_raise_held;  // requests held to the latency spacing above 5 ticks
+  int stat_raise_segments;
+
+  task automatic watch_raise();
+    if (!raise_watch) return;
+    if (!run_log[(cyc-1)%Ring] && raise_issue.size() == 0) begin
+      raise_last_request = -1000;
+      raise_have_tag = 1'b0;
+    end
+
+    if (vadc_req) begin
+      int gap;
+      int lead;
+      int shortest;
+      gap = cyc - raise_last_request;
+      lead = ref_request_start - cyc;
+      shortest = int'(cfg.period) / int'(request_tag.count);
+      check(gap >= request_hold(raise_latency), $sformatf(
+            "V request %0d ticks after the previous one at ADC latency %0d", gap, raise_latency));
+      check(ref_request_start >= 0 && lead >= 13 + raise_latency, $sformatf(
+            "V request with a lead of %0d at ADC latency %0d", lead, raise_latency));
+      check(lead <= 11 + raise_latency + 2 * shortest, $sformatf(
+            "V request with a lead of %0d above 11 + L + 2S at ADC latency %0d", lead,
+            raise_latency));
+      if (raise_latency + 1 > 5 && gap == raise_latency + 1 && ref_held_wait > 0)
+        stat_raise_held++;
+      raise_last_request = cyc;
+      raise_issue.push_back(cyc);
+      raise_start.push_back(ref_request_start);
+      stat_raise_requests++;
+    end
+
+    // Clock 0 of the token is its strobe, or one clock later when it waits,
+    // and its plan is written 11 clocks on, before the subcycle starts
+    if (vtok.valid) begin
+      int issue;
+      int start;
+      int clock0;
+      tag_t expected;
+      check(raise_issue.size() > 0, "V token without a request");
+      if (raise_issue.size() > 0) begin
+        issue = raise_issue.pop_front();
+        start = raise_start.pop_front();
+        clock0 = cyc - 2;
+        check(vtok.tag.sample_ok, $sformatf(
+              "V token of the request at %0d lost its sample", issue));
+        check(clock0 - (issue + raise_latency) inside {[0 : 1]}, $sformatf(
+              "V token of the request at %0d starts at %0d, its strobe at %0d", issue, clock0,
+              issue + raise_latency));
+        check(clock0 + 11 <= start - 1, $sformatf(
+              "V token of the request at %0d writes its plan at %0d for the subcycle at %0d",
+              issue, clock0 + 11, start));
+      end
+      if (raise_have_tag) begin
+        expected = raise_last_tag;
+        if (CountW'(raise_last_tag.subcycle) + CountW'(1) < raise_last_tag.count) begin
+          expected.subcycle = raise_last_tag.subcycle + phase_t'(1);
+        end else begin
+          expected.subcycle = '0;
+          expected.period = raise_last_tag.period + period_id_t'(1);
+        end
+        check(vtok.tag.subcycle == expected.subcycle && vtok.tag.period == expected.period,
+              $sformatf("V token for period %0d subcycle %0d after period %0d subcycle %0d",
+                        vtok.tag.period, vtok.tag.subcycle, raise_last_tag.period,
+                        raise_last_tag.subcycle));
+      end
+      raise_have_tag = 1'b1;
+      raise_last_tag = vtok.tag;
+      stat_raise_tokens++;
+    end
+  endtask
+
+  // From reset, switch at one lead, then raise and lower it by applies, the
+  // raises with V_MISS_LIMIT 2. No sample may be lost.
+  task automatic latency_raise_segment(input int count, input int period, input int steps,
+                                       input int blank, input int from, input int to,
+                                       input int rounds);
+    do_reset(2);
+    @(posedge clk);
+    v_latency = raise_latency;
+    cfg.v_latency <= 3'(raise_latency);
+    cfg.v_timeout <= 3'd6;
+    cfg.v_miss_limit <= 8'd8;
+    cfg.count <= count_t'(count);
+    cfg.period <= tick_t'(period);
+    cfg.v_lead <= LeadW'(from);
+    cfg.v_blank <= 3'(blank);
+    cfg.ripple_steps <= RippleStepsW'(steps);
+    wait_ready();
+    @(posedge clk);
+    run <= 1'b1;
+    wait_clocks(4 * period);
+    for (int round = 0; round < rounds; round++) begin
+      @(posedge clk);
+      cfg.v_lead <= LeadW'(round % 2 == 0 ? to : from);
+      cfg.v_miss_limit <= round % 2 == 0 ? 8'd2 : 8'd8;
+      apply_kick = 1'b1;
+      wait_clocks(4 * period);
+      check(!regs_apply_req, $sformatf("apply of lead %0d was not taken", to));
+    end
+    stop_and_drain();
+    check(v_missed == '0 && v_unexpected == '0 && !sense_fault, $sformatf(
+          "N %0d, P %0d, M %0d, V_BLANK %0d, latency %0d, V_LEAD %0d to %0d: V_MISSED %0d, V_UNEXPECTED %0d, SENSE_FAULT %0b",
+          count,
+          period,
+          1 << steps,
+          blank,
+          raise_latency,
+          from,
+          to,
+          v_missed,
+          v_unexpected,
+          sense_fault
+          ));
+    stat_raise_segments++;
+  endtask
+
+  // Highest lead the notes allow: v_lead plus the largest ripple offset and
+  // blanking advance at most 11 + L + 2 S_min. With V_BLANK 0 and no off
+  // edges, only a nominal instant on a subcycle start moves, by one tick.
+  function automatic int raise_high(input int count, input int period, input int steps,
+                                    input int blank, input int latency);
+    int shortest;
+    int advance;
+    shortest = period / count;
+    advance = blank == 0 ? 1 : (shortest - 5 > 15 ? 15 : shortest - 5);
+    return 11 + latency + 2 * shortest - (((1 << steps) - 1) * shortest >> steps) - advance;
+  endfunction
+
+  // First the two cases of 8 phases at P = 64 and 6 at P = 256 with an ADC
+  // latency of 6, then raises from the lowest lead at every latency and M
+  task automatic test_lead_raise_latency();
+    fault_percent = 0;
+    raise_watch = 1'b1;
+    raise_latency = 6;
+    latency_raise_segment(8, 64, 0, 0, 19, 30, 2);
+    latency_raise_segment(6, 256, 0, 0, 33, 84, 2);
+    latency_raise_segment(6, 256, 0, 0, 23, 82, 2);
+    for (int latency = 1; latency <= LatencyMax; latency++) begin
+      raise_latency = latency;
+      for (int steps = 0; steps < 4; steps++) begin
+        int low;
+        low = 13 + latency;
+        for (int to = low + 1; to <= raise_high(8, 64, steps, 0, latency); to++) begin
+          int blank;
+          blank = (to % 2 == 1 && to <= raise_high(8, 64, steps, 1, latency)) ? 1 : 0;
+          latency_raise_segment(8, 64, steps, blank, low, to, 4);
+        end
+        for (int to = low + 1; to <= raise_high(4, 64, steps, 0, latency); to += 3) begin
+          latency_raise_segment(4, 64, steps, 0, low, to, 2);
+        end
+        if (steps % 3 == 0) begin
+          for (int to = low + 2; to <= raise_high(6, 256, steps, 0, latency); to += 8) begin
+            latency_raise_segment(6, 256, steps, 0, low, to, 2);
+          end
+        end
+      end
+    end
+    raise_watch = 1'b0;
   endtask
 
   task automatic test_reset();
@@ -2698,6 +2882,14 @@ module tb_sense;
     stat_held = 0;
     stat_after_held = 0;
     stat_held_misses = 0;
+    raise_watch = 1'b0;
+    raise_latency = LatencyMax;
+    raise_last_request = -1000;
+    raise_have_tag = 1'b0;
+    stat_raise_requests = 0;
+    stat_raise_tokens = 0;
+    stat_raise_held = 0;
+    stat_raise_segments = 0;
     ref_held_wait = 0;
     ref_out_start = -1;
     ref_out_held = 1'b0;
@@ -2761,6 +2953,7 @@ module tb_sense;
       "apply": test_apply();
       "apply_steps": test_apply_steps();
       "lead_raise": test_lead_raise();
+      "lead_raise_latency": test_lead_raise_latency();
       "reset": test_reset();
       default: check(1'b0, {"unknown test ", test_name});
     endcase
@@ -2782,6 +2975,10 @@ module tb_sense;
       $display(
           "%s: %0d requests held 2 ticks or more, %0d requests less than D_min after a held one, %0d time-outs of held requests",
           test_name, stat_held, stat_after_held, stat_held_misses);
+    if (test_name == "lead_raise_latency")
+      $display("%s: %0d segments, %0d V requests, %0d tokens, %0d requests held to the latency spacing",
+               test_name, stat_raise_segments, stat_raise_requests, stat_raise_tokens,
+               stat_raise_held);
     if (test_name == "current_edges")
       $display(
           "%s: %0d starts without a plan, %0d on edges passed over, %0d delayed, %0d forced between starts",
@@ -2818,6 +3015,9 @@ module tb_sense;
       "lead_raise":
       check(stat_held > 200 && stat_after_held > 150 && stat_held_misses > 20,
             "raised leads not exercised");
+      "lead_raise_latency":
+      check(stat_raise_segments > 400 && stat_raise_held > 500
+            && stat_raise_tokens == stat_raise_requests, "raises at every latency not exercised");
       "current_edges":
       check(i_requests > 300 && stat_collisions > 5 && i_midpoint_checks > 200,
             "currents not exercised");

@@ -13,7 +13,7 @@ SENSE_RUN = $(BUILD)/sense/tb +verilator+rand+reset+2
 TESTS += test-sense_sched test-sense_blank test-sense_faults test-sense_ripple \
          test-sense_current test-sense_current_edges test-sense_slow test-sense_apply test-sense_reset \
          test-sense_timebase test-sense_latency test-sense_light test-sense_apply_steps \
-         test-sense_lead_raise
+         test-sense_lead_raise test-sense_lead_raise_latency
 
 test-sense_sched: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_sched 60 $(SENSE_RUN) +verilator+seed+11 +seed=11 +test=sched
@@ -60,3 +60,7 @@ test-sense_apply_steps: $(BUILD)/sense/tb
 test-sense_lead_raise: $(BUILD)/sense/tb
 	dv/scripts/run_test.sh sense_lead_raise 60 $(SENSE_RUN) +verilator+seed+24 +seed=24 \
 	  +test=lead_raise
+
+test-sense_lead_raise_latency: $(BUILD)/sense/tb
+	dv/scripts/run_test.sh sense_lead_raise_latency 60 $(SENSE_RUN) +verilator+seed+25 +seed=25 \
+	  +test=lead_raise_latency
