@@ -2247,6 +2247,7 @@ module tb_top;
   `include "wv_tb_cal_tests.svh"
   `include "wv_tb_telem_tests.svh"
   `include "wv_tb_control_tests.svh"
+  `include "wv_tb_sense_tests.svh"
 
   initial begin
     rst_n = 0;
@@ -2878,6 +2879,22 @@ module tb_top;
   end
 
   initial begin
+    wait (started);
+    if (test_name == "top_isample_forced") begin
+      test_isample_forced();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_vlead_raise") begin
+      test_vlead_raise();
+      finish_test();
+    end
+  end
+
+  initial begin
     string known[$];
     bit found;
     wait (started);
@@ -2964,6 +2981,8 @@ module tb_top;
     known.push_back("top_balance_restart");
     known.push_back("top_lead_raise");
     known.push_back("top_reset_access");
+    known.push_back("top_isample_forced");
+    known.push_back("top_vlead_raise");
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;
     if (prot_is_test(test_name)) found = 1;

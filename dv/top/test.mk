@@ -294,3 +294,11 @@ test-top_lead_raise: $(TOP_TB)
 TESTS += test-top_reset_access
 test-top_reset_access: $(TOP_TB)
 	$(call TOP_RUN,top_reset_access,900,45)
+
+TESTS += test-top_isample_forced
+test-top_isample_forced: $(TOP_TB)
+	$(call TOP_RUN,top_isample_forced,900,46)
+
+TESTS += test-top_vlead_raise
+test-top_vlead_raise: $(TOP_TB)
+	$(call TOP_RUN,top_vlead_raise,900,47)
