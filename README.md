@@ -135,9 +135,11 @@ requirements give none, a row gives the bound of the unit notes or reads
 | mean Vout against reference minus load line, N = 1, 4, 8, before and after a load step, `I_SLOPE` programmed | within 0.5 mV | 0.04 to 0.17 mV at five points, 0.39 mV at N = 1 after the step to 12 A | `test-top_loadline` |
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.108 A worst, mean within 0.011 A | `test-top_midpoint` |
 | current requests against the pulses at the pins, a start of switching at N = 8, P = 64, V_LEAD 27 and force-on between subcycle starts at N = 4, P = 128 | one request per pulse at its midpoint, none for a phase that stays low | no missing, extra or misplaced request at a start or under force-on | `test-top_current_requests` |
+| current requests after force-on pulses from P to 4095 ticks, N = 4 and 8, P = 64 and 256 | one request per pulse within half a period of its on edge, before the next | no missing, extra or late request in 10 cases, ordinary pulses placed to the tick | `test-top_isample_forced` |
 | pwm_oe fall in diode emulation, N = 1, P = 64, rising and falling launches | second clock after the launching clock | every release there, 96 falling and 112 rising launches | `test-top_diode_release` |
 | balance trims with grid restarts during updates, N = 2 of 3, P = 64 | an update for every period boundary (balance notes) | trims equal to the rule in 2856 compares, 30 restarts during an update | `test-top_balance_restart`, `test-bal_random` |
 | V request spacing after applies that raise `V_LEAD`, N = 8 and 4, P = 64 | D_min, or the shorter spacing the sense notes allow after a held request | no spacing error in 1197 spacings over 4 raises, latency 11 clocks | `test-top_lead_raise`, `test-sense_lead_raise` |
+| V samples across applies that raise `V_LEAD` to the largest lead the notes allow, ADC latency 1 to 6 at N = 8, P = 64, and 33 to 84 and 23 to 82 at latency 6, N = 6, P = 256 | no V sample lost, 12 clocks or less | no miss, unexpected strobe or sense fault, 11 clocks | `test-top_vlead_raise`, `test-sense_lead_raise_latency` |
 | APB writes with presetn falling around their completing edge, and accesses in the first clocks after each reset | the outcome of the presetn notes, no partial write | as the notes give in 280 cases | `test-top_reset_access`, `test-regs_random`, `test-regs_skew` |
 | on-time planned after a start of switching against the pins, N = 8, P = 64, V_LEAD 16 to 27, and eight other N and P | every planned pulse at the pins | every planned pulse at the pins in 39 cases of one to three starts: 3825 pin edges checked, none missing or unplanned, no charged plan lost | `test-top_grid_start`, `test-dpwm_random` |
 | on edges of one phase across N changes, P = 64 to 256 | at least P ticks apart | no on edge closer than P in 77 N changes over 13 cases, 3501 pin edges checked against the plans, none missing or unplanned | `test-top_grid_count`, `test-dist_directed` |
