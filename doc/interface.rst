@@ -249,12 +249,12 @@ force-on between subcycle starts), m = (on + 1) >> 1, where on is the
 phase's latest on-time in whole ticks since switching started that is at
 most P - ``MIN_OFF``, or 0 if there is none. Longer on-times (force-on can
 hold a phase for up to ``UNDER_MAX`` clocks) are passed over, so m is less
-than P / 2. Values below 2 are read as 2. The sample then lies within half a tick of the midpoint of the
-planned on-time.
-A pulse that force-off or the current limit ends early keeps this request,
-which may then come after its off edge. With ``I_SLOPE`` set, the sense unit
-moves each reading to the midpoint with the slope of the inductor current. Results return in request order, each
-with its phase. The slow channel alternates Vin and temperature requests and
+than P / 2. Values below 2 are read as 2. The sample then lies within half
+a tick of the midpoint of the planned on-time. A pulse that force-off or the
+current limit ends early keeps this request, which may then come after its
+off edge. With ``I_SLOPE`` set, the sense unit moves each reading to the
+midpoint with the slope of the inductor current. Results return in request
+order, each with its phase. The slow channel alternates Vin and temperature requests and
 averages each over ``2^SLOW_AVG_LOG2`` results.
 
 Fast command port
