@@ -209,17 +209,17 @@ Whole design before placement at the slow corner, on this version:
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 351,031, of which 164,434 are single buffers | `make synth` |
-| cell area | (none stated) | 3.788 mm2 | `make synth` |
-| synthesis run time and memory | (none stated) | 16.2 minutes beside layout runs, 1.15 GB | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.50 ns, total -4.20 ns (unmet) | `make sta` |
+| cells | (none stated) | 351,371, of which 164,039 are single buffers | `make synth` |
+| cell area | (none stated) | 3.802 mm2 | `make synth` |
+| synthesis run time and memory | (none stated) | 15.5 minutes beside layout runs, 1.18 GB | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | +0.24 ns, total 0 ns | `make sta` |
 | the same after fanout repair | 0 ns or more | +1.33 ns, total 0 ns, from the phase current input `iadc_phase` into `u_sense.u_isample` | `make sta` |
 | worst setup slack from an input port, after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
 | worst recovery and removal slack at the reset synchronizers, after fanout repair | 0 ns or more | +4.94 ns and +0.59 ns | `make sta` |
 
 The timing before placement is a guide, and the routed figures below are
-the sign-off. The figure as synthesized comes from the single buffers that
+the sign-off. The figure as synthesized includes the single buffers that
 synthesis leaves on long nets, which the layout flow removes before
 placement.
 
@@ -281,8 +281,8 @@ reset of 80 clocks. `make gl-regulation` runs the regulation point (N = 4,
 P = 64, 8 A, `RIPPLE` at reset) to its end and passes. Mean Vout settles
 at 799.78 mV, 0.22 mV low (limit 0.5 mV), u holds one value (2187) over
 the 64-period window, and the pin checks of `wv_tb_power` and
-`wv_tb_invariants` pass over 256 periods. `make gl` took 15.0 minutes on
-three jobs beside the layout runs and peaked at 8.6 GB (`/usr/bin/time`),
+`wv_tb_invariants` pass over 256 periods. `make gl` took 11.8 minutes on
+three jobs beside the layout runs and peaked at 8.8 GB (`/usr/bin/time`),
 most of it in the Verilator front end, so nothing else large should run
 beside it.
 
