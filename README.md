@@ -236,15 +236,15 @@ removal at the flops of the unit resets.
 | wv_timebase | this version | yes | 0 | +0.46 | +0.28 | +1.43 | +0.05 | +6.71, +9.10 | +0.62, +0.17 | 3,420 | 0.068 mm2 |
 | wv_cal | this version | yes | 0 | +1.58 | +0.61 | +2.31 | +0.18 | +2.05, +2.53 | +0.65, +0.18 | 4,025 | 0.054 mm2 |
 | wv_top_glue | this version | yes | 0 | +0.07 | +0.52 | +0.79 | +0.16 | +8.02, +10.55 | +1.27, +0.44 | 4,853 | 0.078 mm2 |
-| wv_comb | 1.0 | yes | 0 | +1.69 | +0.64 | +2.34 | +0.20 | not checked | not checked | 5,946 | 0.073 mm2 |
-| wv_ref | 1.0 | yes | 0 | +0.13 | +0.57 | +1.25 | +0.15 | not checked | not checked | 7,050 | 0.095 mm2 |
-| wv_regs | 1.0 | yes | 0 | +0.57 | +0.51 | +1.43 | +0.15 | not checked | not checked | 12,869 | 0.215 mm2 |
+| wv_sense | this version | yes | 0 | +0.83 | +0.26 | +2.05 | +0.07 | +6.22, +8.83 | +0.70, +0.22 | 48,867 | 0.650 mm2 |
+| wv_dist | this version | yes | 0 | +0.50 | +0.45 | +1.43 | +0.13 | +6.17, +8.88 | +1.33, +0.44 | 35,313 | 0.450 mm2 |
+| wv_comb | this version | yes | 0 | +1.68 | +0.61 | +2.35 | +0.18 | +7.33, +9.32 | +1.01, +0.35 | 5,944 | 0.074 mm2 |
+| wv_ref | this version | yes | 0 | +0.13 | +0.56 | +1.25 | +0.17 | +6.35, +8.94 | +1.18, +0.40 | 7,046 | 0.095 mm2 |
+| wv_regs | this version | yes | 0 | +0.50 | +0.52 | +1.41 | +0.15 | +6.13, +8.88 | +0.59, +0.16 | 12,872 | 0.214 mm2 |
+| wv_telem | this version | yes | 0 | +0.21 | +0.49 | +1.28 | +0.15 | +6.99, +9.22 | +0.69, +0.19 | 10,594 | 0.151 mm2 |
 | wv_comp | 1.0 | yes | 0 | +1.13 | +0.47 | +2.13 | +0.14 | not checked | not checked | 20,972 | 0.297 mm2 |
 | wv_prot | 1.0 | yes | 0 | +0.29 | +0.51 | +1.98 | +0.14 | not checked | not checked | 23,918 | 0.341 mm2 |
-| wv_telem | 1.0 | yes | 0 | +0.51 | +0.55 | +1.52 | +0.16 | not checked | not checked | 10,606 | 0.151 mm2 |
 | wv_phase | 1.0 | yes | 0 | +0.20 | +0.52 | +1.28 | +0.16 | not checked | not checked | 15,653 | 0.181 mm2 |
-| wv_sense | 1.0, changed since | yes | 0 | +0.85 | +0.38 | +2.17 | +0.10 | not checked | not checked | 48,485 | 0.640 mm2 |
-| wv_dist | 1.0, changed since | yes | 0 | +0.44 | +0.40 | +1.40 | +0.12 | not checked | not checked | 33,035 | 0.426 mm2 |
 
 Every row meets every setup, hold, recovery and removal figure at both
 corners that it gives. The runs on this version were taken under the
@@ -252,23 +252,17 @@ present SDC, which times the unit resets (`rst_n`, `apb_rst_n`) as
 synchronous inputs under the budget and bounds the PWM launch skew. The
 rows on release 1.0 took the unit resets as asynchronous, so recovery and
 removal at their flops were not checked (listed as `pnr_reset_release`).
-The RTL of `wv_sense` and `wv_dist` has changed since their rows were
-taken, and their layouts of this version did not finish in time for these
-figures (both were still in detailed routing), so their rows are those of
-release 1.0. Before placement (`make sta PNR_TOP=<unit>`, slow corner,
-present SDC) the setup slack of this version is +1.35 ns for `wv_sense`
-and +1.04 ns for `wv_dist`. That step leaves the reset ports unbuffered,
-so it gives no recovery figure that a layout would keep. The RTL of the other
-release 1.0 rows has not changed since. The `wv_dpwm` layout misses
+Their RTL has not changed since. The `wv_dpwm` layout misses
 the launch skew bound of 2.1 ps by far, at -590.7 ps slow and -244.7 ps
 fast, clock tree included (listed as `pnr_edge_skew`). The flops and gates
 of `wv_top` and the register windows `wv_regs_cal`, `wv_regs_nlt` and
 `wv_regs_phase` are laid out in the glue run (`PNR_TOP=wv_top_glue`), and
 `make pnr-report` says which run holds which modules. Run times on this
-version, with up to three layout runs and the tests sharing eight cores:
-`wv_reset_ctrl` 4 minutes and `wv_bal` 84 minutes on three jobs each,
-`wv_dpwm` 63, `wv_nlt` 12, `wv_timebase` 25, `wv_cal` 29 and the glue 29
-minutes on two jobs each.
+version, with up to four layout runs and the tests sharing eight cores:
+`wv_reset_ctrl` 4 minutes, `wv_bal` 84, `wv_dist` 90 and `wv_sense` 99
+minutes on three jobs each, `wv_dpwm` 63, `wv_nlt` 12, `wv_timebase` 25,
+`wv_cal` 29, the glue 29, `wv_comb` 27, `wv_ref` 26, `wv_regs` 36 and
+`wv_telem` 34 minutes on two jobs each.
 
 The hold sign-off of every run assumes that, once the unit clock trees are
 joined, the clock skew between the registers of any two units is 0.1 ns or
@@ -340,10 +334,8 @@ beside the layout table.
   -244.7 ps (fast) in the layout of `wv_dpwm`. The hand-placed cell of the
   integration, with its clock, must meet it.
 - `pnr_reset_release`: recovery and removal of the release 1.0 layouts of
-  `wv_comb`, `wv_comp`, `wv_dist`, `wv_phase`, `wv_prot`, `wv_ref`,
-  `wv_regs`, `wv_sense` and `wv_telem` were not checked, and those units
-  have not been laid out again under the present SDC. `wv_sense` and
-  `wv_dist` have changed since, so their layout figures are of earlier RTL.
+  `wv_comp`, `wv_phase` and `wv_prot` were not checked, and those units
+  have not been laid out again under the present SDC.
 
 These checks are narrower than the features they cover:
 
