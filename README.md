@@ -197,7 +197,7 @@ requirements give none, a row gives the bound of the unit notes or reads
 | timebase subcycle starts at floor(j*P/N) and an exact start table, N = 1 to 8, P = 19, 25, 64 and 256 | proved | proved, k-induction depth 4 | `make formal` |
 | distributor two-edge rule, minimum on and off times and residue conservation across N changes, N = 2 and 3, P = 19 and 64 (on edges P apart at P = 19) | proved | proved, k-induction depth 12 | `make formal` |
 | the same rules, tri-state of shed phases and on-time as planned at the pins, distributor, DPWM and timebase together with transient events, restarts, cuts and stops, N = 2 and 3, P = 19 and 24 | proved | no failure within 11 clocks (bounded, unmet), which reaches force levels, a cut and a restart but no N change, shed phase, second period or complete stop | `make formal` |
-| planted faults caught, the whole table of 46 rows over 15 units | every row | 46 of 46, none waived | `make mutants` |
+| planted faults caught, the whole table of 48 rows over 15 units | every row | 48 of 48, none waived | `make mutants` |
 | light-load average against the C model, random and fixed pulses at N = 1 | equal | equal in 434 updates, zero after a gap past 4095 ticks | `test-sense_light` |
 
 ## Synthesis, layout and run time
@@ -296,14 +296,14 @@ times its own ports against the budget.
 | run | cores | wall | CPU (user + sys) | command |
 |---|---|---|---|---|
 | `.ci/run` on a clean clone of release 1.0, empty HOME | 2 (cores 0 and 1, the rest of the machine busy with layout runs) | 56 minutes | 85 minutes | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on a clean clone of this version before its last README edits, empty HOME | 8, shared with two layout runs | 33 minutes | 152 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone of this version before its last README edits, empty HOME | 8, shared with four layout runs | 30 minutes | not measured | `bash .ci/run` |
 
 The two-core run was taken on the release code before the last changes to
 the README and the timing notes. It passed 134 tests and failed the 2
 listed ones, killed 44 of 44 mutants, gave every proof as listed and
 reached 99.1% of lines, 99.2% of branches and 91 of 91 cover points. The
-run on this version passed 145 tests and failed the 4 listed ones, killed
-46 of 46 mutants, gave every proof as listed and reached 99.1% of lines,
+run on this version passed 149 tests and failed the 4 listed ones, killed
+48 of 48 mutants, gave every proof as listed and reached 99.1% of lines,
 99.3% of branches and 91 of 91 cover points. No two-core run was taken on
 this version.
 
