@@ -243,26 +243,23 @@ removal at the flops of the unit resets.
 | wv_regs | this version | yes | 0 | +0.50 | +0.52 | +1.41 | +0.15 | +6.13, +8.88 | +0.59, +0.16 | 12,872 | 0.214 mm2 |
 | wv_telem | this version | yes | 0 | +0.21 | +0.49 | +1.28 | +0.15 | +6.99, +9.22 | +0.69, +0.19 | 10,594 | 0.151 mm2 |
 | wv_prot | this version | yes | 0 | +0.18 | +0.55 | +1.92 | +0.16 | +6.03, +8.82 | +1.31, +0.44 | 23,939 | 0.342 mm2 |
-| wv_comp | 1.0 | yes | 0 | +1.13 | +0.47 | +2.13 | +0.14 | not checked | not checked | 20,972 | 0.297 mm2 |
-| wv_phase | 1.0 | yes | 0 | +0.20 | +0.52 | +1.28 | +0.16 | not checked | not checked | 15,653 | 0.181 mm2 |
+| wv_comp | this version | yes | 0 | +1.06 | +0.49 | +2.10 | +0.15 | +5.80, +8.72 | +1.18, +0.41 | 20,989 | 0.297 mm2 |
+| wv_phase | this version | yes | 0 | +0.21 | +0.57 | +1.29 | +0.16 | +7.07, +9.25 | +0.78, +0.24 | 15,667 | 0.181 mm2 |
 
 Every row meets every setup, hold, recovery and removal figure at both
-corners that it gives. The runs on this version were taken under the
-present SDC, which times the unit resets (`rst_n`, `apb_rst_n`) as
-synchronous inputs under the budget and bounds the PWM launch skew. The
-rows on release 1.0 took the unit resets as asynchronous, so recovery and
-removal at their flops were not checked (listed as `pnr_reset_release`).
-Their RTL has not changed since. The `wv_dpwm` layout misses
+corners that it gives. Every run was taken under the present SDC, which
+times the unit resets (`rst_n`, `apb_rst_n`) as synchronous inputs under
+the budget and bounds the PWM launch skew. The `wv_dpwm` layout misses
 the launch skew bound of 2.1 ps by far, at -590.7 ps slow and -244.7 ps
 fast, clock tree included (listed as `pnr_edge_skew`). The flops and gates
 of `wv_top` and the register windows `wv_regs_cal`, `wv_regs_nlt` and
 `wv_regs_phase` are laid out in the glue run (`PNR_TOP=wv_top_glue`), and
 `make pnr-report` says which run holds which modules. Run times on this
 version, with up to four layout runs and the tests sharing eight cores:
-`wv_reset_ctrl` 4 minutes, `wv_bal` 84, `wv_dist` 90, `wv_sense` 99 and
-`wv_prot` 79 minutes on three jobs each, `wv_dpwm` 63, `wv_nlt` 12, `wv_timebase` 25,
+`wv_reset_ctrl` 4 minutes, `wv_bal` 84, `wv_dist` 90, `wv_sense` 99,
+`wv_prot` 79 and `wv_comp` 49 minutes on three jobs each, `wv_dpwm` 63, `wv_nlt` 12, `wv_timebase` 25,
 `wv_cal` 29, the glue 29, `wv_comb` 27, `wv_ref` 26, `wv_regs` 36 and
-`wv_telem` 34 minutes on two jobs each.
+`wv_telem` 34 and `wv_phase` 42 minutes on two jobs each.
 
 The hold sign-off of every run assumes that, once the unit clock trees are
 joined, the clock skew between the registers of any two units is 0.1 ns or
@@ -333,9 +330,6 @@ beside the layout table.
   paths, 7.4 ps before the clock tree is built and -590.7 ps (slow) and
   -244.7 ps (fast) in the layout of `wv_dpwm`. The hand-placed cell of the
   integration, with its clock, must meet it.
-- `pnr_reset_release`: recovery and removal of the release 1.0 layouts of
-  `wv_comp` and `wv_phase` were not checked, and those units have not been
-  laid out again under the present SDC.
 
 These checks are narrower than the features they cover:
 
