@@ -26,6 +26,7 @@ module wv_dpwm
     output edge_t  [NumPhases-1:0]           dpwm_sense_pending,
     output edge_t  [NumPhases-1:0]           dpwm_sense_active,
     output tick_t  [NumPhases-1:0]           dpwm_sense_last_ontime,
+    output logic   [NumPhases-1:0]           dpwm_sense_last_shaped,
     output logic                             dpwm_edge_write,
     output logic   [NumPhases-1:0]           dpwm_sense_on_edge,
     output logic                             dpwm_rst_safe,
@@ -387,6 +388,9 @@ module wv_dpwm
     logic oe_q;
     logic enable_q;
     tick_t last_ontime_q;
+    logic shaped_q;  // a force level, a forced plan or a force-on edge in this pulse
+    logic last_shaped_q;
+    logic force_any;
     logic restart_hold_q;  // a restart came less than P ticks after the on edge
 
     // The off tick is compared where the plan is held, not in this copy
@@ -469,6 +473,11 @@ module wv_dpwm
     // queue at the end of the event set the flag again when they are taken,
     // because a phase can have had its own slot in between.
     assign forced_young = (forced_q || plan_forced) && !period_old;
+
+    // shaped pulse
+    // The sense unit takes only pulses that the loop's plans alone shaped as
+    // the on-time of a pulse without a planned end.
+    assign force_any = nlt_dpwm_force_on || nlt_dpwm_force_off || forced_now;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -555,6 +564,8 @@ module wv_dpwm
         on_delayed_q  <= 1'b0;
         off_delayed_q <= 1'b0;
         last_ontime_q <= '0;
+        shaped_q      <= 1'b0;
+        last_shaped_q <= 1'b0;
       end else begin
         if (on_event) begin
           state_q <= StageHigh;
@@ -581,6 +592,13 @@ module wv_dpwm
         if (off_event) begin
           fine_off_q    <= off_fine;
           last_ontime_q <= age_q;
+          last_shaped_q <= shaped_q || force_any || cut_now;
+        end
+
+        if (on_event) begin
+          shaped_q <= force_any || !planned;
+        end else if ((state_q == StageHigh) && force_any) begin
+          shaped_q <= 1'b1;
         end
 
         on_request_q  <= planned && !mod_cut && !low_done;
@@ -684,6 +702,7 @@ module wv_dpwm
     assign stage_en[n] = enable_q;
     assign fine_code[n] = code_q;
     assign dpwm_sense_last_ontime[n] = last_ontime_q;
+    assign dpwm_sense_last_shaped[n] = last_shaped_q;
   end
 
   // GUARD COUNTER AND RESET HOLD

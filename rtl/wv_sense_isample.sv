@@ -10,15 +10,14 @@ module wv_sense_isample
     input  logic                       run,
     input  logic                       cfg_copy,
     input  logic       [          2:0] cfg_i_blank,
-    input  logic       [ MinTimeW-1:0] cfg_min_off,
     input  ioffset_t   [NumPhases-1:0] cfg_i_offset,
     input  gain_t      [NumPhases-1:0] cfg_i_gain,
     input  logic                       tb_sub_start,
     input  count_t                     tb_count,
-    input  tick_t                      tb_period,
     input  logic       [NumPhases-1:0] dpwm_sense_on_edge,
     input  edge_t      [NumPhases-1:0] dpwm_sense_active,
     input  tick_t      [NumPhases-1:0] dpwm_sense_last_ontime,
+    input  logic       [NumPhases-1:0] dpwm_sense_last_shaped,
     input  logic       [ Past+Ahead:0] edge_map,
     input  logic       [   SlopeW-1:0] slope_on,
     input  logic       [   SlopeW-1:0] slope_vin,
@@ -72,44 +71,35 @@ module wv_sense_isample
   end
 
   // LOOP ON-TIME
-  // Force-on can hold a phase for up to 4095 ticks, so a pulse without a
-  // planned end takes the latest on-time that the loop itself can give, at
-  // most P - MIN_OFF. That keeps its request within half a period. The kept
-  // value is cleared while stopped, because P can change only then.
-  localparam logic [MinTimeW-1:0] MinOffFloor = MinTimeW'(3);
-
-  logic [MinTimeW-1:0] min_off;
-  tick_t ontime_limit_q;
+  // A pulse without a planned end takes the latest on-time that the loop's
+  // plans alone gave, because force-on, force-off and the current limit can
+  // leave any length. The DPWM publishes a pulse's on-time at its off edge,
+  // before the phase's next on edge, so the value is taken at an on edge and
+  // only once the phase has turned on since run rose.
+  logic  [NumPhases-1:0] pulse_seen_q;
+  logic  [NumPhases-1:0] ontime_fresh;
   tick_t [NumPhases-1:0] ontime_kept_q;
-  logic [NumPhases-1:0] ontime_fits;
   tick_t [NumPhases-1:0] ontime;
-
-  assign min_off = (cfg_min_off < MinOffFloor) ? MinOffFloor : cfg_min_off;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ontime_limit_q <= '0;
-    end else if (cfg_copy) begin
-      ontime_limit_q <= tb_period - tick_t'(min_off);
-    end
-  end
 
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
-      ontime_fits[n] = dpwm_sense_last_ontime[n] <= ontime_limit_q;
-      ontime[n] = ontime_fits[n] ? dpwm_sense_last_ontime[n] : ontime_kept_q[n];
+      ontime_fresh[n] = pulse_seen_q[n] && !dpwm_sense_last_shaped[n];
+      ontime[n] = ontime_fresh[n] ? dpwm_sense_last_ontime[n] : ontime_kept_q[n];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pulse_seen_q  <= '0;
       ontime_kept_q <= '0;
     end else begin
       for (int n = 0; n < NumPhases; n++) begin
         if (!run) begin
+          pulse_seen_q[n]  <= 1'b0;
           ontime_kept_q[n] <= '0;
-        end else if (ontime_fits[n]) begin
-          ontime_kept_q[n] <= dpwm_sense_last_ontime[n];
+        end else if (dpwm_sense_on_edge[n]) begin
+          pulse_seen_q[n]  <= 1'b1;
+          ontime_kept_q[n] <= ontime[n];
         end
       end
     end

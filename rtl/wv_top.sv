@@ -301,6 +301,7 @@ module wv_top
   edge_t [NumPhases-1:0] dpwm_sense_pending;
   edge_t [NumPhases-1:0] dpwm_sense_active;
   tick_t [NumPhases-1:0] dpwm_sense_last_ontime;
+  logic [NumPhases-1:0] dpwm_sense_last_shaped;
   logic ref_ramping;
   vtok_t sense_nlt_vtok;
   logic nlt_active;
@@ -339,6 +340,7 @@ module wv_top
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .dpwm_sense_last_shaped(dpwm_sense_last_shaped),
       .cal_sense_scale       (cal_dist_scale),
       .cal_sense_high_time   (cal_dist_high_time),
       .learn_freeze          (ref_ramping | ref_soft_start | nlt_active),
@@ -613,6 +615,7 @@ module wv_top
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .dpwm_sense_last_shaped(dpwm_sense_last_shaped),
       .dpwm_edge_write       (dpwm_edge_write),
       .dpwm_sense_on_edge    (dpwm_sense_on_edge),
       .dpwm_rst_safe         (dpwm_rst_safe),

@@ -353,6 +353,7 @@ module wv_formal_pins
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .dpwm_sense_last_shaped(),
       .dpwm_edge_write       (dpwm_edge_write),
       .dpwm_sense_on_edge    (dpwm_sense_on_edge),
       .dpwm_rst_safe         (dpwm_rst_safe),

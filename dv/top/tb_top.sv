@@ -2888,6 +2888,14 @@ module tb_top;
 
   initial begin
     wait (started);
+    if (test_name == "top_isample_shaped") begin
+      test_isample_shaped();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
     if (test_name == "top_vlead_raise") begin
       test_vlead_raise();
       finish_test();
@@ -2982,6 +2990,7 @@ module tb_top;
     known.push_back("top_lead_raise");
     known.push_back("top_reset_access");
     known.push_back("top_isample_forced");
+    known.push_back("top_isample_shaped");
     known.push_back("top_vlead_raise");
     found = 0;
     foreach (known[k]) if (known[k] == test_name) found = 1;

@@ -299,6 +299,10 @@ TESTS += test-top_isample_forced
 test-top_isample_forced: $(TOP_TB)
 	$(call TOP_RUN,top_isample_forced,900,46)
 
+TESTS += test-top_isample_shaped
+test-top_isample_shaped: $(TOP_TB)
+	$(call TOP_RUN,top_isample_shaped,900,48)
+
 TESTS += test-top_vlead_raise
 test-top_vlead_raise: $(TOP_TB)
 	$(call TOP_RUN,top_vlead_raise,900,47)

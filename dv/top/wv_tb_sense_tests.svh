@@ -5,6 +5,8 @@
 // edge. Any other pulse is sampled within P/2 ticks. Later only while the
 // port carries another phase's request.
 bit forced_watch = 1'b0;
+bit forced_strict = 1'b0;  // every pulse is placed at half of W0
+int forced_after_shaped;  // pulses after one of another width than W0
 int forced_period = 64;
 int forced_width = 20;  // W0, whole ticks
 int forced_pulses;
@@ -50,6 +52,7 @@ task automatic forced_arm();
   forced_bounded = 0;
   forced_after_long = 0;
   forced_after_between = 0;
+  forced_after_shaped = 0;
   forced_waits = 0;
   forced_errors = 0;
   for (int n = 0; n < NumPhases; n++) begin
@@ -129,12 +132,14 @@ always @(pwm or pwm_oe) begin
       forced_waiting[n] = 1;
       forced_late[n] = 0;
       forced_counted[n] = forced_watch;
-      forced_exact_due[n] = regular && forced_grid_set[n] && forced_on_grid(n, $realtime);
+      forced_exact_due[n] = forced_strict || (regular && forced_grid_set[n]
+                                              && forced_on_grid(n, $realtime));
       forced_latest[n] = forced_exact_due[n] ? (forced_width + 1) >> 1 : forced_period / 2;
       if (forced_counted[n]) begin
         forced_pulses++;
         if (forced_exact_due[n]) forced_exact++;
         else forced_bounded++;
+        if (forced_measured[n] && !regular) forced_after_shaped++;
         if (forced_measured[n] && forced_previous[n] > real'(2 * forced_period) + 0.01)
           forced_after_long++;
         else if (forced_measured[n] && forced_previous[n] > real'(forced_period) + 0.01)
@@ -248,6 +253,78 @@ task automatic test_isample_forced();
   forced_case(4, 256, 40960, 4095, '{4300, 0}, 700, 1500, 1'b0, 1'b1);
   forced_case(8, 256, 20480, 400, '{600, 600, 0}, 300, 500, 1'b1, 1'b0);
   forced_case(8, 256, 20480, 4095, '{4300}, 0, 0, 1'b0, 1'b1);
+endtask
+
+// CURRENT REQUESTS AFTER SHAPED PULSES
+// With u pinned at W0 whole ticks and every loop pulse starting with an On
+// plan, a pulse whose end is not planned takes the on-time of the latest
+// pulse that no force level or cut shaped, which is W0. So every pulse,
+// ordinary or forced, is sampled (W0 + 1) >> 1 ticks after its on edge,
+// whatever force-on or force-off did to the pulse before it. One V window
+// of the given length in clocks shifts the samples by shift codes. The
+// undershoot path stretches pulses below P - MIN_OFF with a short
+// UNDER_MAX, and the overshoot path cuts them short.
+task automatic shaped_case(input int count, input int period, input int ontime,
+                           input int under_max, input int over_max, input int shift,
+                           input int windows[$]);
+  string where;
+  logic [31:0] under_events;
+  logic [31:0] over_events;
+  where = $sformatf("n=%0d p=%0d u=%0d under_max=%0d over_max=%0d shift=%0d", count, period,
+                    ontime, under_max, over_max, shift);
+  setup_plant(12.0, 0.8);
+  reset_block();
+  forced_stage(count, period, ontime);
+  bring_up(20000);
+  reg_write(AddrNltUnder, nlt_level_word(.release_value(2), .threshold(20)));
+  reg_write(AddrNltOver, nlt_level_word(.release_value(2), .threshold(20)));
+  reg_write(AddrNltTime, nlt_time_word(.over_max(over_max), .under_max(under_max)));
+  reg_write(AddrNltLockout, 32'd300);
+  reg_write(AddrNltCtrl, nlt_ctrl_word(.over_en(1'b1), .under_en(1'b1)));
+  apply_and_wait();
+  ticks(8 * period);
+  forced_period = period;
+  forced_width = ontime / 512;
+  forced_strict = 1;
+  forced_arm();
+  ticks(4 * period + ($urandom % period));
+  foreach (windows[k]) begin
+    adc.v_code_shift = shift;
+    ticks(windows[k]);
+    adc.v_code_shift = 0;
+    ticks(300 + 10 * period + int'($urandom % period));
+  end
+  ticks(4 * period);
+  forced_stop();
+  forced_strict = 0;
+  reg_read(AddrNltUnderEvents, under_events);
+  reg_read(AddrNltOverEvents, over_events);
+  $display("INFO %s: %0d undershoot and %0d overshoot events, %0d pulses, %0d after a pulse of another width than W0, %0d waited, %0d errors",
+           where, under_events, over_events, forced_pulses, forced_after_shaped, forced_waits,
+           forced_errors);
+  expect_true((shift < 0 ? under_events : over_events) >= 32'(windows.size()), $sformatf(
+              "%s: %0d undershoot and %0d overshoot events for %0d windows", where, under_events,
+              over_events, windows.size()));
+  expect_true(forced_after_shaped >= windows.size(), $sformatf(
+              "%s: only %0d pulses after a shaped one", where, forced_after_shaped));
+  expect_true(forced_pulses >= 16 * count, $sformatf("%s: only %0d pulses checked", where,
+                                                     forced_pulses));
+  measure("current_request_errors", where, real'(forced_errors), 0.0, forced_errors == 0);
+  fixed_release();
+endtask
+
+task automatic test_isample_shaped();
+  // Force-on holding a phase for 44 to 54 ticks, below P - MIN_OFF = 61
+  shaped_case(4, 64, 10240, 30, 256, -40, '{90, 90});
+  shaped_case(4, 64, 10240, 40, 256, -40, '{90, 90});
+  shaped_case(4, 64, 10240, 50, 256, -40, '{90});
+  // Force-off cutting a pulse short
+  shaped_case(4, 64, 10240, 30, 8, 40, '{90, 90});
+  // N = 8 and P = 256 with pulses of one and a half subcycles
+  shaped_case(8, 64, 6144, 30, 8, -40, '{90, 90});
+  shaped_case(8, 64, 6144, 30, 8, 40, '{90});
+  shaped_case(4, 256, 40960, 120, 256, -40, '{200, 200});
+  shaped_case(4, 256, 40960, 30, 16, 40, '{200});
 endtask
 
 // V REQUESTS ACROSS A LEAD RAISE

@@ -80,6 +80,7 @@ module tb_bal_cut;
       .dpwm_sense_pending    (pending),
       .dpwm_sense_active     (active),
       .dpwm_sense_last_ontime(last_ontime),
+      .dpwm_sense_last_shaped(),
       .dpwm_edge_write       (edge_write),
       .dpwm_sense_on_edge    (),
       .prot_dpwm_stop        (1'b0),

@@ -56,6 +56,7 @@ module tb_dpwm;
   edge_t [NumPhases-1:0] dpwm_sense_pending;
   edge_t [NumPhases-1:0] dpwm_sense_active;
   tick_t [NumPhases-1:0] dpwm_sense_last_ontime;
+  logic [NumPhases-1:0] dpwm_sense_last_shaped;
   logic dpwm_edge_write;
   logic dpwm_rst_safe;
   logic [15:0] dpwm_guard_corrections;
@@ -89,6 +90,7 @@ module tb_dpwm;
       .dpwm_sense_pending    (dpwm_sense_pending),
       .dpwm_sense_active     (dpwm_sense_active),
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
+      .dpwm_sense_last_shaped(dpwm_sense_last_shaped),
       .dpwm_edge_write       (dpwm_edge_write),
       .dpwm_sense_on_edge    (),
       .prot_dpwm_stop        (1'b0),
@@ -113,6 +115,8 @@ module tb_dpwm;
   int seed = 1;
 
   int seen_falling = 0;
+  bit force_seen = 0;  // a force level or a forced plan has been driven
+  int shaped_checks = 0;
   int seen_fine_rising = 0;
   int seen_corrections = 0;
   int seen_tri = 0;
@@ -487,6 +491,8 @@ module tb_dpwm;
       check(dpwm_sense_pending[n] == model_pending[n], $sformatf(
             "phase %0d pending %p, expected %p", n, dpwm_sense_pending[n], model_pending[n]));
       check(dpwm_sense_active[n] == model_active[n], $sformatf("phase %0d active register", n));
+      check(force_seen || !dpwm_sense_last_shaped[n], $sformatf(
+            "phase %0d pulse marked shaped without a force level, forced plan or cut", n));
       check(
           int'(dpwm_sense_last_ontime[n]) == model_last_on[n], $sformatf(
           "phase %0d last on-time %0d, expected %0d", n, dpwm_sense_last_ontime[n], model_last_on[n]
@@ -976,12 +982,19 @@ module tb_dpwm;
     foreach (rise_at[n]) rise_at[n].delete();
     record_rises = 1;
     wait_tick(12);
+    force_seen = 1;
     force_on = 1'b1;
     clocks(2);
     force_on = 1'b0;
     wait_tick(41);
+    check(dpwm_sense_last_shaped == '1, $sformatf(
+          "forced chain: shaped bits %b after the force-on pulses", dpwm_sense_last_shaped));
+    shaped_checks++;
     command = 12 * 512;
     periods(4);
+    check(dpwm_sense_last_shaped == '0, $sformatf(
+          "forced chain: shaped bits %b after ordinary pulses", dpwm_sense_last_shaped));
+    shaped_checks++;
     record_rises = 0;
     for (int n = 0; n < NumPhases; n++) begin
       check(rise_at[n].size() > 0 && rise_at[n][0] - origin <= 16, $sformatf(
@@ -1021,6 +1034,7 @@ module tb_dpwm;
     record_rises = 1;
     wait_rise(2);
     clocks(44);
+    force_seen = 1;
     force_on = 1'b1;
     clocks(1);
     grid_restart = 1'b1;
@@ -1078,10 +1092,16 @@ module tb_dpwm;
     origin = cycle;
     foreach (rise_at[n]) rise_at[n].delete();
     record_rises = 1;
+    force_seen = 1;
     forced_plans = 1;
-    periods(3);
+    periods(2);
+    check(dpwm_sense_last_shaped[0], "released forced On: pulse under a forced plan not shaped");
+    shaped_checks++;
+    periods(1);
     forced_plans = 0;
     periods(4);
+    check(!dpwm_sense_last_shaped[0], "released forced On: ordinary pulse marked shaped");
+    shaped_checks++;
     record_rises = 0;
     check(rise_at[0].size() >= 7, $sformatf(
           "released forced On: phase 0 on %0d times in 7 periods", rise_at[0].size()));
@@ -1247,6 +1267,7 @@ module tb_dpwm;
     released_single();
 
     check(seen_falling > 0, "no falling-edge launch seen");
+    check(shaped_checks == 4, $sformatf("%0d shaped-pulse checks reached, 4 expected", shaped_checks));
     check(seen_fine_rising > 0, "no rising-edge launch with a code seen");
     check(seen_corrections > 0, "no guard correction seen");
     check(seen_tri > 0 && seen_adds > 0, "no shed or add seen");

@@ -80,6 +80,7 @@ module tb_sense;
   edge_t [NumPhases-1:0] pending;
   edge_t [NumPhases-1:0] active;
   tick_t [NumPhases-1:0] last_ontime;
+  logic [NumPhases-1:0] last_shaped;
   logic learn_freeze;
   logic vadc_req;
   logic [ScaleW-1:0] cal_scale;
@@ -150,6 +151,7 @@ module tb_sense;
       .dpwm_sense_pending    (pending),
       .dpwm_sense_active     (active),
       .dpwm_sense_last_ontime(last_ontime),
+      .dpwm_sense_last_shaped(last_shaped),
       .cal_sense_scale       (cal_scale),
       .cal_sense_high_time   (cal_high_time),
       .learn_freeze          (learn_freeze),
@@ -566,7 +568,7 @@ module tb_sense;
   // drawn on-time. After a few such pulses force-on holds it for a drawn
   // length, from its slot start or from any clock between starts. The off
   // edge reports the on-time on last_ontime in the next clock, saturated at
-  // 511 ticks, as the DPWM does.
+  // 511 ticks, with the shaped bit set for a forced pulse, as the DPWM does.
   localparam int ForceLengthMax = 4095;  // UNDER_MAX
   bit pin_mode;
   bit pin_high[NumPhases];
@@ -577,6 +579,8 @@ module tb_sense;
   int pin_force_at[NumPhases];  // earliest clock of the next forced on edge
   bit pin_force_slot[NumPhases];  // the next forced on edge comes at a slot start
   int pin_length[NumPhases];  // on-time of the pulse now high or of the latest one
+  bit pin_forced[NumPhases];  // the pulse now high is a forced one
+  int stat_force_short;  // forced pulses of at most P - MIN_OFF
   int stat_force_near;  // forced pulses longer than P - MIN_OFF and at most P
   int stat_force_short_long;  // longer than P and shorter than 2P
   int stat_force_long;  // 2P or more
@@ -587,8 +591,9 @@ module tb_sense;
   endfunction
 
   function automatic int draw_forced_length(input int period);
-    case ($urandom_range(0, 4))
+    case ($urandom_range(0, 5))
       0: return int'($urandom_range(period - min_off_ticks() + 1, period));
+      4: return int'($urandom_range(3, period - min_off_ticks()));
       1, 2: return int'($urandom_range(period + 1, 2 * period - 1));
       3: return int'($urandom_range(2 * period, 4 * period));
       default: return int'($urandom_range(512, ForceLengthMax));
@@ -613,6 +618,7 @@ module tb_sense;
           pin_high[n] = 1'b0;
           pin_last_off[n] = cyc;
           last_ontime[n] <= tick_t'(pin_length[n] > 511 ? 511 : pin_length[n]);
+          last_shaped[n] <= pin_forced[n];
         end
       end else if (n < count && cyc - pin_last_on[n] >= period
                    && cyc - pin_last_off[n] >= min_off_ticks()) begin
@@ -625,7 +631,8 @@ module tb_sense;
           if (force_now) begin
             pin_length[n] = draw_forced_length(period);
             pin_ordinary_left[n] = int'($urandom_range(1, 4));
-            if (pin_length[n] <= period) stat_force_near++;
+            if (pin_length[n] <= period - min_off_ticks()) stat_force_short++;
+            else if (pin_length[n] <= period) stat_force_near++;
             else if (pin_length[n] < 2 * period) stat_force_short_long++;
             else stat_force_long++;
             if (pin_length[n] >= 512) stat_force_saturated++;
@@ -640,6 +647,7 @@ module tb_sense;
               pin_force_at[n] = cyc + int'($urandom_range(period, 2 * period));
             end
           end
+          pin_forced[n] = force_now;
           pin_high[n] = 1'b1;
           pin_last_on[n] = cyc;
           pin_off_at[n] = cyc + pin_length[n];
@@ -653,8 +661,8 @@ module tb_sense;
 
   // PULSE SCOREBOARD
   // Every on edge opens a pulse. Its request must sample m ticks after the
-  // on edge at the pin, m = max(2, (T + 1) >> 1) with T the latest
-  // last_ontime of at most P - MIN_OFF since run rose (0 if there is none),
+  // on edge at the pin, m = max(2, (T + 1) >> 1) with T the on-time of the
+  // latest pulse since run rose whose shaped bit is low (0 if there is none),
   // or later by exactly the clocks in which the ADC took another phase. The
   // pulse closes with its request, which must come before the phase's next
   // on edge and no later than half a period plus those clocks.
@@ -664,16 +672,15 @@ module tb_sense;
   int pulse_pin[NumPhases];  // clock that begins with the on edge at the pin
   int pulse_m[NumPhases];
   int pulse_waited[NumPhases];
-  bit pulse_after_long[NumPhases];  // the phase's previous pulse was longer than P - MIN_OFF
-  int pulse_kept[NumPhases];  // latest last_ontime of at most P - MIN_OFF since run rose
+  bit pulse_after_shaped[NumPhases];  // the phase's previous pulse was shaped
+  bit pulse_seen[NumPhases];  // the phase has turned on since run rose
+  int pulse_kept[NumPhases];  // T of the latest on edge
   int pulse_ontime[NumPhases];  // T of the notes at the on edge
   int pulse_checked;
-  int pulse_checked_after_long;
+  int pulse_checked_after_shaped;
   int pulse_waits;
 
   always @(posedge clk) begin
-    int limit;
-    limit = int'(cfg.period) - min_off_ticks();
     for (int n = 0; n < NumPhases; n++) begin
       if (!rst_n || !run || !pulse_check) pulse_open[n] = 1'b0;
     end
@@ -693,7 +700,7 @@ module tb_sense;
                 p, offset - pulse_waited[p], cfg.period));
           pulse_open[p] = 1'b0;
           pulse_checked++;
-          if (pulse_after_long[p]) pulse_checked_after_long++;
+          if (pulse_after_shaped[p]) pulse_checked_after_shaped++;
         end
       end
       for (int n = 0; n < NumPhases; n++) begin
@@ -715,20 +722,24 @@ module tb_sense;
           check(!pulse_open[n], $sformatf(
                 "phase %0d turns on again with the request of its pulse from clock %0d still to come",
                 n, pulse_pin[n] - 1));
-          ontime = int'(last_ontime[n]) <= limit ? int'(last_ontime[n]) : pulse_kept[n];
+          ontime = (pulse_seen[n] && !last_shaped[n]) ? int'(last_ontime[n]) : pulse_kept[n];
           pulse_ontime[n] = ontime;
           pulse_m[n] = (ontime + 1) / 2 < 2 ? 2 : (ontime + 1) / 2;
           pulse_open[n] = 1'b1;
           pulse_due[n] = cyc + pulse_m[n];
           pulse_pin[n] = cyc + 1;
           pulse_waited[n] = 0;
-          pulse_after_long[n] = int'(last_ontime[n]) > limit;
+          pulse_after_shaped[n] = pulse_seen[n] && last_shaped[n];
+          pulse_kept[n] = ontime;
+          pulse_seen[n] = 1'b1;
         end
       end
     end
     for (int n = 0; n < NumPhases; n++) begin
-      if (!rst_n || !run) pulse_kept[n] = 0;
-      else if (int'(last_ontime[n]) <= limit) pulse_kept[n] = int'(last_ontime[n]);
+      if (!rst_n || !run) begin
+        pulse_kept[n] = 0;
+        pulse_seen[n] = 1'b0;
+      end
     end
   end
 
@@ -977,7 +988,8 @@ module tb_sense;
   int i_on_pin[Ring][NumPhases];  // by due clock, clock that begins with the pin on edge
   int i_ontime_x2[Ring][NumPhases];  // by due clock, on-time at the pin in half ticks
   int i_midpoint_checks;
-  int i_ontime[NumPhases];  // latest last_ontime of at most P - MIN_OFF since run rose
+  int i_ontime[NumPhases];  // T of the latest on edge
+  bit i_seen[NumPhases];  // the phase has turned on since run rose
 
   // Pin and ADC timing of the specification. The on edge reaches the pin at
   // the start of the second clock after its decision clock, and the ADC
@@ -1433,6 +1445,7 @@ module tb_sense;
       ref_current[n] = 0;
       i_waiting[n]   = 1'b0;
       i_ontime[n]    = 0;
+      i_seen[n]      = 1'b0;
       ref_corr[n]    = 1 << 13;
       mid_start_cyc[n] = -100000;
       mid_mod[n] = 1'b0;
@@ -1809,13 +1822,15 @@ module tb_sense;
 
     // Pulse starts, one per on edge, in the clock after its decision. A Mod
     // plan whose off tick lies after the decision is a pulse of the remaining
-    // width, and every other pulse is half the latest on-time of at most
-    // P - MIN_OFF since run rose, at least 2.
+    // width, and every other pulse is half the on-time of the latest pulse
+    // since run rose whose shaped bit is low, at least 2.
     for (int n = 0; n < NumPhases; n++) begin
       if (!run) begin
         i_ontime[n] = 0;
-      end else if (int'(last_ontime[n]) <= int'(cfg.period) - min_off_ticks()) begin
-        i_ontime[n] = int'(last_ontime[n]);
+        i_seen[n] = 1'b0;
+      end else if (on_edge_q[n]) begin
+        if (i_seen[n] && !last_shaped[n]) i_ontime[n] = int'(last_ontime[n]);
+        i_seen[n] = 1'b1;
       end
     end
     if (run) begin
@@ -2171,6 +2186,7 @@ module tb_sense;
       static_off[n]  = 0;
       static_plan[n] = make_edge(PhOff, 0, 1'b0);
       last_ontime[n] = '0;
+      last_shaped[n] = 1'b0;
     end
     cfg.slow_avg_log2 = 4'd2;
     cal_scale = ScaleW'(43008);
@@ -2209,6 +2225,12 @@ module tb_sense;
     cfg.v_lead <= LeadW'(lead);
     cfg.ripple_steps <= RippleStepsW'(steps);
     wait_ready();
+    // The DPWM reports loop pulses of this P only, so an on-time left from a
+    // longer P is drawn again
+    for (int n = 0; n < NumPhases; n++) begin
+      if (int'(last_ontime[n]) > period - min_off_ticks())
+        last_ontime[n] <= tick_t'($urandom_range(3, period - min_off_ticks()));
+    end
     @(posedge clk);
     run <= 1'b1;
     wait_clocks(periods * period + 4 * period);
@@ -2548,7 +2570,7 @@ module tb_sense;
         cfg.i_blank <= 3'($urandom_range(0, 3));
         cal_scale <= ScaleW'($urandom_range(4097, 65535));
         cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
-        run_segment(counts[c], periods[p], 20, 0, 16);
+        run_segment(counts[c], periods[p], 20, 0, 32);
         chain_mode = 1'b0;
       end
     end
@@ -2559,7 +2581,7 @@ module tb_sense;
     check(mid_corrections > 100, $sformatf("only %0d midpoint corrections", mid_corrections));
   endtask
 
-  // Force-on pulses from just over P - MIN_OFF to UNDER_MAX, each followed
+  // Force-on pulses from 3 ticks to UNDER_MAX, each followed
   // by pulses whose end is not planned. Every pulse must be sampled from the
   // latest on-time of the loop, within half a period of its on edge.
   task automatic test_current_forced();
@@ -2579,13 +2601,15 @@ module tb_sense;
         run_segment(counts[c], periods[p], 20, 0, 16000 / periods[p]);
       end
     end
+    check(stat_force_short > 5, $sformatf("only %0d forced pulses of at most P - MIN_OFF",
+          stat_force_short));
     check(stat_force_near > 5 && stat_force_short_long > 10 && stat_force_long > 5
           && stat_force_saturated > 5, $sformatf(
           "forced pulses not exercised: %0d up to P, %0d from P to 2P, %0d of 2P or more, %0d of 512 or more",
           stat_force_near, stat_force_short_long, stat_force_long, stat_force_saturated));
-    check(pulse_checked > 1000 && pulse_checked_after_long > 100 && pulse_waits > 20, $sformatf(
+    check(pulse_checked > 1000 && pulse_checked_after_shaped > 100 && pulse_waits > 20, $sformatf(
           "only %0d pulses checked, %0d after a forced one, %0d waits",
-          pulse_checked, pulse_checked_after_long, pulse_waits));
+          pulse_checked, pulse_checked_after_shaped, pulse_waits));
   endtask
 
   // One stretch at N = 1 with Vin, V and the diode drop held, after the slow
@@ -3090,8 +3114,9 @@ module tb_sense;
     pin_mode = 1'b0;
     pulse_check = 1'b0;
     pulse_checked = 0;
-    pulse_checked_after_long = 0;
+    pulse_checked_after_shaped = 0;
     pulse_waits = 0;
+    stat_force_short = 0;
     stat_force_near = 0;
     stat_force_short_long = 0;
     stat_force_long = 0;
@@ -3209,7 +3234,7 @@ module tb_sense;
       $display(
           "%s: %0d forced pulses up to P, %0d from P to 2P, %0d of 2P or more (%0d of 512 or more), %0d pulses checked, %0d after a forced one",
           test_name, stat_force_near, stat_force_short_long, stat_force_long, stat_force_saturated,
-          pulse_checked, pulse_checked_after_long);
+          pulse_checked, pulse_checked_after_shaped);
     if (test_name == "apply_steps")
       $display(
           "%s: marked requests on the limit of the old M: %0d timed out within 2 clocks of the next request, %0d cut short by it, %0d late strobes dropped",
