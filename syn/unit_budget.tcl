@@ -45,6 +45,7 @@ set unit_budget {
     dpwm_rst_safe          0.80
     dpwm_sense_active      0.80
     dpwm_sense_last_ontime 0.80
+    dpwm_sense_last_shaped 0.80
     dpwm_sense_on_edge     {0 0 0.80 1 7 0.30}
     dpwm_sense_pending     0.80
     nlt_dpwm_force_off     0.55
