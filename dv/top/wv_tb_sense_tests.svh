@@ -5,8 +5,16 @@
 // edge. Any other pulse is sampled within P/2 ticks. Later only while the
 // port carries another phase's request.
 bit forced_watch = 1'b0;
-bit forced_strict = 1'b0;  // every pulse is placed at half of W0
-int forced_after_shaped;  // pulses after one of another width than W0
+bit forced_strict = 1'b0;  // place every pulse at half of the latest unshaped one
+int forced_after_shaped;  // pulses placed to the tick after a shaped one
+// Force levels as seen at the pins, two clocks after the stage reads them
+realtime level_start[$];
+realtime level_end[$];
+bit level_high = 1'b0;
+int level_tail_ticks = 128;  // forced plans can still be taken this long after
+int shaped_ontime[NumPhases];  // on-time of the latest pulse known unshaped
+bit shaped_valid[NumPhases];  // no pulse of unknown kind since that one
+bit shaped_previous[NumPhases];  // the latest pulse is known shaped
 int forced_period = 64;
 int forced_width = 20;  // W0, whole ticks
 int forced_pulses;
@@ -54,6 +62,9 @@ task automatic forced_arm();
   forced_after_between = 0;
   forced_after_shaped = 0;
   forced_waits = 0;
+  level_start.delete();
+  level_end.delete();
+  level_high = 0;
   forced_errors = 0;
   for (int n = 0; n < NumPhases; n++) begin
     forced_known[n] = 0;
@@ -62,9 +73,58 @@ task automatic forced_arm();
     forced_late[n] = 0;
     forced_measured[n] = 0;
     forced_grid_set[n] = 0;
+    shaped_valid[n] = 0;
+    shaped_previous[n] = 0;
   end
   forced_watch = 1;
 endtask
+
+always @(posedge clk) begin
+  bit level;
+  level = dut.nlt_force_on === 1'b1 || dut.nlt_force_off === 1'b1;
+  // Seen here one edge after it changed, so it reaches the pins one clock on
+  if (forced_watch && level && !level_high) begin
+    level_start.push_back($realtime + TickPs);
+    level_end.push_back($realtime + 2.0 * TickPs);
+  end else if (forced_watch && level) begin
+    level_end[level_end.size()-1] = $realtime + 2.0 * TickPs;
+  end
+  level_high = forced_watch && level;
+end
+
+// A pulse is shaped when a force level is up between its on and off
+// decisions, and its kind is unknown when a level comes within two clocks
+// of either edge or a forced plan can still be taken.
+function automatic bit level_within(input realtime from, input realtime to, input real tail);
+  foreach (level_start[k])
+    if (level_start[k] <= to && level_end[k] + tail >= from) return 1;
+  return 0;
+endfunction
+
+// A level that rises while the pulse is high ends it in the clock that
+// reads it, so the pin falls where the level starts at the pins
+function automatic bit level_cuts(input realtime rise, input realtime fall);
+  foreach (level_start[k])
+    if (level_start[k] > rise + TickPs && level_start[k] <= fall + 0.5 * TickPs) return 1;
+  return 0;
+endfunction
+
+function automatic void classify(input int n, input realtime rise, input realtime fall);
+  real width;
+  width = (fall - rise) / TickPs;
+  if (level_within(rise + TickPs, fall - 2.0 * TickPs, 0.0) || level_cuts(rise, fall)) begin
+    shaped_previous[n] = 1;
+  end else if (level_within(rise - 2.0 * TickPs, fall + 2.0 * TickPs,
+                            real'(level_tail_ticks) * TickPs)
+               || width - real'(int'(width)) > 0.01 || real'(int'(width)) - width > 0.01) begin
+    shaped_valid[n] = 0;
+    shaped_previous[n] = 0;
+  end else begin
+    shaped_ontime[n] = int'(width);
+    shaped_valid[n] = 1;
+    shaped_previous[n] = 0;
+  end
+endfunction
 
 // Sampling edges. The request seen here was high in the clock that this
 // edge ends, which is the edge on which the ADC samples.
@@ -132,14 +192,19 @@ always @(pwm or pwm_oe) begin
       forced_waiting[n] = 1;
       forced_late[n] = 0;
       forced_counted[n] = forced_watch;
-      forced_exact_due[n] = forced_strict || (regular && forced_grid_set[n]
-                                              && forced_on_grid(n, $realtime));
-      forced_latest[n] = forced_exact_due[n] ? (forced_width + 1) >> 1 : forced_period / 2;
+      if (forced_strict) begin
+        forced_exact_due[n] = shaped_valid[n];
+        forced_latest[n] = !shaped_valid[n] ? forced_period / 2
+                         : (shaped_ontime[n] + 1) / 2 < 2 ? 2 : (shaped_ontime[n] + 1) / 2;
+      end else begin
+        forced_exact_due[n] = regular && forced_grid_set[n] && forced_on_grid(n, $realtime);
+        forced_latest[n] = forced_exact_due[n] ? (forced_width + 1) >> 1 : forced_period / 2;
+      end
       if (forced_counted[n]) begin
         forced_pulses++;
         if (forced_exact_due[n]) forced_exact++;
         else forced_bounded++;
-        if (forced_measured[n] && !regular) forced_after_shaped++;
+        if (forced_strict && forced_exact_due[n] && shaped_previous[n]) forced_after_shaped++;
         if (forced_measured[n] && forced_previous[n] > real'(2 * forced_period) + 0.01)
           forced_after_long++;
         else if (forced_measured[n] && forced_previous[n] > real'(forced_period) + 0.01)
@@ -151,6 +216,7 @@ always @(pwm or pwm_oe) begin
       if (pwm[n] !== 1'b1) fall += real'(fine_code[n]) * power.tap_ps;
       forced_previous[n] = (fall - forced_rise[n]) / TickPs;
       forced_measured[n] = 1;
+      if (forced_watch) classify(n, forced_rise[n], fall);
     end
     forced_high[n] = high;
   end
@@ -256,12 +322,13 @@ task automatic test_isample_forced();
 endtask
 
 // CURRENT REQUESTS AFTER SHAPED PULSES
-// With u pinned at W0 whole ticks and every loop pulse starting with an On
-// plan, a pulse whose end is not planned takes the on-time of the latest
-// pulse that no force level or cut shaped, which is W0. So every pulse,
-// ordinary or forced, is sampled (W0 + 1) >> 1 ticks after its on edge,
-// whatever force-on or force-off did to the pulse before it. One V window
-// of the given length in clocks shifts the samples by shift codes. The
+// With u pinned above one subcycle every loop pulse starts with an On plan,
+// so every pulse is sampled at half the on-time of the phase's latest pulse
+// that no force level shaped, whatever force-on or force-off did to the
+// pulse before it. The monitor knows a pulse as shaped when a force level
+// was up between its edges and as unshaped when no level came near it, and
+// checks to the tick only pulses whose reference is known. One V window of
+// the given length in clocks shifts the samples by shift codes. The
 // undershoot path stretches pulses below P - MIN_OFF with a short
 // UNDER_MAX, and the overshoot path cuts them short.
 task automatic shaped_case(input int count, input int period, input int ontime,
@@ -286,6 +353,7 @@ task automatic shaped_case(input int count, input int period, input int ontime,
   forced_period = period;
   forced_width = ontime / 512;
   forced_strict = 1;
+  level_tail_ticks = 2 * period + 40;
   forced_arm();
   ticks(4 * period + ($urandom % period));
   foreach (windows[k]) begin
@@ -299,9 +367,9 @@ task automatic shaped_case(input int count, input int period, input int ontime,
   forced_strict = 0;
   reg_read(AddrNltUnderEvents, under_events);
   reg_read(AddrNltOverEvents, over_events);
-  $display("INFO %s: %0d undershoot and %0d overshoot events, %0d pulses, %0d after a pulse of another width than W0, %0d waited, %0d errors",
-           where, under_events, over_events, forced_pulses, forced_after_shaped, forced_waits,
-           forced_errors);
+  $display("INFO %s: %0d undershoot and %0d overshoot events, %0d pulses (%0d placed to the tick), %0d of them after a shaped one, %0d waited, %0d errors",
+           where, under_events, over_events, forced_pulses, forced_exact, forced_after_shaped,
+           forced_waits, forced_errors);
   expect_true((shift < 0 ? under_events : over_events) >= 32'(windows.size()), $sformatf(
               "%s: %0d undershoot and %0d overshoot events for %0d windows", where, under_events,
               over_events, windows.size()));
