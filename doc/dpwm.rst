@@ -143,7 +143,11 @@ it.
 
 ``dpwm_sense_last_ontime[n]`` is the on-time in whole ticks of the latest
 completed pulse of phase n (off tick minus on tick as decided by the output
-stage), zero after reset.
+stage), zero after reset. ``dpwm_sense_last_shaped[n]`` changes with it and
+is high when something other than the loop's plans shaped that pulse: its on
+edge was a force-on edge, force-on or force-off was up or a forced plan was
+active in any clock from its on decision to its off decision, or a
+current-limit cut was pending at its off decision. It is zero after reset.
 
 Dither
 ~~~~~~
@@ -690,6 +694,9 @@ Ports
    * - dpwm_sense_last_ontime
      - out
      - on-time of each phase's latest pulse, ticks
+   * - dpwm_sense_last_shaped
+     - out
+     - that pulse was shaped by a force level, a forced plan or a cut
    * - dpwm_edge_write
      - out
      - pending registers written on this edge

@@ -88,6 +88,9 @@ Ports
    * - dpwm_sense_last_ontime
      - in
      - latest completed on-time of each phase, whole ticks
+   * - dpwm_sense_last_shaped
+     - in
+     - that pulse was shaped by a force level, a forced plan or a cut
    * - cal_sense_scale, cal_sense_high_time
      - in
      - taps per tick and clock high time that the distributor uses
@@ -612,12 +615,16 @@ after the on edge at the pin:
   whose end is planned), W = ``off_tick`` - d and m = (W + 1) >> 1.
 * For every other pulse, m = (T + 1) >> 1. This covers On plans (a chained
   pulse, or one that stays on for the whole subcycle) and force-on pulses
-  between starts, whose end is not planned. T is the latest value of
-  ``dpwm_sense_last_ontime[n]`` since ``run`` rose that is at most
-  P - ``min_off``, or 0 if there is none, with P from ``tb_period`` and
-  ``min_off`` (read as 3 below 3) from the configuration copy, taken with
-  ``i_blank``. An on-time that force-on stretched (up to 4095 ticks) is
-  passed over, so the request samples near the midpoint of an ordinary pulse.
+  between starts, whose end is not planned. T is the on-time of the
+  latest pulse of the phase since ``run`` rose that the DPWM did not mark
+  as shaped (``dpwm_sense_last_ontime[n]`` with
+  ``dpwm_sense_last_shaped[n]`` low), or 0 if there is none. The DPWM
+  reports a pulse at its off edge, before the phase's next on edge, so the
+  value is taken at each on edge from the second one since ``run`` rose.
+  A pulse that force-on stretched or started, that force-off or the current
+  limit cut short, or that ran under a forced plan is passed over, so the
+  request samples at the midpoint of an ordinary pulse whatever happened to
+  the pulse before it.
 * A value below 2 is raised to 2, because the earliest request is in the
   clock after ``dpwm_sense_on_edge``. Pulses are at least 3 ticks long, so
   this only acts where T is 0.
@@ -895,6 +902,13 @@ note. Every test runs with random initial state and a cycle watchdog.
        and force-on edges between starts for phases that rested a period.
        Every request must follow a real on edge at its midpoint, with the
        correction of ``wvm_icorrect`` for the remaining width.
+   * - sense_current_forced
+     - forced pulses at N = 1, 4 and 8 and P = 64, 100 and 256, from 3 ticks
+       to P - ``min_off``, just over it, P to 2P, 2P to 4P and 512 to 4095
+       ticks, from a slot start or between starts, each marked shaped and
+       followed by ordinary pulses with On plans. Every request must come at
+       half the latest unshaped on-time, and the test fails unless every
+       length class and more than 100 pulses after a forced one occur.
    * - sense_light
      - light-load averages of phase 0 at N = 1: fixed pulses at P = 256 with
        and without the diode drop, with a fall bit and a tap code, in

@@ -136,6 +136,7 @@ requirements give none, a row gives the bound of the unit notes or reads
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.108 A worst, mean within 0.011 A | `test-top_midpoint` |
 | current requests against the pulses at the pins, a start of switching at N = 8, P = 64, V_LEAD 27 and force-on between subcycle starts at N = 4, P = 128 | one request per pulse at its midpoint, none for a phase that stays low | no missing, extra or misplaced request at a start or under force-on | `test-top_current_requests` |
 | current requests after force-on pulses from P to 4095 ticks, N = 4 and 8, P = 64 and 256 | one request per pulse within half a period of its on edge, before the next | no missing, extra or late request in 10 cases, ordinary pulses placed to the tick | `test-top_isample_forced` |
+| current requests after pulses that force-on stretched to 44 to 54 ticks or force-off cut short, N = 4 and 8, P = 64 and 256 | every pulse at half the on-time of the phase's latest unshaped pulse (sense notes) | no misplaced request in 8 cases, 38 pulses after a shaped one and 1,036 in all placed to the tick | `test-top_isample_shaped` |
 | pwm_oe fall in diode emulation, N = 1, P = 64, rising and falling launches | second clock after the launching clock | every release there, 96 falling and 112 rising launches | `test-top_diode_release` |
 | balance trims with grid restarts during updates, N = 2 of 3, P = 64 | an update for every period boundary (balance notes) | trims equal to the rule in 2856 compares, 30 restarts during an update | `test-top_balance_restart`, `test-bal_random` |
 | V request spacing after applies that raise `V_LEAD`, N = 8 and 4, P = 64 | D_min, or the shorter spacing the sense notes allow after a held request | no spacing error in 1197 spacings over 4 raises, latency 11 clocks | `test-top_lead_raise`, `test-sense_lead_raise` |
@@ -197,7 +198,7 @@ requirements give none, a row gives the bound of the unit notes or reads
 | timebase subcycle starts at floor(j*P/N) and an exact start table, N = 1 to 8, P = 19, 25, 64 and 256 | proved | proved, k-induction depth 4 | `make formal` |
 | distributor two-edge rule, minimum on and off times and residue conservation across N changes, N = 2 and 3, P = 19 and 64 (on edges P apart at P = 19) | proved | proved, k-induction depth 12 | `make formal` |
 | the same rules, tri-state of shed phases and on-time as planned at the pins, distributor, DPWM and timebase together with transient events, restarts, cuts and stops, N = 2 and 3, P = 19 and 24 | proved | no failure within 11 clocks (bounded, unmet), which reaches force levels, a cut and a restart but no N change, shed phase, second period or complete stop | `make formal` |
-| planted faults caught, the whole table of 48 rows over 15 units | every row | 48 of 48, none waived | `make mutants` |
+| planted faults caught, the whole table of 49 rows over 15 units | every row | 49 of 49, none waived | `make mutants` |
 | light-load average against the C model, random and fixed pulses at N = 1 | equal | equal in 434 updates, zero after a gap past 4095 ticks | `test-sense_light` |
 
 ## Synthesis, layout and run time
@@ -209,10 +210,10 @@ Whole design before placement at the slow corner, on this version:
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 351,371, of which 164,039 are single buffers | `make synth` |
+| cells | (none stated) | 351,558, of which 164,519 are single buffers | `make synth` |
 | cell area | (none stated) | 3.802 mm2 | `make synth` |
-| synthesis run time and memory | (none stated) | 15.5 minutes beside layout runs, 1.18 GB | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | +0.24 ns, total 0 ns | `make sta` |
+| synthesis run time and memory | (none stated) | 11.6 minutes beside layout runs, 1.18 GB | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.91 ns, total -12.41 ns, from the phase current input `iadc_phase` into `u_sense.u_isample` (not met, see below) | `make sta` |
 | the same after fanout repair | 0 ns or more | +1.33 ns, total 0 ns, from the phase current input `iadc_phase` into `u_sense.u_isample` | `make sta` |
 | worst setup slack from an input port, after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
@@ -221,7 +222,8 @@ Whole design before placement at the slow corner, on this version:
 The timing before placement is a guide, and the routed figures below are
 the sign-off. The figure as synthesized includes the single buffers that
 synthesis leaves on long nets, which the layout flow removes before
-placement.
+placement. The miss as synthesized lies on such chains in the current trim
+input path, which was unchanged, and fanout repair alone clears it.
 
 Layout of one unit at a time under the unit port budget (`make pnr
 PNR_TOP=<unit>`, then `make pnr-report`). Slacks are in ns, recovery and
@@ -231,7 +233,7 @@ removal at the flops of the unit resets.
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | wv_reset_ctrl | this version | yes | 0 | +1.67 | +0.64 | +2.35 | +0.20 | +13.98, +14.78 | +1.20, +0.42 | 333 | 0.006 mm2 |
 | wv_bal | this version | yes | 0 | +0.91 | +0.44 | +2.05 | +0.12 | +6.45, +9.00 | +0.73, +0.20 | 23,304 | 0.331 mm2 |
-| wv_dpwm | this version | yes | 0 | +0.73 | +0.52 | +2.22 | +0.16 | +1.62, +2.37 | +0.84, +0.24 | 9,213 | 0.136 mm2 |
+| wv_dpwm | this version | yes | 0 | +1.17 | +0.40 | +2.27 | +0.12 | +1.81, +2.43 | +0.82, +0.24 | 9,043 | 0.136 mm2 |
 | wv_nlt | this version | yes | 0 | +1.10 | +0.62 | +2.29 | +0.19 | +8.33, +9.71 | +0.96, +0.33 | 1,328 | 0.017 mm2 |
 | wv_timebase | this version | yes | 0 | +0.46 | +0.28 | +1.43 | +0.05 | +6.71, +9.10 | +0.62, +0.17 | 3,420 | 0.068 mm2 |
 | wv_cal | this version | yes | 0 | +1.58 | +0.61 | +2.31 | +0.18 | +2.05, +2.53 | +0.65, +0.18 | 4,025 | 0.054 mm2 |
@@ -250,14 +252,14 @@ Every row meets every setup, hold, recovery and removal figure at both
 corners that it gives. Every run was taken under the present SDC, which
 times the unit resets (`rst_n`, `apb_rst_n`) as synchronous inputs under
 the budget and bounds the PWM launch skew. The `wv_dpwm` layout misses
-the launch skew bound of 2.1 ps by far, at -590.7 ps slow and -244.7 ps
+the launch skew bound of 2.1 ps by far, at -598.1 ps slow and -245.3 ps
 fast, clock tree included (listed as `pnr_edge_skew`). The flops and gates
 of `wv_top` and the register windows `wv_regs_cal`, `wv_regs_nlt` and
 `wv_regs_phase` are laid out in the glue run (`PNR_TOP=wv_top_glue`), and
 `make pnr-report` says which run holds which modules. Run times on this
 version, with up to four layout runs and the tests sharing eight cores:
 `wv_reset_ctrl` 4 minutes, `wv_bal` 84, `wv_dist` 90, `wv_sense` 99,
-`wv_prot` 79 and `wv_comp` 49 minutes on three jobs each, `wv_dpwm` 63, `wv_nlt` 12, `wv_timebase` 25,
+`wv_prot` 79 and `wv_comp` 49 minutes on three jobs each, `wv_dpwm` 21, `wv_nlt` 12, `wv_timebase` 25,
 `wv_cal` 29, the glue 29, `wv_comb` 27, `wv_ref` 26, `wv_regs` 36 and
 `wv_telem` 34 and `wv_phase` 42 minutes on two jobs each.
 
@@ -272,8 +274,8 @@ reset of 80 clocks. `make gl-regulation` runs the regulation point (N = 4,
 P = 64, 8 A, `RIPPLE` at reset) to its end and passes. Mean Vout settles
 at 799.78 mV, 0.22 mV low (limit 0.5 mV), u holds one value (2187) over
 the 64-period window, and the pin checks of `wv_tb_power` and
-`wv_tb_invariants` pass over 256 periods. `make gl` took 11.8 minutes on
-three jobs beside the layout runs and peaked at 8.8 GB (`/usr/bin/time`),
+`wv_tb_invariants` pass over 256 periods. `make gl` took 10.5 minutes on
+three jobs beside a layout run and peaked at 8.6 GB (`/usr/bin/time`),
 most of it in the Verilator front end, so nothing else large should run
 beside it.
 
@@ -327,8 +329,8 @@ beside the layout table.
   rules, which are therefore checked to 11 clocks only.
 - `pnr_edge_skew`: the stand-in edge-combining cell misses the 2.1 ps
   bound on the difference between its rising-edge and falling-edge launch
-  paths, 7.4 ps before the clock tree is built and -590.7 ps (slow) and
-  -244.7 ps (fast) in the layout of `wv_dpwm`. The hand-placed cell of the
+  paths, 7.4 ps before the clock tree is built and -598.1 ps (slow) and
+  -245.3 ps (fast) in the layout of `wv_dpwm`. The hand-placed cell of the
   integration, with its clock, must meet it.
 
 These checks are narrower than the features they cover:
