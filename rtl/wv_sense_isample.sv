@@ -10,10 +10,12 @@ module wv_sense_isample
     input  logic                       run,
     input  logic                       cfg_copy,
     input  logic       [          2:0] cfg_i_blank,
+    input  logic       [ MinTimeW-1:0] cfg_min_off,
     input  ioffset_t   [NumPhases-1:0] cfg_i_offset,
     input  gain_t      [NumPhases-1:0] cfg_i_gain,
     input  logic                       tb_sub_start,
     input  count_t                     tb_count,
+    input  tick_t                      tb_period,
     input  logic       [NumPhases-1:0] dpwm_sense_on_edge,
     input  edge_t      [NumPhases-1:0] dpwm_sense_active,
     input  tick_t      [NumPhases-1:0] dpwm_sense_last_ontime,
@@ -72,34 +74,47 @@ module wv_sense_isample
 
   // LOOP ON-TIME
   // A pulse without a planned end takes the latest on-time that the loop's
-  // plans alone gave, because force-on, force-off and the current limit can
-  // leave any length. The DPWM publishes a pulse's on-time at its off edge,
-  // before the phase's next on edge, so the value is taken at an on edge and
-  // only once the phase has turned on since run rose.
-  logic  [NumPhases-1:0] pulse_seen_q;
-  logic  [NumPhases-1:0] ontime_fresh;
+  // plans alone gave. Force levels, forced plans and cuts can leave any
+  // length, so the DPWM marks those pulses and they are passed over. A
+  // phase that stays high across its slot start still makes a long pulse,
+  // so the on-time must also be at most P - MIN_OFF, which keeps the request
+  // within half a period. The kept value is cleared while stopped, because P can
+  // change only then.
+  localparam logic [MinTimeW-1:0] MinOffFloor = MinTimeW'(3);
+
+  logic [MinTimeW-1:0] min_off;
+  tick_t ontime_limit_q;
   tick_t [NumPhases-1:0] ontime_kept_q;
+  logic [NumPhases-1:0] ontime_fits;
   tick_t [NumPhases-1:0] ontime;
+
+  assign min_off = (cfg_min_off < MinOffFloor) ? MinOffFloor : cfg_min_off;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ontime_limit_q <= '0;
+    end else if (cfg_copy) begin
+      ontime_limit_q <= tb_period - tick_t'(min_off);
+    end
+  end
 
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
-      ontime_fresh[n] = pulse_seen_q[n] && !dpwm_sense_last_shaped[n];
-      ontime[n] = ontime_fresh[n] ? dpwm_sense_last_ontime[n] : ontime_kept_q[n];
+      ontime_fits[n] = (dpwm_sense_last_ontime[n] <= ontime_limit_q)
+                     && !dpwm_sense_last_shaped[n];
+      ontime[n] = ontime_fits[n] ? dpwm_sense_last_ontime[n] : ontime_kept_q[n];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pulse_seen_q  <= '0;
       ontime_kept_q <= '0;
     end else begin
       for (int n = 0; n < NumPhases; n++) begin
         if (!run) begin
-          pulse_seen_q[n]  <= 1'b0;
           ontime_kept_q[n] <= '0;
-        end else if (dpwm_sense_on_edge[n]) begin
-          pulse_seen_q[n]  <= 1'b1;
-          ontime_kept_q[n] <= ontime[n];
+        end else if (ontime_fits[n]) begin
+          ontime_kept_q[n] <= dpwm_sense_last_ontime[n];
         end
       end
     end

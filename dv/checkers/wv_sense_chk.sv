@@ -26,10 +26,6 @@ module wv_sense_chk
     input count_t                                     sense_tb_apply_count,
     input logic                                       iadc_req,
     input logic   [   NumPhases-1:0]                  dpwm_sense_on_edge,
-    input logic                                       tb_sub_start,
-    input edge_t  [   NumPhases-1:0]                  dpwm_sense_active,
-    input tick_t  [   NumPhases-1:0]                  dpwm_sense_last_ontime,
-    input logic   [   NumPhases-1:0]                  dpwm_sense_last_shaped,
     input logic   [   NumPhases-1:0]                  request_due,
     input logic   [   NumPhases-1:0]                  request_waiting,
     input logic                                       trim_valid,
@@ -423,58 +419,6 @@ module wv_sense_chk
       request_due[n] |-> 2 * (int'(pulse_age_q[n]) + 1) <= int'(period));
   end
 
-  // UNPLANNED PULSES
-  // A pulse whose end is not planned is requested at half the latest on-time
-  // since run rose that no force level or cut shaped. The DPWM reports a
-  // pulse's on-time at its off edge, before the phase's next on edge.
-  tick_t sub_tick_q;
-  logic [NumPhases-1:0] phase_seen_q;
-  tick_t [NumPhases-1:0] loop_ontime_q;
-  logic [NumPhases-1:0] unplanned_q;
-  tick_t [NumPhases-1:0] unplanned_half_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sub_tick_q <= '1;
-    end else if (tb_sub_start) begin
-      sub_tick_q <= '0;
-    end else if (sub_tick_q != '1) begin
-      sub_tick_q <= sub_tick_q + tick_t'(1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      phase_seen_q     <= '0;
-      loop_ontime_q    <= '0;
-      unplanned_q      <= '0;
-      unplanned_half_q <= '0;
-    end else begin
-      for (int n = 0; n < NumPhases; n++) begin
-        int loop_ontime;
-        loop_ontime = (phase_seen_q[n] && !dpwm_sense_last_shaped[n])
-                    ? int'(dpwm_sense_last_ontime[n]) : int'(loop_ontime_q[n]);
-        if (!run) begin
-          phase_seen_q[n]  <= 1'b0;
-          loop_ontime_q[n] <= '0;
-          unplanned_q[n]   <= 1'b0;
-        end else if (dpwm_sense_on_edge[n]) begin
-          phase_seen_q[n]     <= 1'b1;
-          loop_ontime_q[n]    <= tick_t'(loop_ontime);
-          unplanned_q[n]      <= !(dpwm_sense_active[n].state == PhMod
-                                   && dpwm_sense_active[n].off_tick > sub_tick_q);
-          unplanned_half_q[n] <= tick_t'(((loop_ontime + 1) / 2 < 2) ? 2 : (loop_ontime + 1) / 2);
-        end
-      end
-    end
-  end
-
-  for (genvar n = 0; n < NumPhases; n++) begin : g_unplanned
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      run && pulse_open_q[n] && unplanned_q[n] && !dpwm_sense_on_edge[n]
-      |-> request_due[n] == (int'(pulse_age_q[n]) + 1 == int'(unplanned_half_q[n])));
-  end
-
 endmodule
 
 bind wv_sense wv_sense_chk u_sense_chk (
@@ -500,10 +444,6 @@ bind wv_sense wv_sense_chk u_sense_chk (
     .sense_tb_apply_count(sense_tb_apply_count),
     .iadc_req            (iadc_req),
     .dpwm_sense_on_edge  (dpwm_sense_on_edge),
-    .tb_sub_start        (tb_sub_start),
-    .dpwm_sense_active   (dpwm_sense_active),
-    .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
-    .dpwm_sense_last_shaped(dpwm_sense_last_shaped),
     .request_due         (request_due),
     .request_waiting     (request_waiting),
     .trim_valid          (u_isample.s1_valid_q),

@@ -661,8 +661,9 @@ module tb_sense;
 
   // PULSE SCOREBOARD
   // Every on edge opens a pulse. Its request must sample m ticks after the
-  // on edge at the pin, m = max(2, (T + 1) >> 1) with T the on-time of the
-  // latest pulse since run rose whose shaped bit is low (0 if there is none),
+  // on edge at the pin, m = max(2, (T + 1) >> 1) with T the latest
+  // last_ontime of at most P - MIN_OFF with its shaped bit low since run rose
+  // (0 if there is none),
   // or later by exactly the clocks in which the ADC took another phase. The
   // pulse closes with its request, which must come before the phase's next
   // on edge and no later than half a period plus those clocks.
@@ -672,15 +673,16 @@ module tb_sense;
   int pulse_pin[NumPhases];  // clock that begins with the on edge at the pin
   int pulse_m[NumPhases];
   int pulse_waited[NumPhases];
-  bit pulse_after_shaped[NumPhases];  // the phase's previous pulse was shaped
-  bit pulse_seen[NumPhases];  // the phase has turned on since run rose
-  int pulse_kept[NumPhases];  // T of the latest on edge
+  bit pulse_after_shaped[NumPhases];  // the phase's previous pulse was shaped or too long
+  int pulse_kept[NumPhases];  // latest last_ontime that T may take
   int pulse_ontime[NumPhases];  // T of the notes at the on edge
   int pulse_checked;
   int pulse_checked_after_shaped;
   int pulse_waits;
 
   always @(posedge clk) begin
+    int limit;
+    limit = int'(cfg.period) - min_off_ticks();
     for (int n = 0; n < NumPhases; n++) begin
       if (!rst_n || !run || !pulse_check) pulse_open[n] = 1'b0;
     end
@@ -722,24 +724,21 @@ module tb_sense;
           check(!pulse_open[n], $sformatf(
                 "phase %0d turns on again with the request of its pulse from clock %0d still to come",
                 n, pulse_pin[n] - 1));
-          ontime = (pulse_seen[n] && !last_shaped[n]) ? int'(last_ontime[n]) : pulse_kept[n];
+          ontime = (int'(last_ontime[n]) <= limit && !last_shaped[n]) ? int'(last_ontime[n])
+                 : pulse_kept[n];
           pulse_ontime[n] = ontime;
           pulse_m[n] = (ontime + 1) / 2 < 2 ? 2 : (ontime + 1) / 2;
           pulse_open[n] = 1'b1;
           pulse_due[n] = cyc + pulse_m[n];
           pulse_pin[n] = cyc + 1;
           pulse_waited[n] = 0;
-          pulse_after_shaped[n] = pulse_seen[n] && last_shaped[n];
-          pulse_kept[n] = ontime;
-          pulse_seen[n] = 1'b1;
+          pulse_after_shaped[n] = last_shaped[n] || int'(last_ontime[n]) > limit;
         end
       end
     end
     for (int n = 0; n < NumPhases; n++) begin
-      if (!rst_n || !run) begin
-        pulse_kept[n] = 0;
-        pulse_seen[n] = 1'b0;
-      end
+      if (!rst_n || !run) pulse_kept[n] = 0;
+      else if (int'(last_ontime[n]) <= limit && !last_shaped[n]) pulse_kept[n] = int'(last_ontime[n]);
     end
   end
 
@@ -988,8 +987,7 @@ module tb_sense;
   int i_on_pin[Ring][NumPhases];  // by due clock, clock that begins with the pin on edge
   int i_ontime_x2[Ring][NumPhases];  // by due clock, on-time at the pin in half ticks
   int i_midpoint_checks;
-  int i_ontime[NumPhases];  // T of the latest on edge
-  bit i_seen[NumPhases];  // the phase has turned on since run rose
+  int i_ontime[NumPhases];  // latest unshaped last_ontime of at most P - MIN_OFF since run rose
 
   // Pin and ADC timing of the specification. The on edge reaches the pin at
   // the start of the second clock after its decision clock, and the ADC
@@ -1445,7 +1443,6 @@ module tb_sense;
       ref_current[n] = 0;
       i_waiting[n]   = 1'b0;
       i_ontime[n]    = 0;
-      i_seen[n]      = 1'b0;
       ref_corr[n]    = 1 << 13;
       mid_start_cyc[n] = -100000;
       mid_mod[n] = 1'b0;
@@ -1822,15 +1819,13 @@ module tb_sense;
 
     // Pulse starts, one per on edge, in the clock after its decision. A Mod
     // plan whose off tick lies after the decision is a pulse of the remaining
-    // width, and every other pulse is half the on-time of the latest pulse
-    // since run rose whose shaped bit is low, at least 2.
+    // width, and every other pulse is half the latest on-time of at most
+    // P - MIN_OFF with its shaped bit low since run rose, at least 2.
     for (int n = 0; n < NumPhases; n++) begin
       if (!run) begin
         i_ontime[n] = 0;
-        i_seen[n] = 1'b0;
-      end else if (on_edge_q[n]) begin
-        if (i_seen[n] && !last_shaped[n]) i_ontime[n] = int'(last_ontime[n]);
-        i_seen[n] = 1'b1;
+      end else if (int'(last_ontime[n]) <= int'(cfg.period) - min_off_ticks() && !last_shaped[n]) begin
+        i_ontime[n] = int'(last_ontime[n]);
       end
     end
     if (run) begin
@@ -2225,12 +2220,6 @@ module tb_sense;
     cfg.v_lead <= LeadW'(lead);
     cfg.ripple_steps <= RippleStepsW'(steps);
     wait_ready();
-    // The DPWM reports loop pulses of this P only, so an on-time left from a
-    // longer P is drawn again
-    for (int n = 0; n < NumPhases; n++) begin
-      if (int'(last_ontime[n]) > period - min_off_ticks())
-        last_ontime[n] <= tick_t'($urandom_range(3, period - min_off_ticks()));
-    end
     @(posedge clk);
     run <= 1'b1;
     wait_clocks(periods * period + 4 * period);
@@ -2570,7 +2559,7 @@ module tb_sense;
         cfg.i_blank <= 3'($urandom_range(0, 3));
         cal_scale <= ScaleW'($urandom_range(4097, 65535));
         cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
-        run_segment(counts[c], periods[p], 20, 0, 32);
+        run_segment(counts[c], periods[p], 20, 0, 16);
         chain_mode = 1'b0;
       end
     end
