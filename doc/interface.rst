@@ -246,11 +246,11 @@ ticks after the phase's on edge at ``pwm``. For a pulse whose off edge is
 planned (a Mod plan), m = (W + 1) >> 1 with W its planned on-time in whole
 ticks from the on edge. For a pulse whose end is not planned (an On plan, or
 force-on between subcycle starts), m = (on + 1) >> 1, where on is the
-on-time in whole ticks of the phase's latest pulse since switching started
-that no force level, forced plan or current-limit cut shaped, or 0 if there
-is none. Pulses that force-on stretched or force-off cut are passed over, so
-m is half an ordinary on-time and less than P / 2. Values below 2 are read
-as 2. The sample then lies within half
+phase's latest on-time in whole ticks since switching started of a pulse
+that no force level, forced plan or current-limit cut shaped and that is at
+most P - ``MIN_OFF``, or 0 if there is none. Pulses that force-on stretched
+or force-off cut are passed over, so m is half an ordinary on-time and less
+than P / 2. Values below 2 are read as 2. The sample then lies within half
 a tick of the midpoint of the planned on-time. A pulse that force-off or the
 current limit ends early keeps this request, which may then come after its
 off edge. With ``I_SLOPE`` set, the sense unit moves each reading to the

@@ -615,16 +615,17 @@ after the on edge at the pin:
   whose end is planned), W = ``off_tick`` - d and m = (W + 1) >> 1.
 * For every other pulse, m = (T + 1) >> 1. This covers On plans (a chained
   pulse, or one that stays on for the whole subcycle) and force-on pulses
-  between starts, whose end is not planned. T is the on-time of the
-  latest pulse of the phase since ``run`` rose that the DPWM did not mark
-  as shaped (``dpwm_sense_last_ontime[n]`` with
-  ``dpwm_sense_last_shaped[n]`` low), or 0 if there is none. The DPWM
-  reports a pulse at its off edge, before the phase's next on edge, so the
-  value is taken at each on edge from the second one since ``run`` rose.
-  A pulse that force-on stretched or started, that force-off or the current
-  limit cut short, or that ran under a forced plan is passed over, so the
-  request samples at the midpoint of an ordinary pulse whatever happened to
-  the pulse before it.
+  between starts, whose end is not planned. T is the latest value of
+  ``dpwm_sense_last_ontime[n]`` since ``run`` rose that the DPWM did not
+  mark as shaped (``dpwm_sense_last_shaped[n]`` low) and that is at most
+  P - ``min_off``, or 0 if there is none, with P from ``tb_period`` and
+  ``min_off`` (read as 3 below 3) from the configuration copy, taken with
+  ``i_blank``. A pulse that force-on stretched or started, that force-off
+  or the current limit cut short, or that ran under a forced plan is passed
+  over, so the request samples at the midpoint of an ordinary pulse
+  whatever happened to the pulse before it. The length limit passes over
+  the long pulse of a phase that stays high across its slot start, which
+  keeps m below P/2.
 * A value below 2 is raised to 2, because the earliest request is in the
   clock after ``dpwm_sense_on_edge``. Pulses are at least 3 ticks long, so
   this only acts where T is 0.
