@@ -908,8 +908,9 @@ note. Every test runs with random initial state and a cycle watchdog.
        to P - ``min_off``, just over it, P to 2P, 2P to 4P and 512 to 4095
        ticks, from a slot start or between starts, each marked shaped and
        followed by ordinary pulses with On plans. Every request must come at
-       half the latest unshaped on-time, and the test fails unless every
-       length class and more than 100 pulses after a forced one occur.
+       half the latest on-time that is unshaped and at most P - ``min_off``,
+       and the test fails unless every length class and more than 100
+       pulses after a forced one occur.
    * - sense_light
      - light-load averages of phase 0 at N = 1: fixed pulses at P = 256 with
        and without the diode drop, with a fall bit and a tap code, in
