@@ -100,8 +100,7 @@ module wv_sense_isample
 
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
-      ontime_fits[n] = (dpwm_sense_last_ontime[n] <= ontime_limit_q)
-                     && !dpwm_sense_last_shaped[n];
+      ontime_fits[n] = (dpwm_sense_last_ontime[n] <= ontime_limit_q) && !dpwm_sense_last_shaped[n];
       ontime[n] = ontime_fits[n] ? dpwm_sense_last_ontime[n] : ontime_kept_q[n];
     end
   end
