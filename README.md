@@ -136,7 +136,7 @@ requirements give none, a row gives the bound of the unit notes or reads
 | phase current against the plant's inductor current at the pulse midpoint, every pulse, N = 1, 4, 8, P = 64 and 256 | 0.14 A (sense notes) | 0.108 A worst, mean within 0.011 A | `test-top_midpoint` |
 | current requests against the pulses at the pins, a start of switching at N = 8, P = 64, V_LEAD 27 and force-on between subcycle starts at N = 4, P = 128 | one request per pulse at its midpoint, none for a phase that stays low | no missing, extra or misplaced request at a start or under force-on | `test-top_current_requests` |
 | current requests after force-on pulses from P to 4095 ticks, N = 4 and 8, P = 64 and 256 | one request per pulse within half a period of its on edge, before the next | no missing, extra or late request in 10 cases, ordinary pulses placed to the tick | `test-top_isample_forced` |
-| current requests after pulses that force-on stretched to 44 to 54 ticks or force-off cut short, N = 4 and 8, P = 64 and 256 | every pulse at half the on-time of the phase's latest unshaped pulse (sense notes) | no misplaced request in 8 cases, 38 pulses after a shaped one and 1,036 in all placed to the tick | `test-top_isample_shaped` |
+| current requests after pulses that force-on stretched to 44 to 54 ticks or force-off cut short, N = 4 and 8, P = 64 and 256 | every pulse at half the on-time of the phase's latest unshaped pulse (sense notes) | no misplaced request in 8 cases, 38 pulses after a shaped one and 1,138 in all placed to the tick | `test-top_isample_shaped` |
 | pwm_oe fall in diode emulation, N = 1, P = 64, rising and falling launches | second clock after the launching clock | every release there, 96 falling and 112 rising launches | `test-top_diode_release` |
 | balance trims with grid restarts during updates, N = 2 of 3, P = 64 | an update for every period boundary (balance notes) | trims equal to the rule in 2856 compares, 30 restarts during an update | `test-top_balance_restart`, `test-bal_random` |
 | V request spacing after applies that raise `V_LEAD`, N = 8 and 4, P = 64 | D_min, or the shorter spacing the sense notes allow after a held request | no spacing error in 1197 spacings over 4 raises, latency 11 clocks | `test-top_lead_raise`, `test-sense_lead_raise` |
