@@ -210,10 +210,10 @@ Whole design before placement at the slow corner, on this version:
 
 | quantity | target | measured | make target |
 |---|---|---|---|
-| cells | (none stated) | 351,558, of which 164,519 are single buffers | `make synth` |
-| cell area | (none stated) | 3.802 mm2 | `make synth` |
-| synthesis run time and memory | (none stated) | 11.6 minutes beside layout runs, 1.18 GB | `make synth` |
-| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -0.91 ns, total -12.41 ns, from the phase current input `iadc_phase` into `u_sense.u_isample` (not met, see below) | `make sta` |
+| cells | (none stated) | 350,343, of which 164,116 are single buffers | `make synth` |
+| cell area | (none stated) | 3.794 mm2 | `make synth` |
+| synthesis run time and memory | (none stated) | 11.8 minutes beside a layout run and the CI, 1.17 GB | `make synth` |
+| worst setup slack at 64 MHz, slow corner, as synthesized | 0 ns or more | -1.69 ns, total -35.40 ns (not met, see below) | `make sta` |
 | the same after fanout repair | 0 ns or more | +1.33 ns, total 0 ns, from the phase current input `iadc_phase` into `u_sense.u_isample` | `make sta` |
 | worst setup slack from an input port, after fanout repair | 0 ns or more | +1.33 ns | `make sta` |
 | worst setup slack to an output port, after fanout repair | 0 ns or more | +2.21 ns | `make sta` |
@@ -222,8 +222,10 @@ Whole design before placement at the slow corner, on this version:
 The timing before placement is a guide, and the routed figures below are
 the sign-off. The figure as synthesized includes the single buffers that
 synthesis leaves on long nets, which the layout flow removes before
-placement. The miss as synthesized lies on such chains in the current trim
-input path, which was unchanged, and fanout repair alone clears it.
+placement. This version misses the figure as synthesized, where the version
+before it had +0.24 ns, and fanout repair alone clears it. `make sta`
+reports only the repaired paths, so the path of the miss as synthesized
+was not read.
 
 Layout of one unit at a time under the unit port budget (`make pnr
 PNR_TOP=<unit>`, then `make pnr-report`). Slacks are in ns, recovery and
@@ -274,8 +276,8 @@ reset of 80 clocks. `make gl-regulation` runs the regulation point (N = 4,
 P = 64, 8 A, `RIPPLE` at reset) to its end and passes. Mean Vout settles
 at 799.78 mV, 0.22 mV low (limit 0.5 mV), u holds one value (2187) over
 the 64-period window, and the pin checks of `wv_tb_power` and
-`wv_tb_invariants` pass over 256 periods. `make gl` took 10.5 minutes on
-three jobs beside a layout run and peaked at 8.6 GB (`/usr/bin/time`),
+`wv_tb_invariants` pass over 256 periods. `make gl` took 15.8 minutes on
+two jobs beside a layout run and the CI and peaked at 8.6 GB (`/usr/bin/time`),
 most of it in the Verilator front end, so nothing else large should run
 beside it.
 
