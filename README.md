@@ -301,14 +301,14 @@ times its own ports against the budget.
 | run | cores | wall | CPU (user + sys) | command |
 |---|---|---|---|---|
 | `.ci/run` on a clean clone of release 1.0, empty HOME | 2 (cores 0 and 1, the rest of the machine busy with layout runs) | 56 minutes | 85 minutes | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on a clean clone of this version before its last README edits, empty HOME | 8, shared with four layout runs | 30 minutes | not measured | `bash .ci/run` |
+| `.ci/run` on a clean clone of this version before its last README edits, empty HOME | 8, shared with a layout run and the gate-level run | 20 minutes | 99 minutes | `bash .ci/run` |
 
 The two-core run was taken on the release code before the last changes to
 the README and the timing notes. It passed 134 tests and failed the 2
 listed ones, killed 44 of 44 mutants, gave every proof as listed and
 reached 99.1% of lines, 99.2% of branches and 91 of 91 cover points. The
-run on this version passed 149 tests and failed the 4 listed ones, killed
-48 of 48 mutants, gave every proof as listed and reached 99.1% of lines,
+run on this version passed 150 tests and failed the 4 listed ones, killed
+49 of 49 mutants, gave every proof as listed and reached 99.1% of lines,
 99.3% of branches and 91 of 91 cover points. No two-core run was taken on
 this version.
 
