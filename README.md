@@ -240,7 +240,7 @@ removal at the flops of the unit resets.
 | wv_timebase | this version | yes | 0 | +0.46 | +0.28 | +1.43 | +0.05 | +6.71, +9.10 | +0.62, +0.17 | 3,420 | 0.068 mm2 |
 | wv_cal | this version | yes | 0 | +1.58 | +0.61 | +2.31 | +0.18 | +2.05, +2.53 | +0.65, +0.18 | 4,025 | 0.054 mm2 |
 | wv_top_glue | this version | yes | 0 | +0.07 | +0.52 | +0.79 | +0.16 | +8.02, +10.55 | +1.27, +0.44 | 4,853 | 0.078 mm2 |
-| wv_sense | this version but one condition, see below | yes | 0 | +0.97 | +0.35 | +2.07 | +0.09 | +6.49, +8.94 | +0.57, +0.15 | 48,852 | 0.648 mm2 |
+| wv_sense | this version | yes | 0 | +1.06 | +0.30 | +2.11 | +0.08 | +6.34, +8.85 | +0.98, +0.35 | 48,413 | 0.643 mm2 |
 | wv_dist | this version | yes | 0 | +0.50 | +0.45 | +1.43 | +0.13 | +6.17, +8.88 | +1.33, +0.44 | 35,313 | 0.450 mm2 |
 | wv_comb | this version | yes | 0 | +1.68 | +0.61 | +2.35 | +0.18 | +7.33, +9.32 | +1.01, +0.35 | 5,944 | 0.074 mm2 |
 | wv_ref | this version | yes | 0 | +0.13 | +0.56 | +1.25 | +0.17 | +6.35, +8.94 | +1.18, +0.40 | 7,046 | 0.095 mm2 |
@@ -255,16 +255,12 @@ corners that it gives. Every run was taken under the present SDC, which
 times the unit resets (`rst_n`, `apb_rst_n`) as synchronous inputs under
 the budget and bounds the PWM launch skew. The `wv_dpwm` layout misses
 the launch skew bound of 2.1 ps by far, at -598.1 ps slow and -245.3 ps
-fast, clock tree included (listed as `pnr_edge_skew`). The `wv_sense` row
-was taken on this version except one line of `wv_sense_isample`, whose
-pass-over condition then lacked the length limit beside the shaped bit.
-The layout of the final line was started but had not finished when this
-version was written. The flops and gates
+fast, clock tree included (listed as `pnr_edge_skew`). The flops and gates
 of `wv_top` and the register windows `wv_regs_cal`, `wv_regs_nlt` and
 `wv_regs_phase` are laid out in the glue run (`PNR_TOP=wv_top_glue`), and
 `make pnr-report` says which run holds which modules. Run times on this
 version, with up to four layout runs and the tests sharing eight cores:
-`wv_reset_ctrl` 4 minutes, `wv_bal` 84, `wv_dist` 90, `wv_sense` 102,
+`wv_reset_ctrl` 4 minutes, `wv_bal` 84, `wv_dist` 90, `wv_sense` 90 (on four jobs),
 `wv_prot` 79 and `wv_comp` 49 minutes on three jobs each, `wv_dpwm` 21, `wv_nlt` 12, `wv_timebase` 25,
 `wv_cal` 29, the glue 29, `wv_comb` 27, `wv_ref` 26, `wv_regs` 36 and
 `wv_telem` 34 and `wv_phase` 42 minutes on two jobs each.
