@@ -590,6 +590,11 @@ module tb_sense;
     return cfg.min_off < 5'd3 ? 3 : int'(cfg.min_off);
   endfunction
 
+  // the reported on-time may stand for the loop's own pulse
+  function automatic bit loop_ontime(input int n);
+    return int'(last_ontime[n]) <= int'(cfg.period) - min_off_ticks() && !last_shaped[n];
+  endfunction
+
   function automatic int draw_forced_length(input int period);
     case ($urandom_range(0, 5))
       0: return int'($urandom_range(period - min_off_ticks() + 1, period));
@@ -681,8 +686,6 @@ module tb_sense;
   int pulse_waits;
 
   always @(posedge clk) begin
-    int limit;
-    limit = int'(cfg.period) - min_off_ticks();
     for (int n = 0; n < NumPhases; n++) begin
       if (!rst_n || !run || !pulse_check) pulse_open[n] = 1'b0;
     end
@@ -724,21 +727,20 @@ module tb_sense;
           check(!pulse_open[n], $sformatf(
                 "phase %0d turns on again with the request of its pulse from clock %0d still to come",
                 n, pulse_pin[n] - 1));
-          ontime = (int'(last_ontime[n]) <= limit && !last_shaped[n]) ? int'(last_ontime[n])
-                 : pulse_kept[n];
+          ontime = loop_ontime(n) ? int'(last_ontime[n]) : pulse_kept[n];
           pulse_ontime[n] = ontime;
           pulse_m[n] = (ontime + 1) / 2 < 2 ? 2 : (ontime + 1) / 2;
           pulse_open[n] = 1'b1;
           pulse_due[n] = cyc + pulse_m[n];
           pulse_pin[n] = cyc + 1;
           pulse_waited[n] = 0;
-          pulse_after_shaped[n] = last_shaped[n] || int'(last_ontime[n]) > limit;
+          pulse_after_shaped[n] = !loop_ontime(n);
         end
       end
     end
     for (int n = 0; n < NumPhases; n++) begin
       if (!rst_n || !run) pulse_kept[n] = 0;
-      else if (int'(last_ontime[n]) <= limit && !last_shaped[n]) pulse_kept[n] = int'(last_ontime[n]);
+      else if (loop_ontime(n)) pulse_kept[n] = int'(last_ontime[n]);
     end
   end
 
@@ -1824,7 +1826,7 @@ module tb_sense;
     for (int n = 0; n < NumPhases; n++) begin
       if (!run) begin
         i_ontime[n] = 0;
-      end else if (int'(last_ontime[n]) <= int'(cfg.period) - min_off_ticks() && !last_shaped[n]) begin
+      end else if (loop_ontime(n)) begin
         i_ontime[n] = int'(last_ontime[n]);
       end
     end
