@@ -1563,8 +1563,11 @@ module tb_top;
         12'h2fc,
         12'h31c,
         12'h35c,
+        12'hc00,
         12'hffc
     };
+    // the reserved window, every word
+    for (int w = 0; w < 64; w++) unmapped.push_back(12'hb00 + 12'(4 * w));
     foreach (unmapped[k]) begin
       apb.read(unmapped[k], value, error);
       checks++;
