@@ -297,7 +297,7 @@ times its own ports against the budget.
 | run | cores | wall | CPU (user + sys) | command |
 |---|---|---|---|---|
 | `.ci/run` on a clean clone of release 1.0, empty HOME | 2 (cores 0 and 1, the rest of the machine busy with layout runs) | 56 minutes | 85 minutes | `taskset -c 0,1 bash .ci/run` |
-| `.ci/run` on a clean clone of this version before its last README edits, empty HOME | 8, shared with a layout run and the gate-level run | 20 minutes | 99 minutes | `bash .ci/run` |
+| `.ci/run` on a clean clone of this version before its last README edit, empty HOME | 8, shared with a synthesis run | 15 minutes | 102 minutes | `bash .ci/run` |
 
 The two-core run was taken on the release code before the last changes to
 the README and the timing notes. It passed 134 tests and failed the 2
