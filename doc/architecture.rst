@@ -510,9 +510,9 @@ the plan the rules above would have made for the same token (trim and skip
 included), so that the output stage can end the pulse there once force-on
 has fallen::
 
-   loop Mod:   off_tick = a_loop >> 9, falling = 0
-   loop Off:   off_tick = 0,           falling = 0
-   loop On:    off_tick = 0,           falling = 1
+   loop Mod:   off_tick = a_loop >> 9, late = 0
+   loop Off:   off_tick = 0,           late = 0
+   loop On:    off_tick = 0,           late = 1
    taps = 0
 
 A forced token leaves r and saturated unchanged and the bound unchecked. fp moves on as
@@ -524,17 +524,12 @@ stopped, or that takes a restart, therefore has c = y, and a forced one
 keeps r at zero. An N change is described in the
 distributor's own section below.
 
-For the Mod phase the off edge is at ``off_tick = a >> 9`` ticks after the
-subcycle start, with fraction ``f = a & 511``. The high time ``ht`` keeps its
-4 fraction bits, so the launch edge and the delay are found in 1/16 fine LSB::
-
-   16*f <  ht:  falling = 0,  x = 16*f
-   16*f >= ht:  falling = 1,  x = 16*f - ht
-   taps = min(511, (x * scale + 2^18) >> 19)          (1/16 tap)
-
-``ht`` must not exceed 8176 (511 fine LSB), so a fraction of 511 always
-launches on the falling edge. On and Off phases carry off_tick, falling and
-taps of zero.
+Every edge launches on the rising clock edge. An on edge carries 0 or 31
+taps (the plan's ``late`` bit), and the Mod phase's off edge carries the
+taps that place it from that on edge, with the scale alone. The rule, the
+late bit of every plan and the rounding of an amount that the delay line
+cannot reach are given in the distributor notes (Fine fraction). On, Off
+and Tri phases carry off_tick and taps of zero.
 
 Dither
 ~~~~~~
@@ -554,7 +549,7 @@ Light-load current
 
 At each on edge of phase 0 the previous pulse of phase 0 gives its average
 current. ``i_s`` is the latest trimmed current of phase 0, sampled ``m``
-ticks after that pulse's on edge. ``off_tick``, ``falling`` and ``code`` come
+ticks after that pulse's on edge. ``off_tick``, ``late`` and ``code`` come
 from the pulse's plan (the active plan of phase 0 on the clock after its on
 edge), ``T`` is the tick count from the previous on edge to this one (at most
 4095), ``vin`` the averaged Vin code, ``d`` the stage's freewheel drop
@@ -562,7 +557,7 @@ edge), ``T`` is the tick count from the previous on edge to this one (at most
 after the pulse's on edge and zero otherwise, and ``v`` the latest trimmed V
 sample::
 
-   ton8  = (off_tick << 3) + (falling << 2) + ((code * 3) >> 4)    1/8 tick
+   ton8  = max(0, (off_tick << 3) + ((code * 3) >> 4) - 6 * late)   1/8 tick
    m     = max(1, (off_tick + 1) >> 1)
    num   = ton8 * (vin + d) * 16
    den   = (clamp(v, 16, 65535) + (d << 7)) * T
@@ -573,8 +568,8 @@ sample::
 
 ``ratio`` is t_on * (Vin + Vd) / ((Vout + Vd) * T) and ``scale`` is t_on / (4 m), so
 ``avg`` is the sample scaled to the midpoint of a ramp that starts at zero,
-times the conduction ratio. The tap code counts at its nominal 1/42 tick and
-a falling-edge launch as half a tick. When ``num >= den`` the conduction is
+times the conduction ratio. The tap codes count at their nominal 1/42 tick,
+and the 31 taps of a late on edge as 6/8 tick. When ``num >= den`` the conduction is
 continuous and ``avg = min(max(i_s, 0), 32767)``, and a pulse whose plan was
 On gives the same. When 4095 ticks pass with no on edge, ``avg`` becomes
 zero. Both divisions are restoring dividers of 14 quotient bits, one per
@@ -583,20 +578,20 @@ clock, run side by side.
 DPWM and the delay line
 -----------------------
 
-Each phase's output stage has a rising-edge flop and a falling-edge flop
-combined in the edge-combining wrapper, so a coarse edge can launch on either
-clock edge. On edges are always at a subcycle start, on the rising edge, with
-code 0. An off edge launches at tick ``start + off_tick`` on the edge that
-``falling`` selects, and the delay-line macro adds ``code`` taps. The code is
-stable from one tick before to one tick after its coarse edge.
+Each phase's output stage launches every coarse edge on the rising clock
+edge through the launch-cell wrapper. On edges are always at a subcycle
+start, with code 0 or, when the plan's ``late`` bit is set, 31 taps. An off
+edge launches at tick ``start + off_tick`` (which may be the next subcycle
+start), and the delay-line macro adds ``code`` taps. The code is stable from
+one tick before to one tick after its coarse edge.
 
 The external delay-line macro has 32 taps, a nominal tap of 1/42 tick
 (372 ps) and a tap that drifts by plus or minus 25% (279 to 465 ps). It delays
 every transition of a phase's PWM by that phase's code. Its replica line runs
 as a ring oscillator through a divide-by-16 when ring_en is high, at
 ring_code, and its output returns asynchronously. The calibration engine
-measures the scale and the clock high time against that ring in the
-background, and switching starts only once its first measurement is valid
+measures the scale (and reports the clock high time) against that ring in
+the background, and switching starts only once its first measurement is valid
 (see the DPWM notes).
 
 A limit event of the balance unit arms a cut in a phase's output stage. The

@@ -201,7 +201,7 @@ Residue, pointer and flags
 
 ::
 
-   delivered = sum of a over all phases
+   delivered = sum of a over all phases, a' for a rounded Mod amount
    d         = c - delivered
    bound     = P << 11                  (four periods)
    r         = clamp(d, -bound, bound)
@@ -212,6 +212,7 @@ Residue, pointer and flags
    last[n]   = (n < N) and (i == N-1)
    on[n]     = (i == 0) and (plan state of n is On or Mod) and (st[n] != On)
    age[n]    = on[n] ? S : min(511, age[n] + S)
+   rec[n]    = on[n] ? late bit of phase n in the plan : rec[n]
 
 A skip therefore rotates slot ownership by one subcycle. The skipped phase
 stays newest, every later phase fires one subcycle later, every phase still
@@ -228,44 +229,90 @@ bound.
 Fine fraction
 ~~~~~~~~~~~~~
 
-The Mod phase carries its off edge in the plan, with ``scale`` the active
-copy of the delay-line scale and ``ht`` that of the clock high time in
-1/16 fine LSB::
+Every edge leaves the DPWM on the rising clock edge. An on edge carries a
+tap code of 0 or ``LateCode`` (31 taps), chosen by the plan that asks for it,
+and the off edge of the Mod phase carries the tap count that places it from
+that on edge. An off edge therefore depends on the scale alone and never on
+the clock high time. Each phase keeps a late bit rec[n], set when its latest
+planned on edge carried 31 taps, zero after reset.
 
-   off_tick = a >> 9
-   f        = a & 511
-   16*f <  ht:   falling = 0,  x = 16*f
-   16*f >= ht:   falling = 1,  x = 16*f - ht
-   taps     = min(511, (x*scale + 2^18) >> 19)
+With ``scale`` the active copy of the delay-line scale, the tap counts of a
+fraction f (0 to 511) in 1/16 tap are::
 
-On, Off and Tri phases carry zero in off_tick, falling and taps. Keeping the
-fraction of ``ht`` removes the half LSB that a whole-LSB high time would add
-to every falling-edge launch. ``ht`` stays at or below 8176, so the clip
-value 511 always launches on the falling edge, and the checker asserts that
-bound.
+   x(f) = floor(f*scale/2^15 + 1/2)
+   w(f) = floor((f - 512)*scale/2^15 + 1/2) + 496
 
-The tap count is computed from the final amount, trim and clip included, but
-without a multiplier after the clip. Clock 8 forms the products of scale with
-the fraction of c, with ht and with the fraction of every trim (at most
-13 by 16 bits each). Clock 9 adds them into the tap count of every fraction
-that the Mod phase can end with (the fraction of c plus the trim fraction,
-the trim fraction alone for a capped amount, and the clip values 1 and 511),
-and clock 10 only selects.
+From an on edge with code 0, x(f) places the off edge f after a whole tick.
+From an on edge with 31 taps (496/16), w(f) places it in the next tick, so
+that it lands 512 - f before that tick plus 31 taps.
+
+The Mod phase's final amount a (trim and clip included) has t = a >> 9 and
+f = a & 511. Its late bit r is:
+
+* rec[n] when the phase was On in the plan before, so a chain ends from the
+  on edge it began with,
+* 0 when the phase is newest and a lies in the top tick of the last
+  position (i == N-1 and a > cap - 512),
+* f[8] for every other newest phase, so a newest Mod with f of 256 or more
+  starts late.
+
+The plan then carries::
+
+   r = 0, x(f) <= 511:                off_tick = t      taps = x(f)
+   r = 0, x(f) >  511:                off_tick = t + 1  taps = 0           a' = (t + 1) << 9
+   r = 1, top tick of the last position: off_tick = t   taps = 496         a' = t << 9
+   r = 1, x(f) <= 15:                 off_tick = t      taps = 496 + x(f)
+   r = 1, w(f) >= 0:                  off_tick = t + 1  taps = w(f)
+   r = 1, otherwise:                  off_tick = t      taps = 496         a' = t << 9
+
+The first matching row applies. Where the delay line cannot reach the
+fraction from the on edge, the rows marked a' round the amount to a whole
+tick. The plan then delivers a' instead of a, and the residue carries the
+difference. A newest phase chooses its own late bit, and at every scale up
+to 62 taps per tick (the macro reaches 56) x(f) <= 511 for f < 256 and
+w(f) >= 0 for f >= 256, so only the end of a chain and the top tick of the
+last position can round. At N = 1 the amount that a rounding leaves in the
+residue returns to the same phase with the next token.
+
+An off tick of t + 1 can equal S, and the DPWM then takes that off edge in
+the start clock of the next subcycle. In the last position the top-tick rows
+keep the off edge at least min_off ticks, or min_off + 1 ticks when its code
+is not zero, before the next subcycle start, which the DPWM guards need
+whatever the code of the next on edge (DPWM notes, Guards).
+
+The late bit of a plan is r for a Mod. A newest phase that is On (not
+forced) takes the bit that the end of its chain is most likely to need,
+bit 8 of (frac(c) + frac(trim[n])) mod 512, where frac is the low 9 bits,
+because the chain ends in the Mod of position q, whose fraction is exactly
+that while the command and the trim hold. A chained On carries rec[n], and
+Off and Tri phases carry 0. rec[n] takes the late bit of every plan that
+gives phase n an on edge (``on[n]`` of the age update, below). The DPWM
+launches a forced On with code 0, so a forced on edge sets rec[n] to 0, and
+the late bit of a forced On carries instead whether the loop's own plan was
+On (forced plans, below).
+
+On, Off and Tri phases carry zero in off_tick and taps. The tap counts are
+computed from the final amount, trim and clip included, but without a
+multiplier after the clip. Clock 8 forms the products of scale with the
+fraction of c and with the fraction of every trim (at most 10 by 16 bits
+each). Clock 9 adds them into x and w of every fraction that the Mod phase
+can end with (the fraction of c plus the trim fraction, the trim fraction
+alone for a capped amount, and the clip values 0, 1 and 511), and clock 10
+selects the row.
 
 Active configuration
 --------------------
 
-The distributor keeps active copies of min_on, min_off and P from ``cfg``,
-of the scale from ``cal_dist_scale`` and of the high time from
-``cal_dist_high_time``. They are copied when a token with ``tag.apply``
+The distributor keeps active copies of min_on, min_off and P from ``cfg``
+and of the scale from ``cal_dist_scale``. They are copied when a token with ``tag.apply``
 arrives, and that token already uses the new values. They are also copied in
 every clock in which ``switching`` is low, so the first token after a start
-sees the programmed values. While ``cal_dist_track`` is high the scale and
-the high time are also copied with every token of subcycle 0, which is how
+sees the programmed values. While ``cal_dist_track`` is high the scale is
+also copied with every token of subcycle 0, which is how
 the measured values of the calibration engine reach the plan at a period
 boundary.
 
-A token takes the new scale and high time straight from the inputs only
+A token takes the new scale straight from the inputs only
 with ``tag.apply`` or as a tracked token of subcycle 0, never because
 ``switching`` is low. A token that arrives while stopped plans every phase
 Off and reads no tap count, so its plan is the same either way. This keeps
@@ -392,14 +439,10 @@ Ports
      - in
      - 16 bits
      - taps per tick, 10 fraction bits
-   * - cal_dist_high_time
-     - in
-     - 13 bits
-     - clock high time, fine LSB with 4 fraction bits
    * - cal_dist_track
      - in
      - logic
-     - also copy scale and high time with every token of subcycle 0
+     - also copy the scale with every token of subcycle 0
    * - dist_dpwm_plan
      - out
      - plan_t

@@ -5,9 +5,10 @@ The timebase (``wv_timebase``) counts ticks within the switching period and
 marks the subcycle starts. The DPWM (``wv_dpwm``) takes one plan per subcycle
 from the distributor, dithers its tap codes, holds it in a pending edge
 register until its subcycle starts and then drives the eight output stages.
-Each output stage launches its coarse edges through the edge-combining cell
-(``wv_pwm_edge_cell``) on either clock edge and drives the fine code of the
-external delay line. Both units run on ``clk`` and are reset by the core
+Each output stage launches its coarse edges on the rising clock edge through
+the launch cell (``wv_pwm_edge_cell``) and drives the tap code of the
+external delay line, which places every edge, on edges included, within the
+tick. Both units run on ``clk`` and are reset by the core
 reset.
 
 Timebase
@@ -171,18 +172,14 @@ Timing
 
 The output stage decides in the clock in which ``tb_tick`` reads t what the
 phase does at tick t, and the pin follows two clocks after the timebase
-enters tick t. We run the pins this far behind so that the fine code can be
-loaded one clock ahead of its coarse edge without looking ahead in the plan. A rising-edge launch for tick t switches ``pwm`` on the rising
-edge at which ``tb_tick`` changes from t+1 to t+2, and a falling-edge launch
-switches it on the falling edge half a clock later. The delay-line macro then
-adds ``fine_code`` taps to every transition. ``pwm_oe`` and ``stage_en``
-change on rising edges together with a rising-edge launch.
-
-Each phase's pin is the AND of a rising-edge flop and a falling-edge flop in
-``wv_pwm_edge_cell``. An on edge and a rising-edge off edge switch the
-rising-edge flop. A falling-edge off edge drops the falling-edge flop for one
-clock, and the rising-edge flop follows on the next rising edge, so the two
-flops never switch in opposite directions at the same time.
+enters tick t. We run the pins this far behind so that the tap code can be
+loaded one clock ahead of its coarse edge without looking ahead in the plan.
+An edge decided for tick t switches ``pwm`` on the rising edge at which
+``tb_tick`` changes from t+1 to t+2, and the delay-line macro then adds
+``fine_code`` taps to the transition. ``pwm_oe`` and ``stage_en`` change on
+the same rising edges. Each phase's pin is the output of the flop in
+``wv_pwm_edge_cell``, which the integration places next to the input of
+the delay line.
 
 Levels
 ~~~~~~
@@ -208,10 +205,28 @@ Every tick of subcycle k the plan of k sets the level that phase n wants.
      - low, then tri-stated by the shed rule
      - off edge at the subcycle start, then the shed rule
 
-The off edge of a Mod plan launches on the falling clock edge when
-``falling`` is set and carries the plan's dithered code. Every other edge
-launches on the rising clock edge with code 0. A phase whose plan asks for an
-on edge that has not launched by the next subcycle start drops the request.
+A Mod off tick of 0 falls on the subcycle start. A Mod off tick equal to the
+subcycle length falls on the start of the next subcycle, and the stage takes
+that off edge in the start clock from the plan it is leaving, ahead of the
+new plan, which has that phase Off or Tri. A phase whose plan asks for an on
+edge that has not launched by the next subcycle start drops the request.
+
+Tap codes
+~~~~~~~~~
+
+* An on edge asked for by a plan whose ``late`` bit is set carries
+  ``LateCode`` (31 taps), unless the plan is forced. Every other on edge
+  (force-on, a forced plan, a released forced On) carries code 0. A delayed
+  on edge keeps its code.
+* The off edge of a Mod plan that is not forced carries the plan's dithered
+  code, which the distributor computed from the same late bit.
+* Every other off edge (Off, Tri, a released forced On, a cut, force-off, a
+  stop, the reset hold) carries the code of the pulse's own on edge, so that
+  pulse lasts a whole number of ticks.
+
+Each stage keeps the code of its latest on edge for this. The distributor
+keeps its own record of the late bits, and the two agree for every pulse
+that the plans alone shaped.
 
 A phase whose plan in the subcycle before was On continues its chain, and in
 normal operation it is high at the subcycle start. If it is low there, it
@@ -223,21 +238,20 @@ first plan of a run that is taken there is no plan of the run before a
 start, so the rule does not apply there. At N = 1 every start is the
 phase's own slot, and the distributor plans no loop On, so an On there is
 a forced one. If its
-falling bit is clear, the loop's own plan was a Mod, which ended the pulse
+late bit is clear, the loop's own plan was a Mod, which ended the pulse
 inside that subcycle once force-on had fallen, and the rule does not hold
 back the next on edge. At higher N the next plan continues a forced On as a
-chain whatever its falling bit, so the rule holds there.
+chain whatever its late bit, so the rule holds there.
 
 Fine code
 ~~~~~~~~~
 
-``fine_code[n]`` is 0 except around an off edge of phase n. It takes the code
-on the rising edge at which the off edge is decided, which is one clock
-before the coarse edge, and returns to 0 three clocks later. The code is
-therefore stable from one tick before to one tick after every coarse edge,
-both for the rising and for the falling launch. Minimum on and off times of
-at least 3 ticks keep these windows apart from the code-0 window of the
-neighbouring on edges.
+``fine_code[n]`` is 0 except around an edge of phase n with a code. It takes
+the code on the rising edge at which the edge is decided, which is one clock
+before the coarse edge, and returns to 0 three clocks later unless the next
+edge is decided first. The code is therefore stable from one tick before to
+at least one tick after every coarse edge. Minimum on and off times of at
+least 3 ticks keep these windows apart.
 
 Guards
 ~~~~~~
@@ -248,11 +262,16 @@ below 3 taken as 3, because a restart, an N change or a reset can still meet
 a pulse in flight.
 
 * An on edge waits until the phase has been low for at least ``min_off``
-  ticks, counted from the decision tick of the off edge, plus one tick if that
-  off edge had a fine part (falling launch or nonzero code).
+  ticks, counted from the decision tick of the off edge, plus one tick if the
+  code of that off edge exceeds the code of the on edge.
 * An off edge waits until the phase has been high for at least ``min_on``
-  ticks, counted from the decision tick of the on edge. A delayed Mod off
-  edge keeps its launching edge and code.
+  ticks, counted from the decision tick of the on edge, plus one tick if the
+  code of the on edge exceeds the code of the off edge. A delayed Mod off
+  edge keeps its code.
+
+Both codes are below one tick, so the extra tick keeps the time at the pins
+at or above the minimum. The distributor plans edges that never need it
+(distributor notes, Fine fraction).
 * An on edge whose Mod off edge is already due when it could launch is
   dropped.
 
@@ -284,8 +303,8 @@ A phase whose plan is Tri, or whose index is at or above the active
 populated count, gets no on edge, turns off as any other off edge would and
 is then tri-stated once both hold:
 
-* it has been low for at least ``min_off`` ticks (with the extra tick for a
-  fine off edge), and
+* it has been low for at least ``min_off`` ticks (with the extra tick when
+  its off edge had a nonzero code), and
 * P ticks have passed since its latest on edge, which is where its next slot
   would have begun.
 
@@ -294,10 +313,8 @@ first tick that meets the low-time condition.
 
 In diode emulation (``phase_dpwm_diode``) a low phase is tri-stated once two
 ticks have passed since the decision tick of its off edge. ``pwm_oe`` then
-falls on the second clock after the clock that launched the off edge, for a
-rising and for a falling launch alike. One tick less would release a falling
-launch on the next rising clock edge, while the delay line may still be
-holding the low level back.
+falls on the second clock after the clock that launched the off edge, when
+the delay line has passed the low level on, whatever the code.
 
 When ``switching`` is low no on edge starts. Every phase turns off once it
 has been on for its minimum on time and is tri-stated once it has been low
@@ -315,7 +332,7 @@ output stage behaves as with ``switching`` low:
 
 * no new on edge starts,
 * a phase that is high stays high until it has been on for its ``min_on``,
-  then turns off with a rising-edge launch and code 0,
+  then turns off with the code of its on edge,
 * a phase that is low is tri-stated once it has been low for its ``min_off``
   (a phase that was never high is tri-stated at once).
 
@@ -454,18 +471,19 @@ the block in progress are abandoned. The accepted values stay. Setting it again 
 Use of the values
 ~~~~~~~~~~~~~~~~~
 
-The distributor uses ``cal_dist_scale`` and ``cal_dist_high_time``.
+The distributor uses ``cal_dist_scale``. No edge is placed from the clock
+high time, which the engine measures and publishes in ``CAL_HIGH_TIME`` for
+software, and whose limits still gate VALID and FAULT.
 
-* With ``CAL_CTRL.OVERRIDE`` low they carry ``CAL_SCALE`` and
-  ``CAL_HIGH_TIME``. The distributor copies them with the token of subcycle 0
-  of every period, and in every clock while switching is stopped. Every plan
-  of one period therefore uses one pair of values, and a new value first
-  places the off edges of subcycle 0 of a period.
-* With ``CAL_CTRL.OVERRIDE`` high they carry the staging registers ``SCALE``
-  and ``HIGH_TIME``, the latter in whole fine LSB with 4 zero fraction bits
-  appended. The distributor copies them only with an applied token or while
-  switching is stopped, as before calibration existed. Software that sets
-  OVERRIDE while switching follows it with an apply.
+* With ``CAL_CTRL.OVERRIDE`` low it carries ``CAL_SCALE``. The distributor
+  copies it with the token of subcycle 0 of every period, and in every clock
+  while switching is stopped. Every plan of one period therefore uses one
+  scale, and a new value first places the off edges of subcycle 0 of a
+  period.
+* With ``CAL_CTRL.OVERRIDE`` high it carries the staging register
+  ``SCALE``. The distributor copies it only with an applied token or while
+  switching is stopped. Software that sets OVERRIDE while switching follows
+  it with an apply. The staging register ``HIGH_TIME`` is not used.
 
 Switching does not start before ``CAL_STATUS.VALID`` or ``CAL_CTRL.OVERRIDE``
 is set. Until then ``CTRL.ENABLE`` is held off at the timebase and the
@@ -509,15 +527,19 @@ a step of the tap delay the cycle in progress can return a scale off by up to
 been accepted, at most two cycles, one period and the V lead after the step
 (0.72 ms at the slow extreme).
 
-The high time reaches the distributor with 4 fraction bits, so its rounding
-moves an off edge launched on the falling clock edge by at most 1/32 LSB.
-Such an edge also carries the error of the accepted high time, on top of the
-0.48 LSB of tap rounding at the slow extreme and the scale error times the
-sub-edge part (0.42 LSB at the budget limit for x below 282 fine LSB,
-0.07 LSB at a constant drift). Off edges launched on the rising clock edge
-carry no high-time error.
+An off edge is placed from the code of its own on edge and the scale alone.
+Over 16 periods the dither leaves the tap rounding of 1/32 tap (0.48 LSB at
+the slow extreme), and the scale error acts on the distance that the taps
+span: f for x(f) and 512 - f for w(f). A newest phase chooses its on code so
+that this distance is at most 256 fine LSB, and a chain end spans at most
+292 at the fast extreme, so at the budget limit of 1.17e-3 the scale adds
+0.30 and 0.34 LSB (0.05 LSB at a constant drift). The on code itself is a
+whole number of taps and carries no scale error. The total stays within the
+1 LSB linearity target at every tap delay, whatever its ratio to the clock,
+and at every clock duty.
 
-The high-time error depends on the ratio of the ring to the clock. Within a
+The high time below is reported only. Its error depends on the ratio of the
+ring to the clock. Within a
 window the code c is fixed, so consecutive transitions step by the same
 phase, in clock periods T::
 
@@ -591,15 +613,6 @@ codes 5 and 22, 281.2 ps, 7858 ps high) 1.24 LSB (bound 11.2). At the
 whole-clock taps of 400.6 ps (code 31) and 366.2 ps (code 0) the reset
 settings read up to 9.2 and 25.6 LSB (bounds 263.6 and 288.0).
 
-At an exactly commensurate tap the DPWM linearity target is not met. With
-an exact 1/42-tick nominal tap and the macro at 0.75 and 1.25 of it, the
-mean on-time over 16 periods misses the command by up to 31.6 LSB at 0.75
-and 35.7 LSB at 1.25 with a 45% clock, and by 5.2 to 11.2 LSB with a 55%
-clock, at P = 64 and 256 (``top_cal_linearity_exact_p64`` and ``_p256``).
-The accepted high times there are 5.0 to 35.2 LSB off. With the 372.0 ps
-model of the macro the same sweeps read within 0.61 LSB, with high times
-within 0.36 LSB.
-
 A real ring has jitter, which moves the comb against the clock edges. Once
 the jitter accumulated over a block reaches about T/q0 (2.2 ns at 0.75 and
 0.74 ns at 1.25) the windows of a block see different comb positions and
@@ -619,11 +632,10 @@ Rules for verification
 * Linearity after calibration is measured at both extremes with the
   372.0 ps macro model and with a model whose transitions keep the exact
   lattice of a tap of exactly 1/42 tick times the drift.
-* The top-level testbench may read ``cal_dist_scale``,
-  ``cal_dist_high_time``, ``cal_valid`` and ``cal_prot_fault`` of ``wv_top``
-  by hierarchical name.
+* The top-level testbench may read ``cal_dist_scale``, ``cal_status``,
+  ``cal_valid`` and ``cal_prot_fault`` of ``wv_top`` by hierarchical name.
 * The existing top-level tests set ``CAL_CTRL.OVERRIDE`` with their staging
-  writes and write SCALE and HIGH_TIME from the known drift and clock duty.
+  writes and write SCALE from the known drift.
   Tests of the calibrated loop leave OVERRIDE clear and wait for VALID.
 
 Ports
@@ -762,15 +774,12 @@ Ports
    * - port
      - direction
      - meaning
-   * - rise_d
+   * - launch_d
      - in
-     - D of the rising-edge flop
-   * - fall_d
-     - in
-     - D of the falling-edge flop
+     - next level of the pin
    * - pwm_out
      - out
-     - AND of the two flops
+     - pin, from a rising-edge flop
 
 Verification
 ------------
@@ -781,7 +790,7 @@ period, on edges of one phase at least P apart (counted from the subcycle
 start that asked for each, or from the edge itself under force-on, across
 N changes and restarts alike), the
 minimum on and off times at the pins, an on edge at N = 1 at the start
-after an On with its falling bit clear wherever the new plan asks for one,
+after an On with its late bit clear wherever the new plan asks for one,
 the phase is low and a period and the minimum off time have passed since
 its latest edges, a stable code around every coarse edge, no change on a
 tri-stated phase other than its first on edge, no ``pwm`` high while

@@ -850,8 +850,8 @@ shifts, masks and reset values, in the C header ``sw/wv_regs.h``.
      - RW
      - 256
      - staging
-     - Clock high time in whole fine LSB (half a tick). The distributor
-       takes it as HIGH_TIME * 16, in the unit of CAL_HIGH_TIME.
+     - Clock high time in whole fine LSB. Read and write, not used by the
+       block, because no edge is placed from the clock high time.
    * - 0x200 + 32b
      - KPb (b = 0 to 7)
      - [17:0]
@@ -1054,8 +1054,8 @@ in progress.
      - RW
      - 0
      - direct
-     - The distributor takes SCALE and HIGH_TIME instead of the measured
-       values, and switching may start without a valid measurement.
+     - The distributor takes SCALE instead of the measured scale, and
+       switching may start without a valid measurement.
    * - 0x404
      - CAL_CODE
      - CODE_LO [4:0]
@@ -1157,8 +1157,7 @@ in progress.
      - 0
      - 
      - Latest accepted clock high time, fine LSB with 4 fraction bits
-       (1/16 fine LSB). Software that freezes it in HIGH_TIME writes
-       (CAL_HIGH_TIME + 8) >> 4.
+       (1/16 fine LSB), for information.
    * - 0x420
      - CAL_ACCEPTED
      - [15:0]

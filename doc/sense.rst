@@ -91,10 +91,10 @@ Ports
    * - dpwm_sense_last_shaped
      - in
      - that pulse was shaped by a force level, a forced plan or a cut
-   * - cal_sense_scale, cal_sense_high_time
+   * - cal_sense_scale
      - in
-     - taps per tick and clock high time that the distributor uses
-       (calibrated, or ``SCALE`` and ``HIGH_TIME`` under override)
+     - taps per tick that the distributor uses (calibrated, or ``SCALE``
+       under override)
    * - learn_freeze
      - in
      - ripple learning frozen (ramp or soft start)
@@ -631,7 +631,7 @@ after the on edge at the pin:
   this only acts where T is 0.
 
 An on edge at a subcycle start has d = 0. The off edge follows the plan by
-the same two clocks, plus the falling-edge launch and the tap code, so a
+the same two clocks, and both edges add their tap codes, so a
 request that does not wait samples within half a tick of the midpoint of the
 planned on-time. A pulse that force-off or the current limit ends early keeps
 this request, which may then come after its off edge. A phase that does not turn on is not sampled and keeps its last
@@ -701,13 +701,15 @@ All times below are in 2^-12 tick unless stated. The arithmetic is:
   clock after the clock in which the change is seen, or from the next clock
   for a scale of 4096 or less. A change during the division starts it
   again. It is 4095 after reset.
-* Off-edge fraction of a Mod pulse, from ``dpwm_sense_active`` and the
-  inputs in the clock of ``dpwm_sense_on_edge``: f = (``falling`` ?
-  (``cal_sense_high_time`` + 1) >> 1 : 0) + ((``code`` * t_tap + 2) >> 2).
+* Off-edge fraction of a Mod pulse and the delay of its on edge, from
+  ``dpwm_sense_active`` and the inputs in the clock of
+  ``dpwm_sense_on_edge``: f = (``code`` * t_tap + 2) >> 2 and
+  g = (``late`` ? 31 * t_tap + 2 : 0) >> 2, so that W + f is the off edge
+  and (W + f + g) / 2 the midpoint, both counted from the coarse on edge.
 * s is the number of clocks from the on decision (clock c above) to the
   decision clock of the request (the clock before ``iadc_req``), at most 511.
   For a request that did not wait, s = m.
-* early = (W - 2 s) * 4096 + f, limited to -65536 to 65535, and
+* early = (W - 2 s) * 4096 + f + g, limited to -65536 to 65535, and
   late = (s - W) * 4096 - f, limited to 0 to 65535. Both are 0 for a pulse
   without a planned end.
 * Slopes in 2^-8 current LSB per tick, limited to 2^18 - 1: a = (max(0,
@@ -737,8 +739,8 @@ most::
 
 where a_true is the actual slope of the inductor current. The second term covers the error of the
 programmed inductance and of the sensed Vin and Vout, the third the placement
-of the off edge (the rounding of the high time and the tap delay, and the
-calibration error of the scale). At 12 V, 0.8 V, 150 nH programmed against
+of the edges (the rounding of the tap delay and the calibration error of
+the scale). At 12 V, 0.8 V, 150 nH programmed against
 plant inductances within 10% of it and 0.125 A per code this is
 0.0625 + 0.065 + 0.013 = 0.14 A per phase, and the total current is within N
 times that. ``test-top_midpoint`` checks every pulse against the plant's

@@ -78,6 +78,7 @@ package wv_pkg;
   localparam int unsigned TapFracW = 4;  // dither resolution, 1/16 tap
   localparam int unsigned TapFineW = TapW + TapFracW;
   localparam int unsigned ScaleW = 16;  // taps per tick, 10 fraction bits
+  localparam logic [TapW-1:0] LateCode = '1;  // tap code of a late on edge
   localparam int unsigned HighFracW = 4;  // fraction bits of the clock high time
   localparam int unsigned HighTimeW = FineFracW + HighFracW;  // 1/16 fine LSB
 
@@ -160,7 +161,7 @@ package wv_pkg;
   typedef struct packed {
     phase_state_e state;
     tick_t off_tick;  // off edge, ticks after the subcycle start
-    logic falling;  // launch the off edge on the falling clock edge
+    logic late;  // on edge with LateCode taps; for a forced On, the loop plan was On
     logic [TapFineW-1:0] taps;  // undithered tap count, 1/16 tap
   } phase_plan_t;
 
@@ -174,7 +175,7 @@ package wv_pkg;
   typedef struct packed {
     phase_state_e state;
     tick_t off_tick;
-    logic falling;
+    logic late;
     logic [TapW-1:0] code;
   } edge_t;
 
