@@ -83,11 +83,6 @@ released on a clock edge by the flops of the reset synchronizers in
 of the period, as they come from a register). Recovery is checked at every
 flop against the maximum delay, and removal against the minimum delay of 0.
 
-Note that the falling-edge flops of the edge-combining cells are released
-by the same reset, so recovery there is a half-period path. The DPWM's reset
-tree must reach them within 20% of the period (3.1 ns) less the recovery
-time.
-
 Only the pins ``rst_n``, ``presetn``, ``stage_fault_n`` and ``ring_out``
 have no timing relation to ``clk``, and they stay out of timing. The
 first two are asserted asynchronously and reach only the synchronizer
@@ -96,30 +91,15 @@ through two-flop synchronizers. ``rst_n`` and ``presetn`` are these pins
 only in ``wv_top`` and ``wv_reset_ctrl``. Inside ``wv_reset_ctrl`` the
 paths from its own flops into the clear of the synchronizers are timed.
 
-PWM launch skew
----------------
+PWM launch
+----------
 
-Each PWM pin is the AND of a flop clocked on the rising edge and a flop
-clocked on the falling edge (``wv_pwm_edge_cell``). An off edge launched on
-the falling clock edge is placed from the calibrated clock high time, so any
-difference between the two launch paths moves every such edge by that
-difference. The calibration cannot see it. For a falling-edge launch the
-error budget of the DPWM notes already spends 0.48 LSB on tap rounding,
-0.42 LSB on the scale error at its limit and 1/32 LSB on the rounding of the
-high time, which leaves 0.069 fine LSB (2.1 ps) of the ±1 LSB linearity
-target. We take 2.1 ps as the bound on the launch skew at both corners.
-Note that this leaves no room for an error of the high-time measurement
-itself, which has to fit in the same 0.069 LSB.
-
-The skew is the falling-edge launch less the rising-edge launch of a pin
-that falls, each from its own clock edge at the clock port. In a layout
-the clock tree and the clock inverter of the falling-edge flops are part of
-it. The flow's final step writes the worst pin of each corner with the slack
-figures, and ``make pnr-report`` fails when it is above 2.1 ps. The bound
-holds from the clock pin of the unit, so the integrator's hand-placed cell
-must match its two launch paths, clock included, within 2.1 ps at both
-corners. The stand-in cell is built from ordinary cells and does not meet
-it, even with an ideal clock (``make sta PNR_TOP=wv_dpwm``).
+Each PWM pin comes from a single rising-edge flop in ``wv_pwm_edge_cell``,
+with no gate between the flop and the pin. Every coarse edge, on or off,
+leaves from that flop and the delay line adds its tap code, so no launch
+path has to match another. The stand-in cell is an ordinary flop. The
+integration replaces it with a flop placed next to the input of the delay
+line, and the pin is otherwise timed as any unit output.
 
 Clock skew between units
 ------------------------
@@ -157,8 +137,7 @@ a worse figure, because ``repair_design`` fixes only slew, capacitance and
 fanout, and the timing repair of the flow needs placement. Only data pins are timed
 in these two figures, because the reset trees are unbuffered as
 synthesized. After ``repair_design`` the worst recovery and removal slack
-follow, and for a netlist with PWM pins the launch skew with an ideal
-clock. We read all of them as a guide and sign off on the routed figures of
+follow. We read all of them as a guide and sign off on the routed figures of
 ``make pnr``.
 
 A unit netlist can mislead in one more way. ``repair_design`` leaves an
@@ -173,8 +152,8 @@ Structure kept for timing
 Failing paths were fixed in the RTL and never by relaxing the clock. The
 following structures exist for timing and should be kept:
 
-* The distributor selects a new delay-line scale and high time without the
-  reference's switching flag. The flag and the select each have a few
+* The distributor selects a new delay-line scale without the reference's
+  switching flag. The flag and the select each have a few
   hundred loads, and a token that arrives while switching is stopped reads
   no tap count anyway (Duty distributor).
 * The reference's switching, settled and soft-start flags are registers
@@ -193,7 +172,10 @@ following structures exist for timing and should be kept:
 * The DPWM compares the plan's period number with its stored count and that
   count's neighbours, takes the due test at a subcycle start from a zero off
   tick, and compares against both copies of the guard times and the period.
-  The timebase strobes then only select results on their way to the stage
+  The tap codes of the queued and active plans are compared with
+  ``LateCode`` before the start select, and each guard is compared both at
+  its limit and one tick past it, so the extra tick only selects. The
+  timebase strobes then only select results on their way to the stage
   registers.
 * The flop on the DPWM's on edge (``dpwm_sense_on_edge``) sits in the DPWM,
   not at the sense unit's input, so the stop, force and reset inputs of the
@@ -238,13 +220,10 @@ Reading and retiming layouts
 
 ``make pnr-report`` reads every ``make pnr`` run under ``build/pnr`` into one
 table of what each run holds, routing, router DRC violations, worst setup,
-hold, recovery and removal slack at the slow and fast corners, the PWM
-launch skew where the run has PWM pins, cells and area. The setup and hold
-figures are the worst of every check of their kind, recovery and removal
-included. It fails on a missing report or an unparsed line, on recovery or
-removal without a constrained path, on a ``wv_dpwm`` run without a launch
-skew, and on a launch skew above its bound, unless ``pnr_edge_skew`` is
-listed as a known issue, in which case that skew is reported as known.
+hold, recovery and removal slack at the slow and fast corners, cells and
+area. The setup and hold figures are the worst of every check of their
+kind, recovery and removal included. It fails on a missing report or an
+unparsed line, and on recovery or removal without a constrained path.
 
 ``make pnr-retime PNR_TOP=<unit>`` loads a finished routed database and runs
 the flow's final report again under the present SDC, after which ``make

@@ -41,14 +41,7 @@ module wv_dpwm
 );
 
   localparam logic [MinTimeW-1:0] GuardFloor = MinTimeW'(3);  // keeps code windows apart
-  localparam int unsigned CodeHold = 2;  // extra clocks the code is held after loading
   localparam tick_t AgeMax = '1;
-
-  typedef enum logic [1:0] {
-    StageTri,
-    StageLow,
-    StageHigh
-  } stage_state_e;
 
   // ACTIVE CONFIGURATION
   // The new values already apply in the boundary clock itself, because the
@@ -210,7 +203,7 @@ module wv_dpwm
     always_comb begin
       plan_edges[n].state    = plan.state;
       plan_edges[n].off_tick = plan.off_tick;
-      plan_edges[n].falling  = plan.falling;
+      plan_edges[n].late     = plan.late;
       if (plan.state != PhMod) begin
         plan_edges[n].code = '0;
       end else if (code_sum[TapW]) begin
@@ -373,336 +366,55 @@ module wv_dpwm
   assign hold_low = prot_dpwm_low && !rst_req;
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_stage
-    stage_state_e state_q;
-    tick_t age_q;  // ticks since the latest edge decision
-    tick_t since_on_q;  // ticks since the latest on edge
-    tick_t since_slot_q;  // ticks since the slot start that asked for it
-    logic fine_off_q;  // latest off edge had a fine part
-    logic on_request_q;
-    logic on_delayed_q;
-    logic off_delayed_q;
-    logic fall_event_q;
-    logic fall_arm_q;
-    logic [1:0] code_hold_q;
-    logic [TapW-1:0] code_q;
-    logic oe_q;
-    logic enable_q;
-    tick_t last_ontime_q;
-    logic shaped_q;  // a force level, a forced plan or a force-on edge in this pulse
-    logic last_shaped_q;
-    logic force_any;
-    logic restart_hold_q;  // a restart came less than P ticks after the on edge
-
-    // The off tick is compared where the plan is held, not in this copy
-    /* verilator lint_off UNUSEDSIGNAL */
-    edge_t plan;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic released;
     logic populated;
-    logic mod_due;
-    logic mod_cut;
-    logic force_catch;
-    logic forced_q;  // a force level or a forced plan since the latest on edge
-    logic forced_young;
-    logic want_low;
-    logic planned;
-    logic request;
-    logic low_done;
-    logic on_event;
-    logic on_wait;
-    logic on_drop;
-    logic off_event;
-    logic off_wait;
-    logic off_fine;
-    logic tri_event;
-    logic cut_armed_q;
-    logic cut_now;
-    logic chain_block;
-    logic want_off;
-    logic period_old;  // latest on edge at least a period ago
-    logic slot_young;  // latest on edge asked for less than a period ago
-    logic on_long;  // high for at least min on
-    logic start_due;  // Mod off tick of the plan taken at this start is 0
-    logic active_due;
 
-    // A forced On holds the phase only while force-on is up. Without it the
-    // entry ends the pulse where the loop would have, from the whole tick
-    // that the distributor placed in it, so a forced plan taken after a
-    // short event never adds a period of on-time.
-    assign released = forced_now && (plan_now[n].state == PhOn) && !nlt_dpwm_force_on;
-
-    always_comb begin
-      plan = plan_now[n];
-      if (released) begin
-        plan.state   = plan_now[n].falling ? PhOn : PhMod;
-        plan.falling = 1'b0;
-      end
-    end
     assign populated = cfg_take ? (count_t'(n) < cfg.populated) : (count_t'(n) < populated_q);
-    assign period_old = cfg_take ? (since_on_q >= cfg.period) : (since_on_q >= period_q);
-    assign on_long = cfg_take ? (age_q >= min_on_cfg) : (age_q >= min_on_kept);
 
-    // At a subcycle start the tick count is 0, so only a zero off tick is
-    // due. The compare with the tick count then sees registers alone.
-    assign active_due = sub_tick_q >= active_q[n].off_tick;
-
-    always_comb begin
-      if (pending_take) begin
-        start_due = pending_q[0][n].off_tick == '0;
-      end else if (pending_skip) begin
-        start_due = pending_q[1][n].off_tick == '0;
-      end else begin
-        start_due = 1'b1;
-      end
-    end
-
-    assign mod_due = (plan.state == PhMod) && (tb_sub_start ? start_due : active_due);
-    assign want_low = stop || !populated || nlt_dpwm_force_off || (!nlt_dpwm_force_on
-                      && (mod_due || (plan.state == PhOff) || (plan.state == PhTri)));
-
-    // Force-on keeps a high phase high and turns a low one on once its
-    // latest on edge is a period old, so on edges stay P ticks apart.
-    assign mod_cut = mod_due && !nlt_dpwm_force_on;
-    assign force_catch = nlt_dpwm_force_on && (state_q != StageHigh) && (plan.state != PhTri)
-                         && period_old;
-
-    // After a force level the plans no longer match the pins. A forced on
-    // edge opens a period of its own, and a chained phase that force-off cut
-    // would turn on again mid-period, so every planned on edge less than P
-    // ticks after the latest one is passed over. Forced plans still in the
-    // queue at the end of the event set the flag again when they are taken,
-    // because a phase can have had its own slot in between.
-    assign forced_young = (forced_q || plan_forced) && !period_old;
-
-    // shaped pulse
-    // The sense unit takes only pulses that the loop's plans alone shaped as
-    // the on-time of a pulse without a planned end.
-    assign force_any = nlt_dpwm_force_on || nlt_dpwm_force_off || forced_now;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        forced_q <= 1'b0;
-      end else if (nlt_dpwm_force_on || nlt_dpwm_force_off || plan_forced) begin
-        forced_q <= 1'b1;
-      end else if (on_event) begin
-        forced_q <= 1'b0;
-      end
-    end
-    // A fine off edge needs one more tick, so the compare is strict then
-    assign low_done = cfg_take ? (fine_off_q ? age_q > min_off_cfg : age_q >= min_off_cfg)
-                    : (fine_off_q ? age_q > min_off_kept : age_q >= min_off_kept);
-
-    // on edge
-    // A forced request is taken afresh every clock and never held, so it
-    // ends with the event.
-    always_comb begin
-      if (tb_sub_start) begin
-        planned = (state_q != StageHigh) && ((plan.state == PhOn) || (plan.state == PhMod));
-      end else begin
-        planned = on_request_q;
-      end
-      planned  = planned && !stop && populated && !nlt_dpwm_force_off && !forced_young
-                 && !chain_block && !(tb_sub_start && (missing_hold || slot_young))
-                 && !(restart_hold_q && !period_old);
-      request = planned || (force_catch && !stop && populated);
-      on_drop = request && mod_cut;
-      on_event = request && !mod_cut && low_done;
-      on_wait = request && !mod_cut && !low_done;
-    end
-
-    // off edge
-    assign off_event = (state_q == StageHigh) && want_off && on_long;
-    assign off_wait = (state_q == StageHigh) && want_low && !on_long;
-    assign off_fine = mod_due && !stop && populated && (plan.falling || (plan.code != '0));
-
-    // A subcycle whose previous plan had the phase On continues its chain.
-    // A phase that is low there missed its on edge to a pass-over, a cut or
-    // a dropped request, and it waits for its next slot, because an on edge
-    // in the chain would be its second in the period. At N = 1 every start
-    // is the phase's own slot, and a forced On whose loop plan was a Mod
-    // (falling bit clear) ended its pulse in that subcycle, so it does not
-    // block. At higher N the next plan still continues the forced On as a
-    // chain, so it blocks there.
-    assign chain_block = tb_sub_start && run_planned_q && (active_q[n].state == PhOn)
-                         && !(active_forced_q && !active_q[n].falling && single_phase);
-
-    // current-limit cut
-    // A cut ends the present or next pulse once min on has passed.
-    assign cut_now = cut_armed_q || bal_dpwm_cut[n];
-    assign want_off = want_low || cut_now;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        cut_armed_q <= 1'b0;
-      end else if (stop || off_event) begin
-        cut_armed_q <= 1'b0;
-      end else if (bal_dpwm_cut[n]) begin
-        cut_armed_q <= 1'b1;
-      end
-    end
-
-    // tri-state after the slot would have begun, or at once when stopped
-    assign tri_event = (state_q == StageLow) && !on_event && low_done && !(hold_low && populated)
-                       && (stop || ((!populated || (plan.state == PhTri))
-                                    && period_old));
-
-    // Diode emulation releases a phase two ticks after its off decision, so
-    // an off edge that the delay line holds back is low before pwm_oe falls.
-    logic diode_event;
-    logic low_event;
-    assign diode_event = (state_q == StageLow) && (age_q >= tick_t'(2)) && !on_event
-                         && phase_dpwm_diode && !hold_low;
-    assign low_event = (state_q == StageTri) && hold_low && populated;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_q       <= StageTri;
-        age_q         <= AgeMax;
-        since_on_q    <= AgeMax;
-        fine_off_q    <= 1'b0;
-        on_request_q  <= 1'b0;
-        on_delayed_q  <= 1'b0;
-        off_delayed_q <= 1'b0;
-        last_ontime_q <= '0;
-        shaped_q      <= 1'b0;
-        last_shaped_q <= 1'b0;
-      end else begin
-        if (on_event) begin
-          state_q <= StageHigh;
-        end else if (off_event) begin
-          state_q <= StageLow;
-        end else if (tri_event || diode_event) begin
-          state_q <= StageTri;
-        end else if (low_event) begin
-          state_q <= StageLow;
-        end
-
-        if (on_event || off_event) begin
-          age_q <= tick_t'(1);
-        end else if (age_q != AgeMax) begin
-          age_q <= age_q + tick_t'(1);
-        end
-
-        if (on_event) begin
-          since_on_q <= tick_t'(1);
-        end else if (since_on_q != AgeMax) begin
-          since_on_q <= since_on_q + tick_t'(1);
-        end
-
-        if (off_event) begin
-          fine_off_q    <= off_fine;
-          last_ontime_q <= age_q;
-          last_shaped_q <= shaped_q || force_any || cut_now;
-        end
-
-        if (on_event) begin
-          shaped_q <= force_any || !planned;
-        end else if ((state_q == StageHigh) && force_any) begin
-          shaped_q <= 1'b1;
-        end
-
-        on_request_q  <= planned && !mod_cut && !low_done;
-        on_delayed_q  <= on_wait;
-        off_delayed_q <= off_wait;
-      end
-    end
-
-    // After a grid restart a phase passes over every slot that starts less
-    // than P ticks after its latest on edge.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        restart_hold_q <= 1'b0;
-      end else if (phase_dpwm_restart) begin
-        restart_hold_q <= 1'b1;
-      end else if (period_old) begin
-        restart_hold_q <= 1'b0;
-      end
-    end
-
-    // Count a delayed edge once, on its first held clock, and a dropped one
-    // only if it was not already counted as delayed. A subcycle start brings
-    // a new on request, so it counts again.
-    assign stage_correction[n] = !(nlt_dpwm_force_on || nlt_dpwm_force_off)
-                                 && (((on_wait || on_drop) && (!on_delayed_q || tb_sub_start))
-                                     || (off_wait && !off_delayed_q && !stop));
-
-    // fine code
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        code_q      <= '0;
-        code_hold_q <= '0;
-      end else if (off_event) begin
-        code_q      <= off_fine ? plan.code : '0;
-        code_hold_q <= 2'(CodeHold);
-      end else if (code_hold_q != '0) begin
-        code_hold_q <= code_hold_q - 2'd1;
-      end else begin
-        code_q <= '0;
-      end
-    end
-
-    // period guard
-    // A planned on edge waits for a later slot while the phase's latest on
-    // edge was asked for less than P ticks before. That edge counts from the
-    // subcycle start that asked for it, or from itself under force-on.
-    assign slot_young = cfg_take ? (since_slot_q < cfg.period) : (since_slot_q < period_q);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        since_slot_q <= AgeMax;
-      end else if (!switching) begin
-        since_slot_q <= AgeMax;
-      end else if (on_event) begin
-        since_slot_q <= (planned && !nlt_dpwm_force_on) ? sub_tick + tick_t'(1) : tick_t'(1);
-      end else if (since_slot_q != AgeMax) begin
-        since_slot_q <= since_slot_q + tick_t'(1);
-      end
-    end
-
-    // pin drive, one clock after the decision
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        fall_event_q <= 1'b0;
-        fall_arm_q   <= 1'b0;
-        oe_q         <= 1'b0;
-        enable_q     <= 1'b0;
-      end else begin
-        fall_event_q <= off_event && off_fine && plan.falling;
-        // fall_arm_q feeds the falling-edge flop in the cell, a half-cycle path
-        fall_arm_q   <= fall_event_q;
-        oe_q         <= state_q != StageTri;
-        enable_q     <= (populated && !stop) || (state_q != StageTri);
-      end
-    end
-
-    // The on edge leaves the unit as a register, because the stop, force and
-    // reset inputs reach on_event through gates late in the clock
-    logic on_edge_q;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        on_edge_q <= 1'b0;
-      end else begin
-        on_edge_q <= on_event;
-      end
-    end
-
-    wv_pwm_edge_cell u_edge_cell (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .rise_d ((state_q == StageHigh) || fall_event_q),
-        .fall_d (!fall_arm_q),
-        .pwm_out(pwm[n])
+    wv_dpwm_stage u_stage (
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .stage_in_cfg_take      (cfg_take),
+        .stage_in_min_on_cfg    (min_on_cfg),
+        .stage_in_min_on_kept   (min_on_kept),
+        .stage_in_min_off_cfg   (min_off_cfg),
+        .stage_in_min_off_kept  (min_off_kept),
+        .stage_in_period_cfg    (cfg.period),
+        .stage_in_period_kept   (period_q),
+        .stage_in_populated     (populated),
+        .stage_in_switching     (switching),
+        .stage_in_stop          (stop),
+        .stage_in_hold_low      (hold_low),
+        .stage_in_sub_start     (tb_sub_start),
+        .stage_in_sub_tick      (sub_tick),
+        .stage_in_sub_tick_q    (sub_tick_q),
+        .stage_in_plan          (plan_now[n]),
+        .stage_in_active        (active_q[n]),
+        .stage_in_pending       ({pending_q[1][n], pending_q[0][n]}),
+        .stage_in_pending_forced(pending_forced_q),
+        .stage_in_take          (pending_take),
+        .stage_in_skip          (pending_skip),
+        .stage_in_plan_forced   (plan_forced),
+        .stage_in_forced_now    (forced_now),
+        .stage_in_active_forced (active_forced_q),
+        .stage_in_missing_hold  (missing_hold),
+        .stage_in_run_planned   (run_planned_q),
+        .stage_in_single_phase  (single_phase),
+        .stage_in_cut           (bal_dpwm_cut[n]),
+        .stage_in_force_on      (nlt_dpwm_force_on),
+        .stage_in_force_off     (nlt_dpwm_force_off),
+        .stage_in_diode         (phase_dpwm_diode),
+        .stage_in_restart       (phase_dpwm_restart),
+        .stage_tri              (stage_tri[n]),
+        .stage_high             (dpwm_dist_high[n]),
+        .stage_correction       (stage_correction[n]),
+        .stage_on_edge          (dpwm_sense_on_edge[n]),
+        .stage_last_ontime      (dpwm_sense_last_ontime[n]),
+        .stage_last_shaped      (dpwm_sense_last_shaped[n]),
+        .stage_pwm              (pwm[n]),
+        .stage_pwm_oe           (pwm_oe[n]),
+        .stage_enable           (stage_en[n]),
+        .stage_fine_code        (fine_code[n])
     );
-
-    assign stage_tri[n] = state_q == StageTri;
-    assign dpwm_dist_high[n] = state_q == StageHigh;
-    assign dpwm_sense_on_edge[n] = on_edge_q;
-    assign pwm_oe[n] = oe_q;
-    assign stage_en[n] = enable_q;
-    assign fine_code[n] = code_q;
-    assign dpwm_sense_last_ontime[n] = last_ontime_q;
-    assign dpwm_sense_last_shaped[n] = last_shaped_q;
   end
 
   // GUARD COUNTER AND RESET HOLD

@@ -11,6 +11,7 @@ rtl/wv_dist.sv
 rtl/wv_dist_div.sv
 rtl/wv_dist_fine.sv
 rtl/wv_dist_phase.sv
+rtl/wv_dpwm_stage.sv
 rtl/wv_dpwm.sv
 rtl/wv_nlt.sv
 rtl/wv_pwm_edge_cell.sv

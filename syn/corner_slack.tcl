@@ -1,9 +1,7 @@
 # Worst setup, hold, recovery and removal slack of each corner after the
 # final report, as the flow's own reports give only the worst over both
-# corners, and the launch skew of the PWM pins where the design has them. A
-# failed search is written as such, so make pnr-report fails on it and the
-# run does not.
-source $::env(WV_ROOT)/syn/edge_skew.tcl
+# corners. A failed search is written as such, so make pnr-report fails on
+# it and the run does not.
 
 proc worst_path {corner delay args} {
   lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack {*}$args] 0
@@ -27,15 +25,6 @@ foreach corner $::env(CORNERS) {
       puts $corner_file "$corner $check unconstrained"
     } else {
       puts $corner_file "$corner $check [sta::format_time [$path slack] 4]"
-    }
-  }
-
-  # LAUNCH SKEW
-  if {[llength [pwm_pins]] > 0} {
-    if {[catch {worst_edge_skew -scenes $corner} skew]} {
-      puts $corner_file "$corner edge_skew failed: $skew"
-    } else {
-      puts $corner_file [format "%s edge_skew %.4f budget %.4f" $corner $skew $edge_skew_budget]
     }
   }
 }

@@ -11,9 +11,7 @@ PLATFORM = "ihp-sg13g2"
 CORNERS = ("slow", "fast")
 CHECKS = ("setup", "hold", "recovery", "removal")
 SLACK_LINE = re.compile(r"^(\w+) (setup|hold|recovery|removal) (-?\d+(?:\.\d+)?|unconstrained)$")
-SKEW_LINE = re.compile(r"^(\w+) edge_skew (-?\d+\.\d+) budget (\d+\.\d+)$")
 GLUE_SCRIPT = Path(__file__).with_name("glue.tcl")
-KNOWN_ISSUES = Path(__file__).parent.parent / "dv" / "known_issues.txt"
 
 
 class Run:
@@ -22,7 +20,6 @@ class Run:
         self.logs = work / "logs" / PLATFORM / nickname / "base"
         self.reports = work / "reports" / PLATFORM / nickname / "base"
         self.problems = []
-        self.known = []
         self.metric_files = {}
 
     def metric(self, file_name, key):
@@ -52,20 +49,9 @@ class Run:
             return found
         for number, line in enumerate(path.read_text().splitlines(), 1):
             slack = SLACK_LINE.match(line.strip())
-            skew = SKEW_LINE.match(line.strip())
             if slack:
                 corner, check, value = slack.groups()
                 found[corner, check] = value
-            elif skew:
-                corner, value, budget = skew.groups()
-                found[corner, "skew"] = f"{float(value) * 1000:.1f}"
-                if abs(float(value)) > float(budget):
-                    listed = any(line.startswith("pnr_edge_skew ")
-                                 for line in KNOWN_ISSUES.read_text().splitlines())
-                    (self.known if listed else self.problems).append(
-                        f"{corner} edge skew {float(value) * 1000:.1f} ps is over the budget of "
-                        f"{float(budget) * 1000:.1f} ps"
-                    )
             else:
                 self.problems.append(f"unparsed line {number} of {path}: {line!r}")
         for corner in CORNERS:
@@ -74,8 +60,6 @@ class Run:
                     self.problems.append(f"no {corner} {check} slack in {path}")
                 elif check in ("recovery", "removal") and found[corner, check] == "unconstrained":
                     self.problems.append(f"{corner} {check} is unconstrained in {path}")
-            if self.name.endswith("wv_dpwm") and (corner, "skew") not in found:
-                self.problems.append(f"no {corner} edge skew in {path}")
         return found
 
 
@@ -107,7 +91,6 @@ def main():
 
     header = ["run", "holds", "routed", "DRC violations"]
     header += [f"{check} {corner} (ns)" for corner in CORNERS for check in CHECKS]
-    header += [f"edge skew {corner} (ps)" for corner in CORNERS]
     header += ["cells", "area (um2)"]
     print("| " + " | ".join(header) + " |")
     print("|" + "---|" * len(header))
@@ -123,11 +106,8 @@ def main():
         unit = nickname.removeprefix("wehrlite_vr_") if nickname != "wehrlite_vr" else "wv_top"
         row = [unit, holds(unit), routed, number(drc, 0)]
         row += [slack.get((corner, check), "missing") for corner in CORNERS for check in CHECKS]
-        row += [slack.get((corner, "skew"), "-") for corner in CORNERS]
         row += [number(cells, 0), number(area, 0)]
         print("| " + " | ".join(row) + " |")
-        for problem in run.known:
-            print(f"KNOWN {nickname}: {problem} (pnr_edge_skew)", file=sys.stderr)
         for problem in run.problems:
             print(f"{nickname}: {problem}", file=sys.stderr)
         failed = failed or bool(run.problems)

@@ -5,7 +5,6 @@ read_liberty $::env(PLATFORM_DIR)/lib/sg13g2_stdcell_slow_1p08V_125C.lib
 read_verilog $::env(NETLIST)
 link_design $::env(STA_TOP)
 read_sdc syn/constraint.sdc
-source syn/edge_skew.tcl
 
 # The reset trees are unbuffered as synthesized, so the setup figures below
 # time data pins only, and in the whole design the paths that start at the
@@ -55,11 +54,4 @@ foreach {check delay} {recovery max removal min} {
   } else {
     puts "worst $check slack [sta::format_time [$path slack] 4] at [get_full_name [$path pin]]"
   }
-}
-
-# LAUNCH SKEW
-# The clock here is ideal, so the tree and the inverter of the falling-edge
-# flops are missing from this figure.
-if {[llength [pwm_pins]] > 0} {
-  puts [format "=== edge skew %.4f ns, budget %.4f ns" [worst_edge_skew] $edge_skew_budget]
 }

@@ -10,8 +10,8 @@ test-bal_random: $(BUILD)/bal_tb/tb
 	dv/scripts/run_test.sh bal_random 120 $(BUILD)/bal_tb/tb \
 	  +verilator+rand+reset+2 +verilator+seed+7 +seed=7 +periods=4000
 
-BAL_CUT_SOURCES := rtl/wv_pkg.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm.sv dv/checkers/wv_dpwm_chk.sv \
-                   dv/unit/bal/tb_bal_cut.sv dv/model/wv_model_dist.c
+BAL_CUT_SOURCES := rtl/wv_pkg.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm_stage.sv rtl/wv_dpwm.sv \
+                   dv/checkers/wv_dpwm_chk.sv dv/unit/bal/tb_bal_cut.sv dv/model/wv_model_dist.c
 
 $(BUILD)/bal_cut/tb: $(BAL_CUT_SOURCES) $(COVERAGE_FLAG)
 	@mkdir -p $(BUILD)/bal_cut
