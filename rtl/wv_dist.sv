@@ -13,7 +13,6 @@ module wv_dist
     input  logic                     nlt_dist_force_off,
     input  logic     [NumPhases-1:0] dpwm_dist_high,
     input  logic     [   ScaleW-1:0] cal_dist_scale,
-    input  logic     [HighTimeW-1:0] cal_dist_high_time,
     input  logic                     cal_dist_track,
     output plan_t                    dist_dpwm_plan,
     output logic                     dist_dpwm_forced,     // plan from a forced token
@@ -29,15 +28,14 @@ module wv_dist
   typedef logic signed [DiffW-1:0] diff_t;
 
   // ACTIVE CONFIGURATION
-  logic                  load_config;
-  logic                  load_cal;
-  logic                  token_config;
-  logic                  token_cal;
-  logic  [ MinTimeW-1:0] min_on_q;
-  logic  [ MinTimeW-1:0] min_off_q;
-  tick_t                 period_q;
-  logic  [   ScaleW-1:0] scale_q;
-  logic  [HighTimeW-1:0] high_time_q;
+  logic                 load_config;
+  logic                 load_cal;
+  logic                 token_config;
+  logic                 token_cal;
+  logic  [MinTimeW-1:0] min_on_q;
+  logic  [MinTimeW-1:0] min_off_q;
+  tick_t                period_q;
+  logic  [  ScaleW-1:0] scale_q;
 
   // The apply token itself plans with the values it brings. The values a
   // token plans with are selected without its valid bit, which reaches only
@@ -45,10 +43,10 @@ module wv_dist
   assign token_config = !switching || comb_dist_ctok.tag.apply;
   assign load_config = !switching || (comb_dist_ctok.valid && comb_dist_ctok.tag.apply);
 
-  // Measured calibration values move in at every period boundary. The scale
-  // and high time select leaves out switching, to keep that wide net off the
-  // path into the fine products. A token that arrives while stopped plans
-  // every phase Off and reads no tap count, so no plan changes.
+  // The measured scale moves in at every period boundary. Its select leaves
+  // out switching, to keep that wide net off the path into the fine
+  // products. A token that arrives while stopped plans every phase Off and
+  // reads no tap count, so no plan changes.
   assign token_cal = comb_dist_ctok.tag.apply
                    || (cal_dist_track && comb_dist_ctok.tag.subcycle == '0);
   assign load_cal = load_config
@@ -68,25 +66,21 @@ module wv_dist
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scale_q     <= '0;
-      high_time_q <= '0;
+      scale_q <= '0;
     end else if (load_cal) begin
-      scale_q     <= cal_dist_scale;
-      high_time_q <= cal_dist_high_time;
+      scale_q <= cal_dist_scale;
     end
   end
 
-  logic  [ MinTimeW-1:0] min_on_now;
-  logic  [ MinTimeW-1:0] min_off_now;
-  tick_t                 period_now;
-  logic  [   ScaleW-1:0] scale_now;
-  logic  [HighTimeW-1:0] high_time_now;
+  logic  [MinTimeW-1:0] min_on_now;
+  logic  [MinTimeW-1:0] min_off_now;
+  tick_t                period_now;
+  logic  [  ScaleW-1:0] scale_now;
 
-  assign min_on_now    = token_config ? cfg.min_on : min_on_q;
-  assign min_off_now   = token_config ? cfg.min_off : min_off_q;
-  assign period_now    = token_config ? cfg.period : period_q;
-  assign scale_now     = token_cal ? cal_dist_scale : scale_q;
-  assign high_time_now = token_cal ? cal_dist_high_time : high_time_q;
+  assign min_on_now  = token_config ? cfg.min_on : min_on_q;
+  assign min_off_now = token_config ? cfg.min_off : min_off_q;
+  assign period_now  = token_config ? cfg.period : period_q;
+  assign scale_now   = token_cal ? cal_dist_scale : scale_q;
 
   // RESTART
   logic restart_event;
@@ -162,14 +156,24 @@ module wv_dist
   // CLOCKS 8 AND 9: DIVISION AND FINE PRODUCTS
   count_t                               quotient_s9;
   fine_t                                remainder_s9;
-  logic   [NumPhases-1:0][TapFineW-1:0] taps_sum_s9;
-  logic   [NumPhases-1:0]               falling_sum_s9;
-  logic   [NumPhases-1:0][TapFineW-1:0] taps_trim_s9;
-  logic   [NumPhases-1:0]               falling_trim_s9;
-  logic   [ TapFineW-1:0]               taps_one_s9;
-  logic                                 falling_one_s9;
-  logic   [ TapFineW-1:0]               taps_max_s9;
-  logic                                 falling_zero_s9;
+  logic   [NumPhases-1:0][TapFineW-1:0] sum_early_taps_s9;
+  logic   [NumPhases-1:0]               sum_early_next_s9;
+  logic   [NumPhases-1:0][TapFineW-1:0] sum_late_taps_s9;
+  logic   [NumPhases-1:0]               sum_late_next_s9;
+  logic   [NumPhases-1:0]               sum_late_round_s9;
+  logic   [NumPhases-1:0]               sum_upper_s9;
+  logic   [NumPhases-1:0][TapFineW-1:0] trim_early_taps_s9;
+  logic   [NumPhases-1:0]               trim_early_next_s9;
+  logic   [NumPhases-1:0][TapFineW-1:0] trim_late_taps_s9;
+  logic   [NumPhases-1:0]               trim_late_next_s9;
+  logic   [NumPhases-1:0]               trim_late_round_s9;
+  logic   [NumPhases-1:0]               trim_upper_s9;
+  logic   [ TapFineW-1:0]               one_taps_s9;
+  logic   [ TapFineW-1:0]               max_early_taps_s9;
+  logic                                 max_early_next_s9;
+  logic   [ TapFineW-1:0]               max_late_taps_s9;
+  logic                                 max_late_next_s9;
+  logic                                 max_late_round_s9;
 
   wv_dist_div u_div (
       .clk             (clk),
@@ -182,20 +186,29 @@ module wv_dist
   );
 
   wv_dist_fine u_fine (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .fine_in_fraction    (comb_dist_ctok.command[FineFracW-1:0]),
-      .fine_in_trim_frac   (trim_frac),
-      .fine_in_scale       (scale_now),
-      .fine_in_high_time   (high_time_now),
-      .fine_taps_sum_s9    (taps_sum_s9),
-      .fine_falling_sum_s9 (falling_sum_s9),
-      .fine_taps_trim_s9   (taps_trim_s9),
-      .fine_falling_trim_s9(falling_trim_s9),
-      .fine_taps_one_s9    (taps_one_s9),
-      .fine_falling_one_s9 (falling_one_s9),
-      .fine_taps_max_s9    (taps_max_s9),
-      .fine_falling_zero_s9(falling_zero_s9)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .fine_in_fraction       (comb_dist_ctok.command[FineFracW-1:0]),
+      .fine_in_trim_frac      (trim_frac),
+      .fine_in_scale          (scale_now),
+      .fine_sum_early_taps_s9 (sum_early_taps_s9),
+      .fine_sum_early_next_s9 (sum_early_next_s9),
+      .fine_sum_late_taps_s9  (sum_late_taps_s9),
+      .fine_sum_late_next_s9  (sum_late_next_s9),
+      .fine_sum_late_round_s9 (sum_late_round_s9),
+      .fine_sum_upper_s9      (sum_upper_s9),
+      .fine_trim_early_taps_s9(trim_early_taps_s9),
+      .fine_trim_early_next_s9(trim_early_next_s9),
+      .fine_trim_late_taps_s9 (trim_late_taps_s9),
+      .fine_trim_late_next_s9 (trim_late_next_s9),
+      .fine_trim_late_round_s9(trim_late_round_s9),
+      .fine_trim_upper_s9     (trim_upper_s9),
+      .fine_one_taps_s9       (one_taps_s9),
+      .fine_max_early_taps_s9 (max_early_taps_s9),
+      .fine_max_early_next_s9 (max_early_next_s9),
+      .fine_max_late_taps_s9  (max_late_taps_s9),
+      .fine_max_late_next_s9  (max_late_next_s9),
+      .fine_max_late_round_s9 (max_late_round_s9)
   );
 
   // CLOCK 9: FIRING POINTER IN USE
@@ -329,6 +342,10 @@ module wv_dist
 
   // PHASE MACHINES
   logic [NumPhases-1:0] phase_skip;
+  logic [NumPhases-1:0] phase_top;
+  logic last_top;  // the last position of this plan lies in its top tick
+
+  assign last_top = |phase_top;
   logic [NumPhases-1:0] phase_full;
   phase_plan_t [NumPhases-1:0] phase_plan_s10;
   fine_t [NumPhases-1:0] phase_amount_s10;
@@ -337,36 +354,48 @@ module wv_dist
     wv_dist_phase #(
         .Index(n)
     ) u_phase (
-        .clk                     (clk),
-        .rst_n                   (rst_n),
-        .phase_in_restart_s8     (restart_s8),
-        .phase_in_count_s8       (tag_s8.count),
-        .phase_in_pointer_s8     (pointer_s8),
-        .phase_in_sublen_s8      (sublen_s8),
-        .phase_in_min_on_s8      (min_on_s8),
-        .phase_in_last_cap_s8    (last_cap_s8),
-        .phase_in_trim_s8        (trim_s8[n]),
-        .phase_in_young_s8       (young_s8[n]),
-        .phase_in_valid_s9       (valid_s9),
-        .phase_in_running_s9     (running_s9),
-        .phase_in_quotient_s9    (quotient_s9),
-        .phase_in_remainder_s9   (remainder_s9),
-        .phase_in_taps_sum_s9    (taps_sum_s9[n]),
-        .phase_in_falling_sum_s9 (falling_sum_s9[n]),
-        .phase_in_taps_trim_s9   (taps_trim_s9[n]),
-        .phase_in_falling_trim_s9(falling_trim_s9[n]),
-        .phase_in_taps_one_s9    (taps_one_s9),
-        .phase_in_falling_one_s9 (falling_one_s9),
-        .phase_in_taps_max_s9    (taps_max_s9),
-        .phase_in_falling_zero_s9(falling_zero_s9),
-        .phase_in_force_on_s9    (force_on_s9),
-        .phase_in_force_off_s9   (force_off_s9),
-        .phase_in_high_s9        (high_s9[n]),
-        .phase_skip              (phase_skip[n]),
-        .phase_full              (phase_full[n]),
-        .phase_edge              (phase_edge[n]),
-        .phase_plan_s10          (phase_plan_s10[n]),
-        .phase_amount_s10        (phase_amount_s10[n])
+        .clk                        (clk),
+        .rst_n                      (rst_n),
+        .phase_in_restart_s8        (restart_s8),
+        .phase_in_count_s8          (tag_s8.count),
+        .phase_in_pointer_s8        (pointer_s8),
+        .phase_in_sublen_s8         (sublen_s8),
+        .phase_in_min_on_s8         (min_on_s8),
+        .phase_in_last_cap_s8       (last_cap_s8),
+        .phase_in_trim_s8           (trim_s8[n]),
+        .phase_in_young_s8          (young_s8[n]),
+        .phase_in_valid_s9          (valid_s9),
+        .phase_in_running_s9        (running_s9),
+        .phase_in_quotient_s9       (quotient_s9),
+        .phase_in_remainder_s9      (remainder_s9),
+        .phase_in_sum_early_taps_s9 (sum_early_taps_s9[n]),
+        .phase_in_sum_early_next_s9 (sum_early_next_s9[n]),
+        .phase_in_sum_late_taps_s9  (sum_late_taps_s9[n]),
+        .phase_in_sum_late_next_s9  (sum_late_next_s9[n]),
+        .phase_in_sum_late_round_s9 (sum_late_round_s9[n]),
+        .phase_in_sum_upper_s9      (sum_upper_s9[n]),
+        .phase_in_trim_early_taps_s9(trim_early_taps_s9[n]),
+        .phase_in_trim_early_next_s9(trim_early_next_s9[n]),
+        .phase_in_trim_late_taps_s9 (trim_late_taps_s9[n]),
+        .phase_in_trim_late_next_s9 (trim_late_next_s9[n]),
+        .phase_in_trim_late_round_s9(trim_late_round_s9[n]),
+        .phase_in_trim_upper_s9     (trim_upper_s9[n]),
+        .phase_in_one_taps_s9       (one_taps_s9),
+        .phase_in_max_early_taps_s9 (max_early_taps_s9),
+        .phase_in_max_early_next_s9 (max_early_next_s9),
+        .phase_in_max_late_taps_s9  (max_late_taps_s9),
+        .phase_in_max_late_next_s9  (max_late_next_s9),
+        .phase_in_max_late_round_s9 (max_late_round_s9),
+        .phase_in_force_on_s9       (force_on_s9),
+        .phase_in_force_off_s9      (force_off_s9),
+        .phase_in_high_s9           (high_s9[n]),
+        .phase_in_last_top          (last_top),
+        .phase_skip                 (phase_skip[n]),
+        .phase_full                 (phase_full[n]),
+        .phase_edge                 (phase_edge[n]),
+        .phase_top                  (phase_top[n]),
+        .phase_plan_s10             (phase_plan_s10[n]),
+        .phase_amount_s10           (phase_amount_s10[n])
     );
   end
 

@@ -4,49 +4,86 @@ module wv_dist_phase
 #(
     parameter int unsigned Index = 0
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input logic clk,
+    input logic rst_n,
     // clock 9, token of stage 8
-    input  logic                       phase_in_restart_s8,
-    input  count_t                     phase_in_count_s8,
-    input  phase_t                     phase_in_pointer_s8,       // firing pointer in use
-    input  fine_t                      phase_in_sublen_s8,        // Sf
-    input  fine_t                      phase_in_min_on_s8,        // on_f
-    input  fine_t                      phase_in_last_cap_s8,      // Sf - off_f
-    input  trim_t                      phase_in_trim_s8,
-    input  logic                       phase_in_young_s8,         // latest on edge less than P ago
+    input logic phase_in_restart_s8,
+    input count_t phase_in_count_s8,
+    input phase_t phase_in_pointer_s8,  // firing pointer in use
+    input fine_t phase_in_sublen_s8,  // Sf
+    input fine_t phase_in_min_on_s8,  // on_f
+    input fine_t phase_in_last_cap_s8,  // Sf - off_f
+    input trim_t phase_in_trim_s8,
+    input logic phase_in_young_s8,  // latest on edge less than P ago
     // clock 10, token of stage 9
-    input  logic                       phase_in_valid_s9,
-    input  logic                       phase_in_running_s9,
-    input  count_t                     phase_in_quotient_s9,
-    input  fine_t                      phase_in_remainder_s9,
-    input  logic        [TapFineW-1:0] phase_in_taps_sum_s9,
-    input  logic                       phase_in_falling_sum_s9,
-    input  logic        [TapFineW-1:0] phase_in_taps_trim_s9,
-    input  logic                       phase_in_falling_trim_s9,
-    input  logic        [TapFineW-1:0] phase_in_taps_one_s9,
-    input  logic                       phase_in_falling_one_s9,
-    input  logic        [TapFineW-1:0] phase_in_taps_max_s9,
-    input  logic                       phase_in_falling_zero_s9,
-    input  logic                       phase_in_force_on_s9,
-    input  logic                       phase_in_force_off_s9,
-    input  logic                       phase_in_high_s9,          // output stage high
+    input logic phase_in_valid_s9,
+    input logic phase_in_running_s9,
+    input count_t phase_in_quotient_s9,
+    input fine_t phase_in_remainder_s9,
+    input logic [TapFineW-1:0] phase_in_sum_early_taps_s9,
+    input logic phase_in_sum_early_next_s9,
+    input logic [TapFineW-1:0] phase_in_sum_late_taps_s9,
+    input logic phase_in_sum_late_next_s9,
+    input logic phase_in_sum_late_round_s9,
+    input logic phase_in_sum_upper_s9,
+    input logic [TapFineW-1:0] phase_in_trim_early_taps_s9,
+    input logic phase_in_trim_early_next_s9,
+    input logic [TapFineW-1:0] phase_in_trim_late_taps_s9,
+    input logic phase_in_trim_late_next_s9,
+    input logic phase_in_trim_late_round_s9,
+    input logic phase_in_trim_upper_s9,
+    input logic [TapFineW-1:0] phase_in_one_taps_s9,
+    input logic [TapFineW-1:0] phase_in_max_early_taps_s9,
+    input logic phase_in_max_early_next_s9,
+    input logic [TapFineW-1:0] phase_in_max_late_taps_s9,
+    input logic phase_in_max_late_next_s9,
+    input logic phase_in_max_late_round_s9,
+    input logic phase_in_force_on_s9,
+    input logic phase_in_force_off_s9,
+    input logic phase_in_high_s9,  // output stage high
+    input logic phase_in_last_top,  // last position of this plan in its top tick
     // clock 10 results, not registered
-    output logic                       phase_skip,                // newest and skipped
-    output logic                       phase_full,                // On in this plan
-    output logic                       phase_edge,                // on edge at the subcycle start
+    output logic phase_skip,  // newest and skipped
+    output logic phase_full,  // On in this plan
+    output logic phase_edge,  // on edge at the subcycle start
+    output logic phase_top,  // this phase is that last position
     // plan, end of clock 10
-    output phase_plan_t                phase_plan_s10,
-    output fine_t                      phase_amount_s10           // on-time when Mod, else 0
+    output phase_plan_t phase_plan_s10,
+    output fine_t phase_amount_s10  // delivered on-time when Mod, else 0
 );
 
   localparam int unsigned AmountW = FineW + 2;  // signed, amount plus trim
+  localparam logic [TapFineW-1:0] LateTaps = {LateCode, TapFracW'(0)};
 
   typedef logic signed [AmountW-1:0] amount_t;
+
+  // Off edge of one fraction row. next moves the off edge to the tick after
+  // the amount's own, and an amount the delay line cannot reach is delivered
+  // as the whole tick above (round_up) or below (round_down) it. below_cap
+  // takes the tick below the cap instead, for a late chain end in the top
+  // tick of the last position.
+  typedef struct packed {
+    logic                late;
+    logic                next;
+    logic                round_up;
+    logic                round_down;
+    logic                below_cap;
+    logic [TapFineW-1:0] taps;
+  } row_t;
+
+  localparam row_t TopRow = '{
+      late: 1'b1,
+      next: 1'b0,
+      round_up: 1'b0,
+      round_down: 1'b1,
+      below_cap: 1'b1,
+      taps: LateTaps
+  };
 
   // MACHINE STATE
   phase_state_e            state_q;
   logic                    last_q;  // held the last position in the plan before
+  logic                    record_q;  // latest planned on edge was late
 
   // CLOCK 9: POSITION, CAP AND TRIM LIMITS
   phase_state_e            state_now;
@@ -65,6 +102,9 @@ module wv_dist_phase
   logic                    cap_clip_low;
   logic                    cap_clip_high;
   fine_t                   cap_amount;
+  tick_t                   lower_next;
+  tick_t                   upper_next;
+  tick_t                   cap_next;
 
   // A restarted token plans from a cleared machine.
   assign state_now = phase_in_restart_s8 ? PhOff : state_q;
@@ -89,6 +129,12 @@ module wv_dist_phase
   assign cap_clip_high = cap_trimmed > amount_t'(upper);
   assign cap_amount = cap_clip_low ? lower : cap_clip_high ? upper : fine_t'(cap_trimmed);
 
+  // whole tick above each amount, for an off edge in the next tick
+  assign lower_next = lower[FineW-1:FineFracW] + 1'b1;
+  assign upper_next = upper[FineW-1:FineFracW] + 1'b1;
+  assign cap_next = cap_clip_low ? lower_next : cap_clip_high ? upper_next
+                  : cap_trimmed[FineW-1:FineFracW] + 1'b1;
+
   // This stage loads in every clock and is read only in the clock after a
   // token, which keeps the token valid off its 160 enables.
   logic    active_s9;
@@ -96,6 +142,7 @@ module wv_dist_phase
   logic    newest_s9;
   logic    last_position_s9;
   logic    was_on_s9;
+  logic    was_low_s9;  // Off or Tri in the plan before
   logic    ready_s9;
   logic    guard_s9;
   fine_t   cap_s9;
@@ -106,10 +153,18 @@ module wv_dist_phase
   fine_t   upper_s9;
   amount_t below_lower_s9;  // m below this is clipped low
   amount_t above_upper_s9;  // m above this is clipped high
+  amount_t below_top_s9;  // m above this ends in the top tick
   trim_t   trim_s9;
+  amount_t trim_next_s9;  // trim plus one tick
   fine_t   cap_amount_s9;
   logic    cap_clip_low_s9;
   logic    cap_clip_high_s9;
+  tick_t   lower_next_s9;
+  tick_t   upper_next_s9;
+  tick_t   cap_next_s9;
+  tick_t   cap_below_s9;  // whole tick below the cap
+  logic    lower_top_s9;  // low clip value in the top tick
+  logic    trim_top_s9;  // unclipped cap plus trim in the top tick
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,6 +173,7 @@ module wv_dist_phase
       newest_s9        <= 1'b0;
       last_position_s9 <= 1'b0;
       was_on_s9        <= 1'b0;
+      was_low_s9       <= 1'b0;
       ready_s9         <= 1'b0;
       guard_s9         <= 1'b0;
       cap_s9           <= '0;
@@ -128,16 +184,25 @@ module wv_dist_phase
       upper_s9         <= '0;
       below_lower_s9   <= '0;
       above_upper_s9   <= '0;
+      below_top_s9     <= '0;
       trim_s9          <= '0;
+      trim_next_s9     <= '0;
       cap_amount_s9    <= '0;
       cap_clip_low_s9  <= 1'b0;
       cap_clip_high_s9 <= 1'b0;
+      lower_next_s9    <= '0;
+      upper_next_s9    <= '0;
+      cap_next_s9      <= '0;
+      cap_below_s9     <= '0;
+      lower_top_s9     <= 1'b0;
+      trim_top_s9      <= 1'b0;
     end else begin
       active_s9        <= active;
       position_s9      <= position;
       newest_s9        <= newest;
       last_position_s9 <= last_position;
       was_on_s9        <= was_on;
+      was_low_s9       <= (state_now == PhOff) || (state_now == PhTri);
       ready_s9         <= newest || was_on;
       guard_s9         <= guard;
       cap_s9           <= cap;
@@ -148,10 +213,18 @@ module wv_dist_phase
       upper_s9         <= upper;
       below_lower_s9   <= amount_t'(lower) - amount_t'(phase_in_trim_s8);
       above_upper_s9   <= amount_t'(upper) - amount_t'(phase_in_trim_s8);
+      below_top_s9     <= amount_t'(cap) - amount_t'(1 << FineFracW) - amount_t'(phase_in_trim_s8);
       trim_s9          <= phase_in_trim_s8;
+      trim_next_s9     <= amount_t'(phase_in_trim_s8) + amount_t'(1 << FineFracW);
       cap_amount_s9    <= cap_amount;
       cap_clip_low_s9  <= cap_clip_low;
       cap_clip_high_s9 <= cap_clip_high;
+      lower_next_s9    <= lower_next;
+      upper_next_s9    <= upper_next;
+      cap_next_s9      <= cap_next;
+      cap_below_s9     <= cap[FineW-1:FineFracW] - 1'b1;
+      lower_top_s9     <= amount_t'(lower) > amount_t'(cap) - amount_t'(1 << FineFracW);
+      trim_top_s9      <= amount_t'(phase_in_trim_s8) > -amount_t'(1 << FineFracW);
     end
   end
 
@@ -185,65 +258,191 @@ module wv_dist_phase
   assign phase_skip = active_s9 && phase_in_running_s9 && skip && !forced;
   assign phase_full = active_s9 && phase_in_running_s9 && full;
 
-  // CLOCK 10: TRIM CLIP AND FINE FRACTION
+  // CLOCK 10: TRIM CLIP
   amount_t remainder_trimmed;
+  amount_t remainder_next;
+  logic    remainder_top;
   logic    clip_low;
   logic    clip_high;
+  logic    unclipped_top;
   fine_t   amount;
-  logic    falling;
-  logic [TapFineW-1:0] taps;
+  tick_t   amount_next;
+  logic    top;  // amount in the top tick of the last position
 
   assign remainder_trimmed = amount_t'(phase_in_remainder_s9) + amount_t'(trim_s9);
+  assign remainder_next = amount_t'(phase_in_remainder_s9) + trim_next_s9;
+  assign remainder_top = amount_t'(phase_in_remainder_s9) > below_top_s9;
 
-  // The sign and carry bits are zero whenever the sum is used unclipped.
+  // The sign and carry bits are zero whenever the sums are used unclipped,
+  // and only the whole ticks of the second sum are read.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_trimmed;
-  assign unused_trimmed = ^remainder_trimmed[AmountW-1:FineW];
+  assign unused_trimmed = ^{remainder_trimmed[AmountW-1:FineW], remainder_next[AmountW-1:FineW],
+                            remainder_next[FineFracW-1:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     if (use_cap) begin
-      clip_low  = cap_clip_low_s9;
-      clip_high = cap_clip_high_s9;
-      amount    = cap_amount_s9;
+      clip_low      = cap_clip_low_s9;
+      clip_high     = cap_clip_high_s9;
+      unclipped_top = trim_top_s9;
+      amount        = cap_amount_s9;
+      amount_next   = cap_next_s9;
     end else begin
-      clip_low  = amount_t'(phase_in_remainder_s9) < below_lower_s9;
+      clip_low = amount_t'(phase_in_remainder_s9) < below_lower_s9;
       clip_high = amount_t'(phase_in_remainder_s9) > above_upper_s9;
-      amount    = clip_low ? lower_s9 : clip_high ? upper_s9 : fine_t'(remainder_trimmed);
+      unclipped_top = remainder_top;
+      amount = clip_low ? lower_s9 : clip_high ? upper_s9 : fine_t'(remainder_trimmed);
+      amount_next = clip_low ? lower_next_s9 : clip_high ? upper_next_s9
+                  : remainder_next[FineW-1:FineFracW];
     end
   end
 
-  // The clip values have fraction 0 (min on, capped last position), 1 (low
-  // clip of a chained phase) or 511 (one LSB below a full subcycle).
+  assign top = last_position_s9 && (clip_high || (clip_low ? lower_top_s9 : unclipped_top));
+
+  // CLOCK 10: FINE FRACTION
+  // The row of every candidate fraction is chosen from the late bit before
+  // the clip is known, so the clip and the top tick select only. A phase
+  // that was On ends from the on edge its chain began with, and a newest one
+  // starts late for a fraction of 256 or more, except in the top tick of the
+  // last position. The clip values have fraction 0 (min on, capped last
+  // position), 1 (low clip of a chained phase) or 511 (one LSB below a full
+  // subcycle).
+  row_t early_sum;
+  row_t late_sum;
+  row_t early_trim;
+  row_t late_trim;
+  row_t early_one;
+  row_t late_one;
+  row_t early_max;
+  row_t late_max;
+  row_t early_zero;
+  row_t late_zero;
+  row_t plain_sum;
+  row_t plain_trim;
+  row_t plain_one;
+  row_t plain_max;
+  row_t plain_zero;
+  row_t top_sum;
+  row_t top_trim;
+  row_t top_one;
+  row_t top_max;
+  row_t top_zero;
+  row_t plain;
+  row_t top_row;
+  row_t row;
+  logic chained;
+  logic chain_late;
+
+  function automatic row_t early_row(input logic [TapFineW-1:0] taps, input logic next);
+    early_row = '{
+        late: 1'b0,
+        next: next,
+        round_up: next,
+        round_down: 1'b0,
+        below_cap: 1'b0,
+        taps: taps
+    };
+  endfunction
+
+  function automatic row_t late_row(input logic [TapFineW-1:0] taps, input logic next,
+                                    input logic round);
+    late_row = '{
+        late: 1'b1,
+        next: next,
+        round_up: 1'b0,
+        round_down: round,
+        below_cap: 1'b0,
+        taps: taps
+    };
+  endfunction
+
+  assign early_sum = early_row(phase_in_sum_early_taps_s9, phase_in_sum_early_next_s9);
+  assign late_sum = late_row(
+      phase_in_sum_late_taps_s9, phase_in_sum_late_next_s9, phase_in_sum_late_round_s9
+  );
+  assign early_trim = early_row(phase_in_trim_early_taps_s9, phase_in_trim_early_next_s9);
+  assign late_trim = late_row(
+      phase_in_trim_late_taps_s9, phase_in_trim_late_next_s9, phase_in_trim_late_round_s9
+  );
+  assign early_one = early_row(phase_in_one_taps_s9, 1'b0);
+  assign late_one = late_row({LateCode, phase_in_one_taps_s9[TapFracW-1:0]}, 1'b0, 1'b0);
+  assign early_max = early_row(phase_in_max_early_taps_s9, phase_in_max_early_next_s9);
+  assign late_max = late_row(
+      phase_in_max_late_taps_s9, phase_in_max_late_next_s9, phase_in_max_late_round_s9
+  );
+  assign early_zero = early_row('0, 1'b0);
+  assign late_zero = late_row(LateTaps, 1'b0, 1'b0);
+
+  // x(1) never exceeds 2 taps at any scale.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_one;
+  assign unused_one = ^phase_in_one_taps_s9[TapFineW-1:TapFracW];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign chained = was_on_s9;
+  assign chain_late = was_on_s9 && record_q;
+
+  assign plain_sum = (chained ? record_q : phase_in_sum_upper_s9) ? late_sum : early_sum;
+  assign plain_trim = (chained ? record_q : phase_in_trim_upper_s9) ? late_trim : early_trim;
+  assign plain_one = chain_late ? late_one : early_one;
+  assign plain_max = (!chained || record_q) ? late_max : early_max;
+  assign plain_zero = chain_late ? late_zero : early_zero;
+
+  assign top_sum = chain_late ? TopRow : early_sum;
+  assign top_trim = chain_late ? TopRow : early_trim;
+  assign top_one = chain_late ? TopRow : early_one;
+  assign top_max = chain_late ? TopRow : early_max;
+  assign top_zero = chain_late ? TopRow : early_zero;
+
   always_comb begin
     if (clip_low && newest_s9 && !was_on_s9) begin
-      falling = phase_in_falling_zero_s9;
-      taps    = '0;
+      plain   = plain_zero;
+      top_row = top_zero;
     end else if (clip_low) begin
-      falling = phase_in_falling_one_s9;
-      taps    = phase_in_taps_one_s9;
+      plain   = plain_one;
+      top_row = top_one;
     end else if (clip_high && last_position_s9) begin
-      falling = phase_in_falling_zero_s9;
-      taps    = '0;
+      plain   = plain_zero;
+      top_row = top_zero;
     end else if (clip_high) begin
-      falling = 1'b1;
-      taps    = phase_in_taps_max_s9;
+      plain   = plain_max;
+      top_row = top_max;
     end else if (use_cap) begin
-      falling = phase_in_falling_trim_s9;
-      taps    = phase_in_taps_trim_s9;
+      plain   = plain_trim;
+      top_row = top_trim;
     end else begin
-      falling = phase_in_falling_sum_s9;
-      taps    = phase_in_taps_sum_s9;
+      plain   = plain_sum;
+      top_row = top_sum;
     end
   end
+
+  assign row = top ? top_row : plain;
+
+  tick_t amount_tick;
+  tick_t whole_tick;
+  tick_t mod_tick;
+  fine_t delivered;
+
+  assign amount_tick = amount[FineW-1:FineFracW];
+  assign whole_tick = row.below_cap ? cap_below_s9 : amount_tick;
+  assign mod_tick = row.next ? amount_next : whole_tick;
+  assign delivered = row.round_up ? {amount_next, FineFracW'(0)}
+                   : row.round_down ? {whole_tick, FineFracW'(0)} : amount;
 
   // CLOCK 10: PLAN AND MACHINE UPDATE
   phase_state_e forced_state;
   phase_state_e state_next;
   phase_state_e loop_state;  // the plan without the event
+  logic         on_late;  // late bit of an On that is not forced
 
   assign forced_state = (phase_in_force_on_s9 && (newest_s9 || phase_in_high_s9)) ? PhOn : PhOff;
   assign loop_state   = off ? PhOff : full ? PhOn : PhMod;
+  // A newest On that turns on guesses the late bit of its chain end, and
+  // starts early where the chain most likely ends in the top tick. One that
+  // was On already continues its chain.
+  assign on_late      = chained ? record_q : (phase_in_sum_upper_s9 && !phase_in_last_top);
+  assign phase_top    = top && !off;
 
   always_comb begin
     if (!phase_in_running_s9) begin
@@ -264,21 +463,21 @@ module wv_dist_phase
     end else if (phase_in_valid_s9) begin
       phase_plan_s10.state <= state_next;
       if (state_next == PhMod) begin
-        phase_plan_s10.off_tick <= amount[FineW-1:FineFracW];
-        phase_plan_s10.falling  <= falling;
-        phase_plan_s10.taps     <= taps;
-        phase_amount_s10        <= amount;
+        phase_plan_s10.off_tick <= mod_tick;
+        phase_plan_s10.late     <= row.late;
+        phase_plan_s10.taps     <= row.taps;
+        phase_amount_s10        <= delivered;
       end else if (forced && (state_next == PhOn)) begin
         // A forced On carries the end the loop gives it, which the output
         // stage uses once force-on has fallen: the whole tick of a Mod
-        // edge, tick 0 for Off, and the falling bit for On.
-        phase_plan_s10.off_tick <= (loop_state == PhMod) ? amount[FineW-1:FineFracW] : '0;
-        phase_plan_s10.falling  <= loop_state == PhOn;
+        // edge, tick 0 for Off, and the late bit for On.
+        phase_plan_s10.off_tick <= (loop_state == PhMod) ? amount_tick : '0;
+        phase_plan_s10.late     <= loop_state == PhOn;
         phase_plan_s10.taps     <= '0;
         phase_amount_s10        <= '0;
       end else begin
         phase_plan_s10.off_tick <= '0;
-        phase_plan_s10.falling  <= 1'b0;
+        phase_plan_s10.late     <= (state_next == PhOn) && on_late;
         phase_plan_s10.taps     <= '0;
         phase_amount_s10        <= '0;
       end
@@ -299,5 +498,19 @@ module wv_dist_phase
   // on edge of the newest phase as planned, forced ones included
   assign phase_edge = phase_in_valid_s9 && phase_in_running_s9 && newest_s9 && !was_on_s9
                     && (state_next == PhOn || state_next == PhMod);
+
+  // The output stage launches a forced on edge with code 0. A forced On of
+  // a phase that was low in the plan before marks such an edge too, because
+  // only force-on can have turned that phase on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= 1'b0;
+    end else if (phase_edge) begin
+      record_q <= !forced && ((state_next == PhMod) ? row.late : on_late);
+    end else if (phase_in_valid_s9 && phase_in_running_s9 && forced && (state_next == PhOn)
+                 && was_low_s9) begin
+      record_q <= 1'b0;
+    end
+  end
 
 endmodule

@@ -7,19 +7,25 @@ module wv_dist_chk
     input logic                   switching,
     input logic                   restart_in,      // restart input of the unit
     input ctok_t                  comb_dist_ctok,
+    input trim_t  [NumPhases-1:0] trim,            // bal_dist_trim
     input residue_t               comb_residue,    // dist_comb_residue
     input plan_t                  dist_dpwm_plan,
     input logic                   running,
     input logic                   forced,          // plan set by a transient event
     input logic                   restart_used,    // stage 9, one clock before the plan
     input fine_t                  sublen,
-    input fine_t  [NumPhases-1:0] amount,
+    input fine_t  [NumPhases-1:0] amount,          // delivered on-time of the Mod phase
     input phase_t                 pointer_used,    // stage 9, one clock before the plan
     input phase_t                 pointer,
     input logic   [ MinTimeW-1:0] min_on,          // as the token found them
     input logic   [ MinTimeW-1:0] min_off,
-    input logic   [HighTimeW-1:0] high_time        // cal_dist_high_time
+    input logic   [   ScaleW-1:0] scale,
+    input tick_t                  period,
+    input residue_t               residue,         // stored residue, clock 11
+    input logic                   saturated
 );
+
+  localparam int LateTaps = int'(LateCode) << TapFracW;
 
   // POWER-UP
   // State is random until the first reset, so nothing is checked before it.
@@ -32,18 +38,27 @@ module wv_dist_chk
   phase_t                     newest;
   fine_t                      min_on_plan;
   fine_t                      min_off_plan;
+  int                         scale_plan;
 
-  // Minimum times of the token, three clocks before its plan
+  // Token values, three clocks before its plan
   phase_t                     pointer_used_q;
   logic                       restart;
   logic   [2:0][MinTimeW-1:0] min_on_q;
   logic   [2:0][MinTimeW-1:0] min_off_q;
+  logic   [2:0][  ScaleW-1:0] scale_q;
+  tick_t  [2:0]               period_q;
+  cmd_t   [2:0]               command_q;
+  trim_t  [2:0][NumPhases-1:0] trim_q;
 
   always_ff @(posedge clk) begin
     pointer_used_q <= pointer_used;
     restart        <= restart_used;
     min_on_q       <= {min_on_q[1:0], min_on};
     min_off_q      <= {min_off_q[1:0], min_off};
+    scale_q        <= {scale_q[1:0], scale};
+    period_q       <= {period_q[1:0], period};
+    command_q      <= {command_q[1:0], comb_dist_ctok.command};
+    trim_q         <= {trim_q[1:0], trim};
   end
 
   assign plan_valid   = dist_dpwm_plan.valid;
@@ -51,6 +66,17 @@ module wv_dist_chk
   assign newest       = pointer_used_q;
   assign min_on_plan  = fine_t'({min_on_q[2], FineFracW'(0)});
   assign min_off_plan = fine_t'({min_off_q[2], FineFracW'(0)});
+  assign scale_plan   = int'(scale_q[2]);
+
+  // Tap counts of a fraction f in 1/16 tap, from an on edge with code 0 (x)
+  // and with LateCode taps (w)
+  function automatic int early_taps(input int f, input int scale_taps);
+    return (f * scale_taps + (1 << 14)) >>> 15;
+  endfunction
+
+  function automatic int late_taps(input int f, input int scale_taps);
+    return (((f - 512) * scale_taps + (1 << 14)) >>> 15) + LateTaps;
+  endfunction
 
   // ONE PLAN PER TOKEN, FIXED LATENCY
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -70,10 +96,6 @@ module wv_dist_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     comb_dist_ctok.valid |-> comb_dist_ctok.tag.count inside {[1 : NumPhases]});
-
-  // A fraction of 511 launches on the falling edge only up to this high time
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    high_time <= HighTimeW'(((1 << FineFracW) - 1) << HighFracW));
 
   // PREVIOUS PLAN
   phase_state_e [NumPhases-1:0] previous_q;
@@ -102,6 +124,27 @@ module wv_dist_chk
     end
   end
 
+  // LATE BIT OF THE LATEST ON EDGE
+  // Taken from the plan of every on edge of the newest phase, and 0 for a
+  // forced one, which the output stage launches with code 0.
+  logic [NumPhases-1:0] record_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_q <= '0;
+    end else if (plan_valid && running) begin
+      for (int n = 0; n < NumPhases; n++) begin
+        if (n == int'(newest) && dist_dpwm_plan.phase[n].state inside {PhOn, PhMod}
+            && previous[n] != PhOn) begin
+          record_q[n] <= !forced && dist_dpwm_plan.phase[n].late;
+        end else if (forced && dist_dpwm_plan.phase[n].state == PhOn
+                     && previous[n] inside {PhOff, PhTri}) begin
+          record_q[n] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // PLAN SHAPE
   int unsigned mod_count;
 
@@ -114,16 +157,44 @@ module wv_dist_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) plan_valid |-> mod_count <= 1);
 
+  // The last position ends in its top tick, or at its lower edge, where a
+  // late end in the top tick is rounded to
+  logic [NumPhases-1:0] last_high;
+  logic [NumPhases-1:0] top_strict;  // delivered amount inside the top tick
+
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     phase_plan_t plan;
     logic        on_now;
     logic        is_newest;
     logic        is_last;
+    logic        chained;
+    int          tick;
+    int          fraction;
+    int          x;
+    int          w;
+    logic        top;
+    logic        on_upper;
 
     assign plan = dist_dpwm_plan.phase[n];
     assign on_now = plan.state inside {PhOn, PhMod};
     assign is_newest = n == int'(newest);
     assign is_last = position[n] == count - 1'b1;
+    assign chained = previous[n] == PhOn;
+
+    // Row of the delivered amount. A rounded amount is a whole tick and
+    // carries the row of fraction 0.
+    assign tick = int'(amount[n][FineW-1:FineFracW]);
+    assign fraction = int'(amount[n][FineFracW-1:0]);
+    assign x = early_taps(fraction, scale_plan);
+    assign w = late_taps(fraction, scale_plan);
+    assign top = is_last && int'(amount[n]) > int'(sublen) - int'(min_off_plan) - (1 << FineFracW);
+    assign top_strict[n] = top && plan.state == PhMod;
+    assign last_high[n] = is_last && plan.state == PhMod
+                        && int'(amount[n]) >= int'(sublen) - int'(min_off_plan) - (1 << FineFracW);
+
+    // On edge of a newest On, after the fraction of its chain's end
+    assign on_upper = 1'((int'(command_q[2][FineFracW-1:0]) + int'(trim_q[2][n][FineFracW-1:0]))
+                         >> (FineFracW - 1));
 
     // shed and stopped phases
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -135,26 +206,66 @@ module wv_dist_chk
     // off edge fields
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && plan.state != PhMod && !(forced && plan.state == PhOn)
-      |-> plan.off_tick == '0 && !plan.falling && plan.taps == '0);
+      |-> plan.off_tick == '0 && plan.taps == '0);
 
-    // A forced On carries the loop's end as a whole tick, or the falling bit
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && plan.state inside {PhOff, PhTri} |-> !plan.late);
+
+    // A forced On carries the loop's end as a whole tick, or the late bit
     // for a full subcycle, never both.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && forced && plan.state == PhOn
-      |-> plan.taps == '0 && !(plan.falling && plan.off_tick != '0)
+      |-> plan.taps == '0 && !(plan.late && plan.off_tick != '0)
           && fine_t'({plan.off_tick, FineFracW'(0)}) < sublen);
 
+    // A Mod ends at most one tick after the amount's own, at the latest at
+    // the next subcycle start.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && plan.state == PhMod |->
-        plan.off_tick == amount[n][FineW-1:FineFracW] && amount[n] > '0 && amount[n] < sublen);
+        amount[n] <= sublen && fine_t'({plan.off_tick, FineFracW'(0)}) <= sublen
+        && (int'(plan.off_tick) == tick || int'(plan.off_tick) == tick + 1));
 
-    // Two-edge rule: a phase turns on only as the newest phase.
+    // Fine fraction rows, from an on edge with code 0
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && on_now && !is_newest && !forced |-> previous[n] == PhOn);
+      plan_valid && plan.state == PhMod && !plan.late |->
+        int'(plan.off_tick) == tick && int'(plan.taps) == x);
+
+    // and from an on edge with LateCode taps
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && plan.state == PhMod && plan.late |->
+        (int'(plan.off_tick) == tick && x <= 15 && int'(plan.taps) == LateTaps + x)
+        || (int'(plan.off_tick) == tick + 1 && x > 15 && w >= 0 && int'(plan.taps) == w));
+
+    // Late bits: a chain ends from the on edge it began with, a newest Mod
+    // starts late for a fraction of 256 or more outside the top tick of the
+    // last position, and a newest On after the fraction of its chain's end.
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && running && !forced && on_now && chained |-> plan.late == record_q[n]);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && running && !forced && is_newest && !chained && plan.state == PhMod && top
+      |-> !plan.late);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && running && !forced && is_newest && !chained && plan.state == PhMod && !top
+        && fraction != 0 |-> plan.late == amount[n][FineFracW-1]);
+
+    // A newest On starts early where its chain most likely ends in the top
+    // tick of the last position.
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && running && !forced && is_newest && !chained && plan.state == PhOn
+      |-> plan.late ? on_upper : (!on_upper || (|last_high)));
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && running && !forced && is_newest && !chained && plan.state == PhOn
+        && (|top_strict) |-> !plan.late);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && on_now && !is_newest && !forced |-> chained);
 
     // newest pulse at least min on, or skipped
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && is_newest && plan.state == PhMod && previous[n] != PhOn |->
+      plan_valid && running && is_newest && plan.state == PhMod && !chained |->
         amount[n] >= min_on_plan);
 
     // newest phase off long enough since its last off edge
@@ -162,10 +273,23 @@ module wv_dist_chk
       plan_valid && running && !forced && is_newest && on_now && previous[n] == PhMod
         |-> previous_last[n]);
 
-    // last position leaves min off before the next slot
+    // The last position leaves min off before the next slot, and one tick
+    // more for an off edge with taps.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && is_last && plan.state == PhMod |->
-        amount[n] <= sublen - min_off_plan);
+        amount[n] <= sublen - min_off_plan
+        && fine_t'({plan.off_tick, FineFracW'(0)}) <= sublen - min_off_plan
+        && (plan.taps == '0 || fine_t'({plan.off_tick, FineFracW'(0)}) < sublen - min_off_plan))
+    else
+      $error(
+          "last Mod: off tick %0d taps %0d late %0d amount %0d, S %0d min off %0d",
+          plan.off_tick,
+          plan.taps,
+          plan.late,
+          amount[n],
+          sublen >> FineFracW,
+          min_off_plan >> FineFracW
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && !forced && is_last |-> plan.state != PhOn);
@@ -174,6 +298,35 @@ module wv_dist_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && forced |-> plan.state != PhMod);
   end
+
+  // RESIDUE
+  // A loop plan stores c - delivered within four periods, a forced one keeps
+  // the residue, zero after a restart, and a stopped one clears it.
+  longint delivered;
+  longint difference;
+  longint bound;
+  longint expected;
+
+  always_comb begin
+    delivered = 0;
+    for (int n = 0; n < NumPhases; n++) begin
+      if (dist_dpwm_plan.phase[n].state == PhOn) delivered += longint'(sublen);
+      if (dist_dpwm_plan.phase[n].state == PhMod) delivered += longint'(amount[n]);
+    end
+    difference = longint'(command_q[2]) - delivered;
+    bound = longint'(period_q[2]) << (FineFracW + 2);
+    expected = difference > bound ? bound : difference < -bound ? -bound : difference;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_valid && running && !forced |=>
+      longint'(residue) == $past(expected) && saturated == ($past(expected) > $past(longint'(sublen))));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_valid && running && forced && !restart |=> $stable(residue) && $stable(saturated));
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    plan_valid && (!running || (forced && restart)) |=> residue == '0 && !saturated);
 
   // RESTART
   // A restart is pending from a clock with the restart input high or
@@ -214,6 +367,7 @@ bind wv_dist wv_dist_chk u_dist_chk (
     .switching     (switching),
     .restart_in    (restart),
     .comb_dist_ctok(comb_dist_ctok),
+    .trim          (bal_dist_trim),
     .comb_residue  (dist_comb_residue),
     .dist_dpwm_plan(dist_dpwm_plan),
     .running       (running_s10),
@@ -225,5 +379,8 @@ bind wv_dist wv_dist_chk u_dist_chk (
     .pointer       (pointer_q),
     .min_on        (min_on_now),
     .min_off       (min_off_now),
-    .high_time     (cal_dist_high_time)
+    .scale         (scale_now),
+    .period        (period_now),
+    .residue       (residue_q),
+    .saturated     (saturated_q)
 );
