@@ -32,7 +32,7 @@ module wv_regs_cal
     cfg.code_hi     = TapW'(31);
     cfg.window      = CalWindowW'(9);
     cfg.high_cycles = CalCyclesW'(4);
-    cfg.scale_min   = ScaleW'(30720);  // 30.0 taps per tick
+    cfg.scale_min   = ScaleW'(31744);  // 31.0 taps per tick, LateCode within a tick
     cfg.scale_max   = ScaleW'(63488);  // 62.0 taps per tick
     cfg.high_min    = FineFracW'(205);  // 40% of a tick
     cfg.high_max    = FineFracW'(307);  // 60% of a tick

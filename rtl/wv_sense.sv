@@ -36,7 +36,6 @@ module wv_sense
     input  tick_t      [ NumPhases-1:0]                dpwm_sense_last_ontime,
     input  logic       [ NumPhases-1:0]                dpwm_sense_last_shaped,
     input  logic       [    ScaleW-1:0]                cal_sense_scale,
-    input  logic       [ HighTimeW-1:0]                cal_sense_high_time,
     input  logic                                       learn_freeze,
     output logic                                       vadc_req,
     input  logic                                       vadc_strobe,
@@ -205,6 +204,7 @@ module wv_sense
   cur_total_t midpoint_total;
   logic midpoint_update;
   cur_t light_sample;
+  logic light_round;
 
   wv_sense_isample #(
       .Past (Past),
@@ -229,7 +229,6 @@ module wv_sense
       .slope_on              (slope_on),
       .slope_vin             (slope_vin),
       .tap_time              (tap_time),
-      .cal_sense_high_time   (cal_sense_high_time),
       .iadc_req              (iadc_req),
       .iadc_req_phase        (iadc_req_phase),
       .iadc_strobe           (iadc_strobe),
@@ -240,6 +239,7 @@ module wv_sense
       .sense_total_current   (midpoint_total),
       .sense_current_update  (midpoint_update),
       .isample_light_sample  (light_sample),
+      .isample_light_round   (light_round),
       .i_unblanked           (sense_i_unblanked),
       .request_due           (request_due),
       .request_waiting       (request_waiting)
@@ -256,6 +256,7 @@ module wv_sense
       .phase_sense_diode    (phase_sense_diode),
       .dpwm_sense_active    (dpwm_sense_active[0]),
       .sense_phase_current  (light_sample),
+      .isample_light_round  (light_round),
       .sense_vin            (sense_vin),
       .regs_sense_diode_drop(regs_sense_diode_drop),
       .sense_comp_vtok      (sense_comp_vtok),

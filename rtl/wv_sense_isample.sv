@@ -24,7 +24,6 @@ module wv_sense_isample
     input  logic       [   SlopeW-1:0] slope_on,
     input  logic       [   SlopeW-1:0] slope_vin,
     input  logic       [ TapTimeW-1:0] tap_time,
-    input  logic       [HighTimeW-1:0] cal_sense_high_time,
     output logic                       iadc_req,
     output phase_t                     iadc_req_phase,
     input  logic                       iadc_strobe,
@@ -35,6 +34,7 @@ module wv_sense_isample
     output cur_total_t                 sense_total_current,
     output logic                       sense_current_update,
     output cur_t                       isample_light_sample,    // phase 0, not corrected
+    output logic                       isample_light_round,     // phase 0 sample a tick later
     output logic       [         15:0] i_unblanked,
     output logic       [NumPhases-1:0] request_due,             // for the checker
     output logic       [NumPhases-1:0] request_waiting          // for the checker
@@ -44,7 +44,7 @@ module wv_sense_isample
   localparam int unsigned ProductW = DiffW + GainW + 1;
   localparam int Round = 1 << (GainFracW - 1);
   localparam int unsigned QuadW = CurW + 2;
-  localparam int unsigned FracW = 16;  // off-edge fraction, 2^-12 tick
+  localparam int unsigned FracW = 16;  // sub-tick edge times, 2^-12 tick
   localparam int unsigned DtW = 17;  // signed, twice the offset from the midpoint
   localparam int unsigned LateW = 16;  // sample past the off edge
   localparam int unsigned CorrW = 30;  // signed correction, 2^-14 current LSB
@@ -132,7 +132,10 @@ module wv_sense_isample
   logic [NumPhases-1:0] planned_mod;
   tick_t [NumPhases-1:0] width;
   tick_t [NumPhases-1:0] midpoint;
-  frac_t [NumPhases-1:0] fraction;
+  frac_t [NumPhases-1:0] fraction;  // off edge past the whole ticks
+  frac_t [NumPhases-1:0] fraction_early;  // fraction plus the late on delay
+  logic [TapProdW-1:0] late_part;
+  frac_t late_delay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,6 +146,11 @@ module wv_sense_isample
       sub_tick_q <= sub_tick_q + tick_t'(1);
     end
   end
+
+  // The late delay is formed from the tap time alone, beside the code
+  // multiply, so a pulse start adds it with no extra step in series.
+  assign late_part  = TapProdW'(LateCode) * TapProdW'(tap_time);
+  assign late_delay = frac_t'((late_part + TapProdW'(2)) >> 2);
 
   // A pulse whose planned off edge still lies ahead is a Mod pulse of the
   // remaining width. Any other pulse (On, force-on, or an on edge that came
@@ -164,8 +172,40 @@ module wv_sense_isample
       midpoint[n] = (half < (TickW + 1)'(MidpointFloor)) ? tick_t'(MidpointFloor) : tick_t'(half);
 
       tap_part = TapProdW'(dpwm_sense_active[n].code) * TapProdW'(tap_time);
-      fraction[n] = (dpwm_sense_active[n].falling ? ((frac_t'(cal_sense_high_time) + frac_t'(1)) >> 1) : '0)
-                  + frac_t'((tap_part + TapProdW'(2)) >> 2);
+      fraction[n] = frac_t'((tap_part + TapProdW'(2)) >> 2);
+      fraction_early[n] = fraction[n] + (dpwm_sense_active[n].late ? late_delay : '0);
+    end
+  end
+
+  // MIDPOINT ROUNDING
+  // Where the edge codes reach a whole tick and W is even and above 2, the
+  // nearest tick to the midpoint is one later. At W of 2 the floor of 2
+  // already gives it. The timer then holds for the clock after
+  // the on edge, which keeps the compare off the path into the timer load.
+  logic [NumPhases-1:0] round_up;
+  logic [NumPhases-1:0] round_hold_q;
+
+  always_comb begin
+    for (int n = 0; n < NumPhases; n++) begin
+      round_up[n] = planned_mod[n] && !width[n][0] && (width[n] > tick_t'(2))
+                    && (fraction_early[n] >= frac_t'(1 << 12));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_hold_q <= '0;
+    end else begin
+      round_hold_q <= pulse_start & round_up;
+    end
+  end
+
+  // phase 0 rounding, kept for the light-load average of its pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      isample_light_round <= 1'b0;
+    end else if (pulse_start[0]) begin
+      isample_light_round <= round_up[0];
     end
   end
 
@@ -187,7 +227,7 @@ module wv_sense_isample
         end else if (pulse_start[n]) begin
           armed_q[n] <= 1'b1;
           timer_q[n] <= midpoint[n] - tick_t'(1);
-        end else if (armed_q[n]) begin
+        end else if (armed_q[n] && !round_hold_q[n]) begin
           armed_q[n] <= timer_q[n] != tick_t'(1);
           timer_q[n] <= timer_q[n] - tick_t'(1);
         end
@@ -197,7 +237,7 @@ module wv_sense_isample
 
   always_comb begin
     for (int n = 0; n < NumPhases; n++) begin
-      request_due[n] = armed_q[n] && (timer_q[n] == tick_t'(1));
+      request_due[n] = armed_q[n] && !round_hold_q[n] && (timer_q[n] == tick_t'(1));
     end
   end
 
@@ -207,20 +247,23 @@ module wv_sense_isample
   logic  [NumPhases-1:0] mod_q;
   tick_t [NumPhases-1:0] off_q;
   frac_t [NumPhases-1:0] fraction_q;
+  frac_t [NumPhases-1:0] fraction_early_q;
   tick_t [NumPhases-1:0] elapsed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mod_q      <= '0;
-      off_q      <= '0;
-      fraction_q <= '0;
-      elapsed_q  <= '0;
+      mod_q            <= '0;
+      off_q            <= '0;
+      fraction_q       <= '0;
+      fraction_early_q <= '0;
+      elapsed_q        <= '0;
     end else begin
       for (int n = 0; n < NumPhases; n++) begin
         if (pulse_start[n]) begin
           mod_q[n] <= planned_mod[n];
           off_q[n] <= width[n];
           fraction_q[n] <= fraction[n];
+          fraction_early_q[n] <= fraction_early[n];
           elapsed_q[n] <= tick_t'(2);
         end else if (elapsed_q[n] != '1) begin
           elapsed_q[n] <= elapsed_q[n] + tick_t'(1);
@@ -262,8 +305,8 @@ module wv_sense_isample
     end
   end
 
-  // Offset of the sample from the midpoint W / 2 at sample tick s, as
-  // W - 2 s, and the time it lies past the off edge, both in 2^-12 tick
+  // Twice the offset of the sample from the midpoint at the pin, and the
+  // time it lies past the off edge, both in 2^-12 tick
   logic signed [TickW+1:0] early_ticks;
   logic signed [TickW+1:0] late_ticks;
   logic signed [TickW+13:0] early_full;
@@ -273,7 +316,8 @@ module wv_sense_isample
 
   assign early_ticks = (TickW + 2)'(off_q[pick_phase]) - ((TickW + 2)'(elapsed_q[pick_phase]) <<< 1);
   assign late_ticks = (TickW + 2)'(elapsed_q[pick_phase]) - (TickW + 2)'(off_q[pick_phase]);
-  assign early_full = ((TickW + 14)'(early_ticks) <<< 12) + (TickW + 14)'(fraction_q[pick_phase]);
+  assign early_full = ((TickW + 14)'(early_ticks) <<< 12)
+                    + (TickW + 14)'(fraction_early_q[pick_phase]);
   assign late_full = ((TickW + 14)'(late_ticks) <<< 12) - (TickW + 14)'(fraction_q[pick_phase]);
   assign early = (early_full > (TickW + 14)'(2 ** (DtW - 1) - 1)) ? dt_t'(2 ** (DtW - 1) - 1)
                : (early_full < -(TickW + 14)'(2 ** (DtW - 1))) ? dt_t'(-(2 ** (DtW - 1)))

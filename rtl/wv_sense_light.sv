@@ -9,6 +9,7 @@ module wv_sense_light
     input  logic                   phase_sense_diode,
     input  edge_t                  dpwm_sense_active,      // phase 0 active plan
     input  cur_t                   sense_phase_current,    // phase 0 sampled current
+    input  logic                   isample_light_round,    // that sample a tick past (W + 1) >> 1
     input  logic  [     SAdcW-1:0] sense_vin,
     input  logic  [DiodeDropW-1:0] regs_sense_diode_drop,
     input  vtok_t                  sense_comp_vtok,
@@ -54,14 +55,18 @@ module wv_sense_light
 
   // PULSE TIMING
   // The active plan of phase 0 is its new pulse one clock after the on edge.
-  // The tap code counts at its nominal 1/42 tick (3/16 of 1/8 tick), and a
-  // falling-edge launch as half a tick. The drop is taken only for a pulse
-  // that starts in diode emulation, because otherwise the low-side FET
+  // The tap code counts at its nominal 1/42 tick (3/16 of 1/8 tick), and the
+  // LateCode taps of a late on edge as 6/8 tick. The drop is taken only for a
+  // pulse that starts in diode emulation, because otherwise the low-side FET
   // carries the freewheel current and the conduction is continuous.
+  localparam int unsigned LateEighths = 6;
+  localparam int unsigned LateSpan = 4 * LateEighths;  // ramp delay in span units
+
   logic run_q;
   logic pulse_start;
   period_t since_q;
   logic have_pulse_q;
+  pulse_time_t planned_ontime;
   pulse_time_t ontime;
   pulse_time_t ontime_q;
   tick_t offset;
@@ -71,8 +76,13 @@ module wv_sense_light
   logic timeout;
   logic launch;
 
-  assign ontime = {dpwm_sense_active.off_tick, dpwm_sense_active.falling, 2'b00}
-                + pulse_time_t'((7'(dpwm_sense_active.code) * 7'd3) >> 4);
+  // The code part is at most 5/8 tick, so it fills the low bits of the off tick
+  assign planned_ontime = pulse_time_t'({
+    dpwm_sense_active.off_tick, 3'((7'(dpwm_sense_active.code) * 7'd3) >> 4)
+  });
+  assign ontime = !dpwm_sense_active.late ? planned_ontime
+                : (planned_ontime < pulse_time_t'(LateEighths)) ? '0
+                : planned_ontime - pulse_time_t'(LateEighths);
   assign offset = tick_t'(({1'b0, dpwm_sense_active.off_tick} + (TickW + 1)'(1)) >> 1);
 
   assign timeout = run && have_pulse_q && (since_q == '1) && !pulse_start;
@@ -102,12 +112,13 @@ module wv_sense_light
       since_q      <= '0;
       have_pulse_q <= 1'b0;
     end else if (pulse_start) begin
-      since_q      <= period_t'(1);
+      since_q <= period_t'(1);
       have_pulse_q <= 1'b1;
-      ontime_q     <= ontime;
-      span_q       <= {((offset == '0) ? tick_t'(1) : offset), 5'b00000};
-      full_q       <= dpwm_sense_active.state != PhMod;
-      drop_q       <= phase_sense_diode ? regs_sense_diode_drop : '0;
+      ontime_q <= ontime;
+      span_q       <= {((offset < tick_t'(2)) ? tick_t'(2) : offset), 5'b00000}
+                    - (dpwm_sense_active.late ? span_t'(LateSpan) : '0);
+      full_q <= dpwm_sense_active.state != PhMod;
+      drop_q <= phase_sense_diode ? regs_sense_diode_drop : '0;
     end else if (since_q != '1) begin
       since_q <= since_q + period_t'(1);
     end
@@ -151,7 +162,7 @@ module wv_sense_light
         numerator_q   <= numerator;
         denominator_q <= denominator;
         ontime_hold_q <= ontime_q;
-        span_hold_q   <= span_q;
+        span_hold_q   <= span_q + (isample_light_round ? span_t'(1 << 5) : '0);
         magnitude_q   <= sense_phase_current[CurW-1] ? '0 : sense_phase_current[MagW-1:0];
         saturate_q    <= full_q || (numerator >= NumW'(denominator));
       end

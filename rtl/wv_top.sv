@@ -120,7 +120,6 @@ module wv_top
   logic cal_prot_fault;
   logic cal_switch_ready;
   logic [ScaleW-1:0] cal_dist_scale;
-  logic [HighTimeW-1:0] cal_dist_high_time;
   logic cal_dist_track;
 
   wv_regs_cal u_regs_cal (
@@ -144,15 +143,14 @@ module wv_top
       .cal_stop_event  (cal_stop_event)
   );
 
-  // With OVERRIDE set the distributor takes the staged SCALE and HIGH_TIME
-  // at an apply, as it did before calibration. HIGH_TIME is whole fine LSB.
+  // With OVERRIDE set the distributor takes the staged SCALE at an apply.
+  // No edge is placed from the clock high time, so the staged HIGH_TIME
+  // drives nothing.
   assign cal_valid = cal_status.valid;
   assign cal_prot_fault = cal_status.fault;
   assign cal_switch_ready = cal_valid | regs_cal_cfg.reg_override;
   assign cal_dist_track = ~regs_cal_cfg.reg_override;
   assign cal_dist_scale = regs_cal_cfg.reg_override ? regs_cfg.scale : cal_status.scale;
-  assign cal_dist_high_time = regs_cal_cfg.reg_override ? {regs_cfg.high_time, HighFracW'(0)}
-                                                         : cal_status.high_time;
 
   // Interrupt bits 9:8
   assign ext_regs_irq_set[1:0] = {cal_stop_event, cal_reject_event};
@@ -342,7 +340,6 @@ module wv_top
       .dpwm_sense_last_ontime(dpwm_sense_last_ontime),
       .dpwm_sense_last_shaped(dpwm_sense_last_shaped),
       .cal_sense_scale       (cal_dist_scale),
-      .cal_sense_high_time   (cal_dist_high_time),
       .learn_freeze          (ref_ramping | ref_soft_start | nlt_active),
       .vadc_req              (vadc_req),
       .vadc_strobe           (vadc_strobe),
@@ -573,7 +570,6 @@ module wv_top
       .nlt_dist_force_off (nlt_force_off),
       .dpwm_dist_high     (dpwm_dist_high),
       .cal_dist_scale     (cal_dist_scale),
-      .cal_dist_high_time (cal_dist_high_time),
       .cal_dist_track     (cal_dist_track),
       .dist_dpwm_plan     (dist_dpwm_plan),
       .dist_dpwm_forced   (dist_dpwm_forced),
