@@ -9,7 +9,9 @@ module wv_dist_edge_chk
     input ctok_t                    comb_dist_ctok,
     input plan_t                    dist_dpwm_plan,
     input logic                     dist_dpwm_forced,
-    input fine_t    [NumPhases-1:0] amount,              // on-time of the Mod phase
+    input fine_t    [NumPhases-1:0] amount,              // delivered on-time of the Mod phase
+    input logic     [   ScaleW-1:0] cal_dist_scale,
+    input logic                     cal_dist_track,
     input residue_t                 dist_comb_residue,
     input residue_t                 residue,             // stored residue, before the restart mask
     input logic                     saturated,
@@ -19,18 +21,23 @@ module wv_dist_edge_chk
     input tick_t                    period
 );
 
-  // A plan is read as the pin waveform of its subcycle. Off is low from the
-  // subcycle start, On is high all through, Mod is high from the start for
-  // its amount, and Tri is not driven, which counts as low. Consecutive plans
-  // are consecutive subcycles, so the times below are sums of subcycle
-  // lengths in fine LSB.
+  // A plan is read as the pin waveform of its subcycle. An on edge is at the
+  // subcycle start, LateCode taps later when the plan's late bit is set. A
+  // Mod off edge is off_tick ticks and its taps after the start, and the off
+  // edge of a pulse that ends at a start carries the code of its own on edge.
+  // Tri is not driven, which counts as low. Consecutive plans are consecutive
+  // subcycles, so times are sums of whole ticks in fine LSB plus a tap part
+  // in 1/16 tap, which the scale of the plan converts.
 
   localparam int unsigned TimeW = 24;
   localparam int unsigned WideW = CmdW + 4;
   localparam logic [TimeW-1:0] TimeMax = '1;
+  localparam int unsigned TapsW = TapFineW + 2;
+  localparam logic [TapFineW-1:0] LateTaps = TapFineW'({LateCode, TapFracW'(0)});
 
   typedef logic [TimeW-1:0] time_t;
   typedef logic signed [WideW-1:0] wide_t;
+  typedef logic signed [TapsW-1:0] taps_t;  // difference of two codes, 1/16 tap
 
   // POWER-UP
   logic reset_seen = 1'b0;
@@ -63,12 +70,31 @@ module wv_dist_edge_chk
 
   always_ff @(posedge clk) residue_read_q <= dist_comb_residue;
 
+  // Active scale. A token takes the scale input with an apply or as a
+  // tracked token of subcycle 0, and the copy also follows it while stopped.
+  logic [ScaleW-1:0] scale_q;
+  logic [ScaleW-1:0] token_scale;
+  logic              scale_take;
+
+  assign scale_take = comb_dist_ctok.valid
+                    && (comb_dist_ctok.tag.apply || (cal_dist_track && comb_dist_ctok.tag.subcycle == '0));
+  assign token_scale = scale_take ? cal_dist_scale : scale_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scale_q <= '0;
+    end else if (scale_take || !switching) begin
+      scale_q <= cal_dist_scale;
+    end
+  end
+
   typedef struct packed {
     logic restart;
     logic running;
     logic [MinTimeW-1:0] min_on;
     logic [MinTimeW-1:0] min_off;
     tick_t period;
+    logic [ScaleW-1:0] scale;
     cmd_t command;
   } token_t;
 
@@ -82,6 +108,7 @@ module wv_dist_edge_chk
           min_on: min_on,
           min_off: min_off,
           period: period,
+          scale: token_scale,
           command: comb_dist_ctok.command
       };
 
@@ -181,14 +208,39 @@ module wv_dist_edge_chk
   logic [NumPhases-1:0] on_time_ok;
   logic [NumPhases-1:0] off_time_ok;
   logic [NumPhases-1:0] period_ok;  // on edges a period apart, across N changes too
+  logic [NumPhases-1:0] off_tick_ok;  // a Mod off edge at the next start at the latest
+  logic [NumPhases-1:0] placed_ok;  // a Mod off edge where its amount ends
 
   function automatic time_t add_time(input time_t a, input time_t b);
     return (a > TimeMax - b) ? TimeMax : a + b;
   endfunction
 
+  // Whole ticks in fine LSB plus taps in 1/16 tap against a minimum in whole
+  // ticks, ticks * 512 + taps * 2^15 / scale >= minimum * 512, multiplied by
+  // the scale and divided by 512. No tap part reaches two ticks above 16 taps
+  // per tick, so the tick difference is clamped to 2 either way and never
+  // multiplies.
+  typedef logic signed [ScaleW+4:0] scaled_t;
+
+  function automatic logic at_least(input time_t ticks_fine, input taps_t taps,
+                                    input fine_t minimum, input logic [ScaleW-1:0] scale);
+    logic signed [TimeW+1:0] difference;
+    scaled_t scale_part;
+    difference = (signed'({2'b00, ticks_fine}) - signed'({2'b00, time_t'(minimum)})) >>> FineFracW;
+    if (difference >= 2) scale_part = scaled_t'({scale, 1'b0});
+    else if (difference == 1) scale_part = scaled_t'(scale);
+    else if (difference == 0) scale_part = '0;
+    else if (difference == -1) scale_part = -scaled_t'(scale);
+    else scale_part = -scaled_t'({scale, 1'b0});
+    return scale_part + (scaled_t'(taps) <<< 6) >= 0;
+  endfunction
+
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
-    time_t                       high_q;  // high time since the on edge
-    time_t                       low_q;  // low time since the off edge
+    time_t                       high_q;  // whole ticks since the on edge's subcycle start
+    logic         [TapFineW-1:0] on_taps_q;  // code of that on edge
+    logic                        on_known_q;  // and the distributor's record of it
+    time_t                       low_q;  // whole ticks since the off edge's tick
+    taps_t                       low_taps_q;  // minus the code of the off edge
     logic                        low_known_q;  // an off edge since the history began
     time_t                       since_on_q;  // time from the latest on edge to this subcycle
     logic                        same_grid_q;  // no grid jump since that edge
@@ -201,7 +253,11 @@ module wv_dist_edge_chk
     logic                        on_edge;
     logic                        off_at_start;
     logic                        off_inside;
+    logic         [TapFineW-1:0] on_taps;  // code of the pulse's on edge
+    logic         [TapFineW-1:0] off_taps;
+    time_t                       off_fine;  // off tick in fine LSB
     time_t                       pulse;
+    taps_t                       pulse_taps;
     fine_t                       pulse_min;
     fine_t                       gap_min;
 
@@ -211,8 +267,15 @@ module wv_dist_edge_chk
     assign on_edge = high_now && !high_before;
     assign off_at_start = !high_now && high_before;
     assign off_inside = state == PhMod;
+    // A forced on edge has code 0, and its late bit tells about the loop plan.
+    assign on_taps = !on_edge ? on_taps_q
+                   : (dist_dpwm_plan.phase[n].late && !dist_dpwm_forced) ? LateTaps : '0;
+    assign off_taps = dist_dpwm_plan.phase[n].taps;
+    assign off_fine = time_t'({dist_dpwm_plan.phase[n].off_tick, FineFracW'(0)});
 
-    assign pulse = off_inside ? add_time(high_before ? high_q : '0, time_t'(amount[n])) : high_q;
+    // A pulse that ends at a subcycle start ends with its own on code.
+    assign pulse = off_inside ? add_time(high_before ? high_q : '0, off_fine) : high_q;
+    assign pulse_taps = off_inside ? taps_t'(off_taps) - taps_t'(on_taps) : '0;
     assign pulse_min = fine_t'({
       (edge_min_on_q < planned.min_on && high_before) ? edge_min_on_q : planned.min_on,
       FineFracW'(0)
@@ -224,15 +287,33 @@ module wv_dist_edge_chk
     });
 
     assign slot_ok[n] = !on_edge || n == int'(newest);
-    assign on_time_ok[n] = !(off_inside || off_at_start) || pulse >= time_t'(pulse_min);
-    assign off_time_ok[n] = !on_edge || !low_known_q || fresh || low_q >= time_t'(gap_min);
+    assign on_time_ok[n] = !(off_inside || off_at_start)
+                         || at_least(pulse, pulse_taps, pulse_min, planned.scale);
+    assign off_time_ok[n] = !on_edge || !low_known_q || fresh
+                          || at_least(low_q, low_taps_q + taps_t'(on_taps), gap_min, planned.scale);
     assign period_ok[n] = !on_edge || !same_grid_q || fresh || !grid_next
                         || since_on_q >= time_t'({planned.period, FineFracW'(0)});
+    assign off_tick_ok[n] = !off_inside || off_fine <= time_t'(sublen);
+
+    // The off edge lies the delivered amount after the start, counted from
+    // the on code, to half a 1/16 tap, both sides times the scale. A forced
+    // On of a phase that was On keeps the pulse and code it had, which the
+    // checker does not see.
+    always_comb begin
+      logic signed [FineW+1:0] early;
+      logic signed [FineW+ScaleW+TapsW:0] error;
+      early = signed'({2'b00, off_fine[FineW-1:0]}) - signed'({2'b00, amount[n]});
+      error = early * signed'({1'b0, planned.scale}) + ($bits(error))'(pulse_taps) * 32768;
+      placed_ok[n] = !off_inside || !(on_edge || on_known_q) || (error <= 16384 && error >= -16384);
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         high_q         <= '0;
+        on_taps_q      <= '0;
+        on_known_q     <= 1'b0;
         low_q          <= '0;
+        low_taps_q     <= '0;
         low_known_q    <= 1'b0;
         since_on_q     <= '0;
         same_grid_q    <= 1'b0;
@@ -240,16 +321,20 @@ module wv_dist_edge_chk
         edge_min_off_q <= '0;
       end else if (plan_valid) begin
         if (on_edge) begin
-          high_q        <= off_inside ? time_t'(amount[n]) : time_t'(sublen);
+          high_q        <= off_inside ? off_fine : time_t'(sublen);
+          on_taps_q     <= on_taps;
+          on_known_q    <= !dist_dpwm_forced || state_q[n] != PhOn;
           edge_min_on_q <= planned.min_on;
         end else if (state == PhOn) begin
           high_q <= add_time(high_q, time_t'(sublen));
         end
 
         if (off_inside) begin
-          low_q <= time_t'(sublen) - time_t'(amount[n]);
+          low_q      <= time_t'(sublen) - off_fine;
+          low_taps_q <= -taps_t'(off_taps);
         end else if (!high_now) begin
           low_q <= (off_at_start || fresh) ? time_t'(sublen) : add_time(low_q, time_t'(sublen));
+          if (off_at_start || fresh) low_taps_q <= fresh ? '0 : -taps_t'(on_taps_q);
         end
         if (off_inside || off_at_start) begin
           edge_min_off_q <= planned.min_off;
@@ -325,6 +410,7 @@ module wv_dist_edge_chk
         assert (slot_ok[n]);
         assert (on_time_ok[n]);
         assert (off_time_ok[n]);
+        assert (off_tick_ok[n]);
 `ifdef FORMAL_PERIOD
         assert (period_ok[n]);
 `endif
@@ -343,9 +429,41 @@ module wv_dist_edge_chk
     assert property (@(posedge clk) disable iff (!checking) loop_plan |-> period_ok[n]);
 
     // minimum times at the pins, across subcycles
-    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> on_time_ok[n]);
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> on_time_ok[n])
+    else
+      $error(
+          "phase %0d pulse of %0d fine LSB and %0d/16 taps, min on %0d",
+          n,
+          $sampled(g_phase[n].pulse),
+          $sampled(g_phase[n].pulse_taps),
+          $sampled(g_phase[n].pulse_min) >> FineFracW
+      );
 
-    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> off_time_ok[n]);
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> off_time_ok[n])
+    else
+      $error(
+          "phase %0d on edge with code %0d after %0d fine LSB and %0d/16 taps low, min off %0d",
+          n,
+          $sampled(g_phase[n].on_taps),
+          $sampled(g_phase[n].low_q),
+          $sampled(g_phase[n].low_taps_q),
+          $sampled(g_phase[n].gap_min) >> FineFracW
+      );
+
+    // Mod off edges
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> off_tick_ok[n]);
+
+    assert property (@(posedge clk) disable iff (!checking) loop_plan |-> placed_ok[n])
+    else
+      $error(
+          "phase %0d Mod ends at tick %0d and %0d/16 taps from on code %0d, amount %0d, scale %0d",
+          n,
+          $sampled(dist_dpwm_plan.phase[n].off_tick),
+          $sampled(dist_dpwm_plan.phase[n].taps),
+          $sampled(g_phase[n].on_taps),
+          $sampled(amount[n]),
+          $sampled(planned.scale)
+      );
   end
 
   // Residue conservation: the stored residue is c - delivered of the plan,
@@ -395,6 +513,8 @@ bind wv_dist wv_dist_edge_chk u_dist_edge_chk (
     .dist_dpwm_plan    (dist_dpwm_plan),
     .dist_dpwm_forced  (dist_dpwm_forced),
     .amount            (phase_amount_s10),
+    .cal_dist_scale    (cal_dist_scale),
+    .cal_dist_track    (cal_dist_track),
     .dist_comb_residue (dist_comb_residue),
     .residue           (residue_q),
     .saturated         (saturated_q),

@@ -167,10 +167,13 @@ module wv_pins_chk
   end
 
   // PIN SAMPLES
-  // pwm_mid holds the pin in the first half of the clock and pwm is sampled
-  // at the end of it, so every clock gives two samples in order.
+  // Every pin comes from a rising-edge flop, so one sample per clock is
+  // enough. Simulation also samples the first half of the clock and checks
+  // that the pin never moves on the falling edge. The solver runs whole
+  // clocks and leaves that check out.
   logic [NumPhases-1:0] pwm_mid;
 
+`ifndef FORMAL
   always_ff @(negedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       pwm_mid <= '0;
@@ -178,6 +181,17 @@ module wv_pins_chk
       pwm_mid <= pwm;
     end
   end
+`elsif WV_PINS_RANDOM
+  always_ff @(negedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pwm_mid <= '0;
+    end else begin
+      pwm_mid <= pwm;
+    end
+  end
+`else
+  assign pwm_mid = pwm;
+`endif
 
   logic        [NumPhases-1:0] rise;
   logic        [NumPhases-1:0] spacing_ok;
@@ -186,61 +200,76 @@ module wv_pins_chk
   logic        [NumPhases-1:0] on_time_ok;
   logic        [NumPhases-1:0] off_time_ok;
   logic        [NumPhases-1:0] rise_edge_ok;
+  logic        [NumPhases-1:0] on_code_ok;
+  logic        [NumPhases-1:0] off_code_ok;
   logic        [NumPhases-1:0] tri_time_ok;
   logic        [NumPhases-1:0] tri_due;
   logic        [NumPhases-1:0] planned_ok;
   int unsigned                 rises;
+  span_t                       decision_tick;  // ticks of the decision clock since its start
+  logic                        quiet_long;  // loop plans alone for three periods
 
   always_comb begin
     rises = 0;
     for (int n = 0; n < NumPhases; n++) rises += int'(rise[n]);
   end
 
+  assign decision_tick = pin_d.sub_start ? '0 : step(since_start_q);
+  assign quiet_long = pin_d.free_run && 32'(disturbed_q) >= 3 * 32'(pin_d.period);
+
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
-    logic last_q;  // pin in the second half of the clock before
+    logic last_q;  // pin in the clock before
     logic oe_q;
-    span_t high_q;  // half clocks of the present or latest pulse
-    span_t low_q;  // half clocks low since the latest off edge
-    logic [1:0] extra_q;  // half clocks of fine part at the latest off edge
+    span_t high_q;  // clocks of the present or latest pulse
+    span_t low_q;  // clocks low since the latest off edge
+    logic [TapW-1:0] on_code_q;  // tap code of the latest on edge
+    logic [TapW-1:0] off_code_q;  // and of the latest off edge
+    logic held_mod_q;  // a Mod off edge of this pulse was due and held back
+    logic [TapW-1:0] held_code_q;  // its code
     span_t since_rise_q;  // clocks since the latest on edge
     span_t delay_q;  // clocks the guard held that edge after its subcycle start
     logic exempt_q;  // a stop since the latest on edge
     logic rose_in_period_q;
     logic cut_armed_q;
     span_t cut_age_q;  // clocks since a cut last acted on the phase
-    span_t window_high_q;  // half clocks high in the present subcycle
+    span_t window_high_q;  // clocks high in the present subcycle
     span_t window_length_q;  // its decision clocks
     logic window_valid_q;
 
-    logic first_half;
-    logic second_half;
-    logic fall_rising;
-    logic fall_falling;
-    span_t high_mid;
-    span_t low_mid;
+    logic fall;
     span_t high_next;
     span_t low_next;
-    logic [1:0] extra_next;
-    span_t low_needed;
+    span_t low_needed;  // before an on edge with this code
+    span_t high_needed;  // before an off edge with this code
+    span_t tri_needed;
     span_t expected;
+    edge_t plan;  // plan in force at the decision clock
+    logic leaving;  // the leaving plan's Mod off edge, due in a start clock
+    logic mod_due;
+    logic plan_quiet;
 
-    assign first_half   = pwm_mid[n];
-    assign second_half  = pwm[n];
-    assign rise[n]      = first_half && !last_q;
-    assign fall_rising  = !first_half && last_q;
-    assign fall_falling = first_half && !second_half;
+    assign rise[n] = pwm[n] && !last_q;
+    assign fall    = !pwm[n] && last_q;
 
     always_comb begin
-      high_mid = first_half ? (last_q ? step(high_q) : span_t'(1)) : high_q;
-      low_mid = first_half ? low_q : (last_q ? span_t'(1) : step(low_q));
-      high_next = second_half ? (first_half ? step(high_mid) : span_t'(1)) : high_mid;
-      low_next = second_half ? low_mid : (first_half ? span_t'(1) : step(low_mid));
-      extra_next = fall_falling ? 2'd1 : fall_rising ? (fine_code[n] != '0 ? 2'd2 : 2'd0) : extra_q;
-      low_needed = span_t'({pin_d.min_off, 1'b0}) + span_t'(extra_q);
+      high_next   = pwm[n] ? (last_q ? step(high_q) : span_t'(1)) : high_q;
+      low_next    = pwm[n] ? low_q : (last_q ? span_t'(1) : step(low_q));
+      low_needed  = span_t'(pin_d.min_off) + span_t'(off_code_q > fine_code[n]);
+      high_needed = span_t'(pin_d.min_on) + span_t'(on_code_q > fine_code[n]);
+      tri_needed  = span_t'(pin_d.min_off) + span_t'(off_code_q != '0);
     end
 
-    // on edges only on the rising clock edge, and at most one per period
-    assign rise_edge_ok[n] = !(second_half && !first_half);
+    // The active register takes a new plan at the end of its start clock.
+    // In that clock the leaving plan's Mod off edge at the subcycle length
+    // comes first.
+    assign plan = pin_d.sub_start ? line_q[0].active[n] : pin_d.active[n];
+    assign leaving = pin_d.sub_start && pin_d.active[n].state == PhMod
+                     && span_t'(pin_d.active[n].off_tick) <= step(since_start_q);
+    assign mod_due = leaving || (plan.state == PhMod && span_t'(plan.off_tick) <= decision_tick);
+    assign plan_quiet = quiet_long && 32'(cut_age_q) >= 3 * 32'(pin_d.period);
+
+    // the pin moves only on the rising clock edge
+    assign rise_edge_ok[n] = pwm_mid[n] == pwm[n];
     assign period_ok[n] = pin_d.period_start || !rose_in_period_q;
     assign spacing_ok[n]   = exempt_q || 32'(since_rise_q) + 1 + 32'(delay_q) >= 32'(pin_d.period);
 
@@ -249,25 +278,34 @@ module wv_pins_chk
     assign slot_ok[n] = pin_d.force_on || guard_now || 32'(forced_q) < 3 * 32'(pin_d.period)
                         || (pin_d.sub_start && rises == 1);
 
-    // minimum times, in half clocks at the pin before the delay line
-    assign on_time_ok[n] = !(fall_rising && 32'(high_q) < 2 * 32'(pin_d.min_on))
-                           && !(fall_falling && 32'(high_mid) < 2 * 32'(pin_d.min_on));
+    // minimum times in clocks, one more where the earlier edge has the larger code
+    assign on_time_ok[n] = !fall || high_q >= high_needed;
     assign off_time_ok[n] = !rise[n] || low_q >= low_needed;
+
+    // An on edge carries 0 or LateCode, as its plan's late bit says. An off
+    // edge other than a Mod plan's carries the code of its own on edge, and
+    // a loop Mod's off edge carries the plan's code.
+    assign on_code_ok[n] = !rise[n] || fine_code[n] == (pin_d.force_on ? '0
+                                                        : plan_quiet ? (plan.late ? LateCode : '0)
+                                                        : (fine_code[n] != '0 ? LateCode : '0));
+    assign off_code_ok[n] = !fall || (mod_due ? !plan_quiet
+                                      || fine_code[n] == (leaving ? pin_d.active[n].code : plan.code)
+                                      : fine_code[n] == on_code_q
+                                        || (held_mod_q && fine_code[n] == held_code_q));
 
     // tri-state only where the next slot would have begun, with min off passed
     assign tri_time_ok[n] = !pin_d.free_run || pin_d.diode
-                            || (32'(since_rise_q) + 1 >= 32'(pin_d.period) && !last_q && low_q >= low_needed);
+                            || (32'(since_rise_q) + 1 >= 32'(pin_d.period) && !last_q && low_q >= tri_needed);
     assign tri_due[n] = pin_d.free_run && pin_d.quiet && !pin_d.diode && pin_d.tri_plan[n] && line_q[2].tri_plan[n]
-                        && line_q[2].free_run && oe_q && pwm_oe[n] && !last_q && !first_half && !second_half
+                        && line_q[2].free_run && oe_q && pwm_oe[n] && !last_q && !pwm[n]
                         && 32'(since_rise_q) >= 32'(pin_d.period) + 1
-                        && 32'(low_q) >= 32'(low_needed) + 2;
+                        && 32'(low_q) >= 32'(tri_needed) + 1;
 
     // pin on-time of a quiet subcycle against its active plan
     always_comb begin
       unique case (pin_d.active[n].state)
-        PhOn: expected = span_t'({window_length_q, 1'b0});
-        PhMod:
-        expected = span_t'({pin_d.active[n].off_tick, 1'b0}) + span_t'(pin_d.active[n].falling);
+        PhOn: expected = window_length_q;
+        PhMod: expected = span_t'(pin_d.active[n].off_tick);
         default: expected = '0;
       endcase
     end
@@ -283,7 +321,10 @@ module wv_pins_chk
         oe_q             <= 1'b0;
         high_q           <= '0;
         low_q            <= CountMax;
-        extra_q          <= '0;
+        on_code_q        <= '0;
+        off_code_q       <= '0;
+        held_mod_q       <= 1'b0;
+        held_code_q      <= '0;
         since_rise_q     <= CountMax;
         delay_q          <= '0;
         exempt_q         <= 1'b1;
@@ -294,11 +335,21 @@ module wv_pins_chk
         window_length_q  <= '0;
         window_valid_q   <= 1'b0;
       end else begin
-        last_q  <= second_half;
+        last_q  <= pwm[n];
         oe_q    <= pwm_oe[n];
         high_q  <= high_next;
         low_q   <= low_next;
-        extra_q <= extra_next;
+        if (rise[n]) on_code_q <= fine_code[n];
+        if (fall) off_code_q <= fine_code[n];
+
+        // A Mod off edge that the guard holds back keeps its code until it
+        // launches, across a subcycle start too.
+        if (rise[n] || fall) begin
+          held_mod_q <= 1'b0;
+        end else if (mod_due && pwm[n]) begin
+          held_mod_q  <= 1'b1;
+          held_code_q <= leaving ? pin_d.active[n].code : plan.code;
+        end
 
         // on edges
         since_rise_q <= rise[n] ? '0 : step(since_rise_q);
@@ -312,16 +363,16 @@ module wv_pins_chk
 
         // A cut acts on the present or the next pulse of its phase and is
         // disarmed by the phase's next off edge.
-        cut_armed_q <= pin_d.free_run && (pin_d.cut[n] || (cut_armed_q && !fall_rising && !fall_falling));
+        cut_armed_q <= pin_d.free_run && (pin_d.cut[n] || (cut_armed_q && !fall));
         cut_age_q <= pin_d.cut[n] || cut_armed_q ? '0 : step(cut_age_q);
 
         // subcycle windows at the pins
         if (pin_d.sub_start) begin
           window_valid_q  <= 1'b1;
-          window_high_q   <= span_t'(first_half) + span_t'(second_half);
+          window_high_q   <= span_t'(pwm[n]);
           window_length_q <= span_t'(1);
         end else begin
-          window_high_q   <= window_high_q + span_t'(first_half) + span_t'(second_half);
+          window_high_q   <= window_high_q + span_t'(pwm[n]);
           window_length_q <= step(window_length_q);
         end
       end
@@ -340,18 +391,22 @@ module wv_pins_chk
           assert (off_time_ok[n]);
           assert (!pin_d.stopped);
         end
+`ifdef WV_PINS_RANDOM
         assert (rise_edge_ok[n]);
+`endif
         assert (on_time_ok[n]);
         if (oe_q && !pwm_oe[n]) assert (tri_time_ok[n]);
         // plan checks, left out where the plans are a free input
 `ifndef PINS_EDGE_RULES
         assert (!tri_due[n]);
         assert (planned_ok[n]);
+        assert (on_code_ok[n]);
+        assert (off_code_ok[n]);
 `endif
       end
     end
 `else
-    pin_on_edge_on_rising_clock :
+    pin_moves_on_rising_clock :
     assert property (@(posedge clk) disable iff (!checking) rise_edge_ok[n]);
     pin_one_on_edge_per_period :
     assert property (@(posedge clk) disable iff (!checking) rise[n] |-> period_ok[n]);
@@ -371,6 +426,10 @@ module wv_pins_chk
     assert property (@(posedge clk) disable iff (!checking) !tri_due[n]);
     pin_on_time_as_planned :
     assert property (@(posedge clk) disable iff (!checking) planned_ok[n]);
+    pin_on_edge_code :
+    assert property (@(posedge clk) disable iff (!checking) on_code_ok[n]);
+    pin_off_edge_code :
+    assert property (@(posedge clk) disable iff (!checking) off_code_ok[n]);
 `endif
   end
 

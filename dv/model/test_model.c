@@ -139,11 +139,12 @@ static void test_itrim(void) {
   check("slope on", wvm_isense_slope(3000, 25600, 6991, 0), 38232);
   check("slope vin", wvm_isense_slope(3000, 25600, 6991, 1), 40962);
   check("slope above vin", wvm_isense_slope(100, 25600, 6991, 0), 0);
-  // 10 ticks, falling launch at half a tick, 16 taps: 0.440 tick before the midpoint
-  check("correction early", wvm_icorrect(1, 10, 1, 16, 390, 4096, 5, 38232, 40962), 1085856);
+  // 10 ticks from a late on edge, 16 taps at the off edge, sampled at 5 ticks:
+  // f = 6242 >> 2 = 1560, g = 12092 >> 2 = 3023, early = 4583, late part 0
+  check("correction early", wvm_icorrect(1, 10, 1, 16, 390, 5, 38232, 40962), 1377076);
   // 4-tick pulse sampled 2 ticks after its off edge
-  check("correction late", wvm_icorrect(1, 4, 0, 0, 390, 4096, 6, 38232, 40962), -4536064);
-  check("correction on plan", wvm_icorrect(0, 10, 1, 16, 390, 4096, 5, 38232, 40962), 8192);
+  check("correction late", wvm_icorrect(1, 4, 0, 0, 390, 6, 38232, 40962), -4536064);
+  check("correction on plan", wvm_icorrect(0, 10, 1, 16, 390, 5, 38232, 40962), 8192);
   check("itrim corrected", wvm_itrim_corrected(512, 1024, 16384, 1085856), 7234);
   check("itrim rounding only", wvm_itrim_corrected(512, 1024, 16384, 8192), 7168);
 }
@@ -447,14 +448,14 @@ static void test_dither(void) {
 // DISTRIBUTOR
 static int plan_state[8];
 static int plan_tick[8];
-static int plan_falling[8];
+static int plan_late[8];
 static int plan_taps[8];
 static int plan_saturated;
 static int plan_error;
 static const int no_trim[8];
 
 static int plan_switching(int command, int count, int sublen, int switching, int restart, const int *trim) {
-  return wvm_dist_step(command, count, sublen, switching, restart, trim, plan_state, plan_tick, plan_falling,
+  return wvm_dist_step(command, count, sublen, switching, restart, trim, plan_state, plan_tick, plan_late,
                        plan_taps, &plan_saturated, &plan_error);
 }
 
@@ -476,42 +477,173 @@ static void check_states(const char *what, const char *want) {
   }
 }
 
-static void test_dist_fractional_high(void) {
-  // High time of 256.25 LSB: fraction 256 still launches on the rising edge
+// One Mod off edge and the amount it delivers
+static void check_edge(const char *what, int phase, int tick, int late, int taps, int ontime) {
+  char name[96];
+  snprintf(name, sizeof name, "%s tick", what);
+  check(name, plan_tick[phase], tick);
+  snprintf(name, sizeof name, "%s late", what);
+  check(name, plan_late[phase], late);
+  snprintf(name, sizeof name, "%s taps", what);
+  check(name, plan_taps[phase], taps);
+  snprintf(name, sizeof name, "%s ontime", what);
+  check(name, wvm_dist_ontime(phase), ontime);
+}
+
+// Starts a chain on phase 0 at N = 2, S = 32 with the given late bit
+static void chain_start(int scale, int late) {
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4100);
-  check("dist fractional high below", plan(4864, 2, 32, no_trim), 0);
-  check("dist fractional high rising", plan_falling[0], 0);
-  check("dist fractional high rising taps", plan_taps[0], 336);
+  wvm_dist_config(3, 3, 64, scale);
+  plan(late ? 16684 : 16384, 2, 32, no_trim);
+}
+
+// Rows of the fine fraction table, at N = 2 and S = 32 unless stated, where
+// the last position has cap 14848. At 56 taps per tick x(f) = 1.75 f and
+// w(f) = 1.75 (f - 512) + 496 before rounding.
+static void test_dist_fine(void) {
+  static const int no_high[8];
+  int trim[8] = {0};
+
+  // newest phases choose their own late bit
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4100);
-  check("dist fractional high above", plan(4865, 2, 32, no_trim), 0);
-  check("dist fractional high falling", plan_falling[0], 1);
-  check("dist fractional high falling taps", plan_taps[0], 1);
+  wvm_dist_config(3, 3, 64, 57344);
+  check("fine newest early", plan(4700, 2, 32, no_trim), 0);
+  check_edge("fine newest early", 0, 9, 0, 161, 4700);
+  check("fine newest late", plan(5000, 2, 32, no_trim), 0);
+  check_edge("fine newest late", 1, 10, 1, 286, 5000);
+
+  // A late chain start has f = 300. A chain end of 5 ticks and 8 stays in
+  // the tick of its late on edge, 496 + x(8) = 510.
+  chain_start(57344, 1);
+  check_states("fine chain start states", "+0------");
+  check("fine chain start late", plan_late[0], 1);
+  check("fine small fraction", plan(18952, 2, 32, no_trim), 0);
+  check_states("fine small fraction states", "M+------");
+  check_edge("fine small fraction", 0, 5, 1, 510, 2568);
+
+  chain_start(57344, 1);
+  check("fine late reach", plan(18220, 2, 32, no_trim), 0);
+  check_edge("fine late reach", 0, 4, 1, 125, 1836);
+
+  // x(100) = 175 and w(100) = -225, rounded down to 6 ticks
+  chain_start(57344, 1);
+  check("fine round down", plan(19556, 2, 32, no_trim), 100);
+  check_edge("fine round down", 0, 6, 1, 496, 3072);
+
+  // x(400) = 700, rounded up to 5 ticks
+  chain_start(57344, 0);
+  check("fine round up", plan(18832, 2, 32, no_trim), -112);
+  check_edge("fine round up", 0, 5, 0, 0, 2560);
+
+  // Top tick of the last position in a chain. 14500 and the cap itself from
+  // a late start end at 28 ticks, and 14800 from an early start rounds up to
+  // the cap.
+  chain_start(57344, 1);
+  check("fine top tick late", plan(30884, 2, 32, no_trim), 164);
+  check_edge("fine top tick late", 0, 28, 1, 496, 14336);
+  chain_start(57344, 1);
+  check("fine top tick at cap", plan(31232, 2, 32, no_trim), 512);
+  check_edge("fine top tick at cap", 0, 28, 1, 496, 14336);
+  chain_start(57344, 0);
+  check("fine top tick early", plan(31184, 2, 32, no_trim), -48);
+  check_edge("fine top tick early", 0, 29, 0, 0, 14848);
+
+  // N = 1, S = 64 and cap 31232. The top tick (above 30720) starts early
+  // whatever f is.
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 57344);
+  check("fine N1 top tick", plan(31000, 1, 64, no_trim), 0);
+  check_edge("fine N1 top tick", 0, 60, 0, 490, 31000);
+  check("fine N1 top tick up", plan(31120, 1, 64, no_trim), -112);
+  check_edge("fine N1 top tick up", 0, 61, 0, 0, 31232);
+  check("fine N1 below top tick", plan(30000, 1, 64, no_trim), 0);
+  check_edge("fine N1 below top tick", 0, 59, 1, 132, 30000);
+
+  // 33.6 taps per tick, x(200) = 210 and w(300) = floor(-222.6 + 0.5) + 496 = 273
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 34406);
+  check("fine slow newest early", plan(4808, 2, 32, no_trim), 0);
+  check_edge("fine slow newest early", 0, 9, 0, 210, 4808);
+  check("fine slow newest late", plan(4908, 2, 32, no_trim), 0);
+  check_edge("fine slow newest late", 1, 10, 1, 273, 4908);
+
+  // x(487) = floor(511.34 + 0.5) = 511 is reached, x(488) = 512 is not
+  chain_start(34406, 0);
+  check("fine slow reach", plan(18919, 2, 32, no_trim), 0);
+  check_edge("fine slow reach", 0, 4, 0, 511, 2535);
+  chain_start(34406, 0);
+  check("fine slow round up", plan(18920, 2, 32, no_trim), -24);
+  check_edge("fine slow round up", 0, 5, 0, 0, 2560);
+
+  // From a late start x(14) = 15, x(15) = 16 with w(15) = -26, w(40) =
+  // floor(-495.6 + 0.5) + 496 = 0 and w(39) = -1
+  chain_start(34406, 1);
+  check("fine slow small fraction", plan(17422, 2, 32, no_trim), 0);
+  check_edge("fine slow small fraction", 0, 2, 1, 511, 1038);
+  chain_start(34406, 1);
+  check("fine slow round down", plan(17423, 2, 32, no_trim), 15);
+  check_edge("fine slow round down", 0, 2, 1, 496, 1024);
+  chain_start(34406, 1);
+  check("fine slow reach w zero", plan(17448, 2, 32, no_trim), 0);
+  check_edge("fine slow reach w zero", 0, 3, 1, 0, 1064);
+  chain_start(34406, 1);
+  check("fine slow w below zero", plan(17447, 2, 32, no_trim), 39);
+  check_edge("fine slow w below zero", 0, 2, 1, 496, 1024);
+
+  // A newest On guesses from the fractions of c and its trim. 400 alone is
+  // late, and 400 + 200 wraps to 88, which is early.
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 57344);
+  plan(16784, 2, 32, no_trim);
+  check("fine guess late", plan_late[0], 1);
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 57344);
+  trim[0] = 200;
+  plan(16784, 2, 32, trim);
+  check("fine guess wraps", plan_late[0], 0);
+
+  // A forced on edge has code 0, so its chain ends early. The late bit of a
+  // forced On says that the loop plan was On.
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 57344);
+  wvm_dist_force(1, 0, no_high);
+  check("fine forced", plan(16684, 2, 32, no_trim), 0);
+  check_states("fine forced states", "+0------");
+  check_edge("fine forced", 0, 0, 1, 0, 0);
+  check("fine after forced", plan(19556, 2, 32, no_trim), 0);
+  check_edge("fine after forced", 0, 6, 0, 175, 3172);
+
+  // the loop's Mod end of a forced On is its whole tick before any rounding
+  wvm_dist_reset();
+  wvm_dist_config(3, 3, 64, 57344);
+  wvm_dist_force(1, 0, no_high);
+  plan(5000, 2, 32, no_trim);
+  check_edge("fine forced loop end", 0, 9, 0, 0, 0);
 }
 
 static void test_dist_directed(void) {
   int trim[8] = {0};
 
-  // N = 2 at P = 64, S = 32 ticks (16384 fine), 42 taps per tick, high time half a tick (4096)
+  // N = 2 at P = 64, S = 32 ticks (16384 fine), 42 taps per tick
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 64, 42 << 10);
   check("dist newest", plan(5000, 2, 32, no_trim), 0);
   check_states("dist newest states", "M0------");
-  check("dist newest tick", plan_tick[0], 9);
-  check("dist newest falling", plan_falling[0], 1);
-  check("dist newest taps", plan_taps[0], 179);
+  // f = 392 starts late, w(392) = floor(-157.5 + 0.5) + 496 = 339
+  check("dist newest tick", plan_tick[0], 10);
+  check("dist newest late", plan_late[0], 1);
+  check("dist newest taps", plan_taps[0], 339);
   check("dist newest ontime", wvm_dist_ontime(0), 5000);
   check("dist pointer", wvm_dist_firing_pointer(), 1);
 
   check("dist full subcycle", plan(20000, 2, 32, no_trim), 3616);
   check_states("dist full states", "0+------");
-  check("dist full taps zero", plan_taps[1] + plan_tick[1] + plan_falling[1], 0);
+  check("dist full taps zero", plan_taps[1] + plan_tick[1] + plan_late[1], 0);
 
   check("dist chain", plan(20000, 2, 32, no_trim), 0);
   check_states("dist chain states", "+M------");
   check("dist chain tick", plan_tick[1], 7);
-  check("dist chain rising", plan_falling[1], 0);
+  check("dist chain early", plan_late[1], 0);
   check("dist chain taps", plan_taps[1], 42);
 
   check("dist chain cap", plan(40000, 2, 32, no_trim), 8768);
@@ -527,6 +659,8 @@ static void test_dist_directed(void) {
   check("dist after skip", plan(2000, 2, 32, no_trim), 0);
   check_states("dist after skip states", "M0------");
   check("dist after skip pointer", wvm_dist_firing_pointer(), 1);
+  check("dist after skip tick", plan_tick[0], 4);
+  check("dist after skip taps", plan_taps[0], 433);
   check("dist no pulse", plan(0, 2, 32, no_trim), 0);
   check("dist no pulse pointer", wvm_dist_firing_pointer(), 1);
 
@@ -539,6 +673,8 @@ static void test_dist_directed(void) {
   trim[1] = 20000;
   check("dist trim high clip", plan(16000, 2, 32, trim), -383);
   check_states("dist trim high states", "0M------");
+  check("dist trim high tick at S", plan_tick[1], 32);
+  check("dist trim high taps", plan_taps[1], 495);
   trim[0] = 500;
   trim[1] = 0;
   check("dist chain broken by Mod", plan(20000, 2, 32, trim), 3616);
@@ -552,7 +688,7 @@ static void test_dist_directed(void) {
 
   // one phase: cap at the minimum off time, residue bound and error
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 64, 42 << 10);
   check("dist N1 cap", plan(32768, 1, 64, no_trim), 1536);
   check_states("dist N1 cap states", "M-------");
   check("dist N1 pointer", wvm_dist_firing_pointer(), 0);
@@ -571,7 +707,7 @@ static void test_dist_directed(void) {
 
   // stopped switching clears residue and pointer
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 64, 42 << 10);
   plan(5000, 4, 16, no_trim);
   plan(20000, 4, 16, no_trim);
   check("dist stop", plan_switching(20000, 4, 16, 0, 0, no_trim), 0);
@@ -583,7 +719,7 @@ static void test_dist_directed(void) {
 
   // full N: the last position keeps the minimum off time
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 64, 42 << 10);
   plan(16384, 2, 32, no_trim);
   check("dist full N", plan(32768, 2, 32, no_trim), 1536);
   check_states("dist full N states", "M+------");
@@ -591,14 +727,19 @@ static void test_dist_directed(void) {
 
   // N falls with the newest phase in mid-chain: it waits one subcycle
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 64, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 64, 42 << 10);
   plan(10752, 3, 21, no_trim);
-  check("dist N3 chain", plan(15752, 3, 21, no_trim), 0);
+  // The chain end x(392) = 515 rounds up to 5120, and the N = 2 chain end
+  // from a late on edge rounds 3616 down to 3584 (w(32) = -134).
+  check("dist N3 chain", plan(15752, 3, 21, no_trim), -120);
   check_states("dist N3 chain states", "M+0-----");
-  check("dist N3 to 2", plan(20000, 2, 32, no_trim), 16384);
+  check("dist N3 chain ontime", wvm_dist_ontime(0), 5120);
+  check("dist N3 to 2", plan(20000, 2, 32, no_trim), 16416);
   check_states("dist N3 to 2 states", "0M------");
   check("dist N3 to 2 pointer", wvm_dist_firing_pointer(), 0);
-  check("dist N3 to 2 not saturated", plan_saturated, 0);
+  check("dist N3 to 2 saturated", plan_saturated, 1);
+  check("dist N3 to 2 tick", plan_tick[1], 7);
+  check("dist N3 to 2 taps", plan_taps[1], 496);
   check("dist N2 after wait", plan(16384, 2, 32, no_trim), 0);
   check_states("dist N2 after wait states", "+0------");
 
@@ -606,11 +747,16 @@ static void test_dist_directed(void) {
   check("dist N2 to 4", plan(10000, 4, 16, no_trim), 0);
   check_states("dist N2 to 4 states", "M+00----");
   check("dist N2 to 4 pointer", wvm_dist_firing_pointer(), 2);
+  check("dist N2 to 4 early", plan_late[0], 0);
+  check("dist N2 to 4 taps", plan_taps[0] + 1000 * plan_tick[0], 3357);
+  check("dist N2 to 4 newest late", plan_late[1], 1);
   check("dist N4 next", plan(10000, 4, 16, no_trim), 0);
   check_states("dist N4 next states", "0M+0----");
+  check("dist N4 next late", plan_late[1], 1);
+  check("dist N4 next taps", plan_taps[1] + 1000 * plan_tick[1], 4181);
 
   // switching low never reports the bound
-  check("dist stopped", wvm_dist_step(2000000, 3, 21, 0, 0, no_trim, plan_state, plan_tick, plan_falling,
+  check("dist stopped", wvm_dist_step(2000000, 3, 21, 0, 0, no_trim, plan_state, plan_tick, plan_late,
                                       plan_taps, &plan_saturated, &plan_error), 0);
   check("dist stopped flags", plan_error + plan_saturated, 0);
   check_states("dist stopped states", "000-----");
@@ -623,7 +769,7 @@ static void test_dist_age(void) {
 
   // N 4 to 2 at P = 128, one subcycle after phase 0 fired
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 128, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 128, 42 << 10);
   check("dist age N4 first", plan(6000, 4, 32, no_trim), 0);
   check_states("dist age N4 first states", "M000----");
   check("dist age N4 second", plan(6000, 4, 32, no_trim), 0);
@@ -637,7 +783,7 @@ static void test_dist_age(void) {
 
   // several subcycles in a row until the age reaches P
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 128, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 128, 42 << 10);
   for (int k = 0; k < 4; k++) plan(6000, 8, 16, no_trim);
   check("dist age N8 to 3 first", plan(6000, 3, 42, no_trim), 6000);
   check_states("dist age N8 to 3 first states", "000-----");
@@ -649,7 +795,7 @@ static void test_dist_age(void) {
 
   // a restart and a stop clear the ages
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 128, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 128, 42 << 10);
   plan(6000, 4, 32, no_trim);
   check("dist age restart", plan_switching(6000, 2, 64, 1, 1, no_trim), 0);
   check_states("dist age restart states", "M0------");
@@ -660,7 +806,7 @@ static void test_dist_age(void) {
 
   // a forced On of the newest phase counts as its on edge
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 128, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 128, 42 << 10);
   wvm_dist_force(1, 0, no_high);
   plan(6000, 4, 32, no_trim);
   check_states("dist age forced states", "+000----");
@@ -671,7 +817,7 @@ static void test_dist_age(void) {
 
   // the age term never acts on a forced step
   wvm_dist_reset();
-  wvm_dist_config(3, 3, 128, 42 << 10, 4096);
+  wvm_dist_config(3, 3, 128, 42 << 10);
   plan(6000, 4, 32, no_trim);
   plan(6000, 4, 32, no_trim);
   wvm_dist_force(1, 0, no_high);
@@ -704,10 +850,13 @@ static void test_dist_random(void) {
   long long now = 0;
   long long last_on[8];
   int close_edges = 0;
+  int on_code[8] = {0};
+  int misplaced = 0;
+  long long scale = 42 << 10;
 
   wvm_comb_reset();
   wvm_dist_reset();
-  wvm_dist_config(3, 4, 100, 42 << 10, 4160);
+  wvm_dist_config(3, 4, 100, 42 << 10);
   for (int n = 0; n < 8; n++) last_on[n] = -1000;
   for (int n = 0; n < 8; n++) prev_state[n] = 0;
   int count = 3;
@@ -717,6 +866,10 @@ static void test_dist_random(void) {
   for (int period = 0; period < 4000; period++) {
     if (draw(&seed, 8) == 0) count = 1 + (int)draw(&seed, 8);
     int level = (int)draw(&seed, 100 * 512 - 5 * 512);
+    if (draw(&seed, 4) == 0) {
+      scale = 32256 + draw(&seed, 65536 - 32256);
+      wvm_dist_config(3, 4, 100, (int)scale);
+    }
     for (int k = 0; k < count; k++) {
       int s = sublen(100, count, k);
       int ontime = level + (int)draw(&seed, 2049) - 1024;
@@ -753,12 +906,25 @@ static void test_dist_random(void) {
         else if (position > 0 && a != 0) breaks += prev_state[n] != 1;
         if (position == 0 && a != 0 && prev_state[n] != 1) {
           breaks += a < 3 * 512;
+          on_code[n] = plan_late[n] ? 496 : 0;
           close_edges += now - last_on[n] < 100;
           last_on[n] = now;
         }
         if (position == count - 1) breaks += a > s * 512 - 4 * 512;
-        breaks += (plan_state[n] == 1) != (a == s * 512);
-        breaks += (plan_state[n] == 0) != (a == 0 && n < count);
+        // A Mod rounded up to the whole subcycle ends at the next start.
+        if (plan_state[n] == 1) breaks += a != s * 512;
+        if (plan_state[n] == 2) breaks += a > s * 512 || (a == s * 512 && plan_tick[n] != s);
+
+        // The off edge lies a after the subcycle start, counted from the on
+        // edge's code, to half a 1/16 tap, both sides times the scale.
+        if (plan_state[n] == 2) {
+          long long placed = (long long)plan_tick[n] * 512 * scale + (plan_taps[n] - on_code[n]) * 32768LL;
+          long long error = placed - a * scale;
+          misplaced += error > 16384 || error < -16384;
+        }
+        // A Mod rounded down to nothing ends at the start, 31 taps after a late chain.
+        if (plan_state[n] == 0) breaks += a != 0;
+        if (plan_state[n] == 2) breaks += a == 0 && (plan_tick[n] != 0 || plan_taps[n] != 496);
         prev_state[n] = plan_state[n];
       }
       if (!switching) {
@@ -777,6 +943,7 @@ static void test_dist_random(void) {
     }
   }
   check("dist random rules", breaks, 0);
+  check("dist random off edges placed", misplaced, 0);
   check("dist random on edges a period apart", close_edges, 0);
   check("dist random conservation", commanded, delivered + residue + dropped);
   check("dist random no residue error", wvm_dist_error_count(), 0);
@@ -788,7 +955,7 @@ static void test_dist_random(void) {
   int short_pulses = 0;
   wvm_comb_reset();
   wvm_dist_reset();
-  wvm_dist_config(4, 3, 64, 42 << 10, 4096);
+  wvm_dist_config(4, 3, 64, 42 << 10);
   residue = 0;
   for (int token = 0; token < 8 * 500; token++) {
     int command = wvm_comb_step(1638, 8, residue);
@@ -855,7 +1022,7 @@ static void test_phase(void) {
     int trim[8] = {0}, high[8] = {0, 0, 1, 0, 0, 0, 0, 0};
     int st[8], tick[8], fall[8], taps[8], sat, err;
     wvm_dist_reset();
-    wvm_dist_config(3, 3, 64, 43008, 4096);
+    wvm_dist_config(3, 3, 64, 43008);
     int r0 = wvm_dist_step(3000, 4, 16, 1, 1, trim, st, tick, fall, taps, &sat, &err);
     int fp = wvm_dist_firing_pointer();
     wvm_dist_force(1, 0, high);
@@ -871,17 +1038,26 @@ static void test_phase(void) {
     check("force-off shed tri", st[5], 3);
   }
 
-  // light-load average at 12 V and 0.8 V over 256 ticks: 10 ticks sampled at
-  // the midpoint, 11 ticks sampled half a tick late, 10.875 ticks with a tap
-  // code sampled at 5 ticks
-  check("light average", wvm_light_average(320, 10, 0, 0, 0, 256, 3000, 0, 25600), 188);
-  check("light average late sample", wvm_light_average(320, 11, 0, 0, 0, 256, 3000, 0, 25600), 189);
-  check("light average code", wvm_light_average(320, 10, 1, 16, 0, 256, 3000, 0, 25600), 222);
-  check("light average on", wvm_light_average(320, 0, 0, 0, 1, 256, 3000, 0, 25600), 320);
-  check("light average negative", wvm_light_average(-5, 10, 1, 0, 0, 256, 3000, 0, 25600), 0);
-  check("light average ratio one", wvm_light_average(320, 200, 0, 0, 0, 10, 3000, 0, 25600), 320);
+  // light-load average at 12 V and 0.8 V over 256 ticks with a 390 tap: 10
+  // ticks sampled at the midpoint, 11 ticks sampled half a tick late, and 10
+  // ticks from a late on edge with code 16. The last has ton8 = 80 + 3 - 6 =
+  // 77 and ratio 9240, and its fraction 1560 and on delay 3023 reach a tick,
+  // so m = 6, scale = 1261568 / 168 = 7509 and mid = 180. With a 1024 tap
+  // and code 20 on time, ton8 = 83, ratio 9960 and the fraction 5120 alone
+  // reach a tick, so m = 6, scale = 1359872 / 192 = 7082, mid = 195 and
+  // avg = (195 * 7082 + 4096) >> 13 = 169.
+  check("light average", wvm_light_average(320, 10, 0, 0, 390, 0, 256, 3000, 0, 25600), 188);
+  check("light average late sample", wvm_light_average(320, 11, 0, 0, 390, 0, 256, 3000, 0, 25600),
+        189);
+  check("light average code", wvm_light_average(320, 10, 1, 16, 390, 0, 256, 3000, 0, 25600), 165);
+  check("light average code on time",
+        wvm_light_average(320, 10, 0, 20, 1024, 0, 256, 3000, 0, 25600), 169);
+  check("light average on", wvm_light_average(320, 0, 0, 0, 390, 1, 256, 3000, 0, 25600), 320);
+  check("light average negative", wvm_light_average(-5, 10, 1, 0, 390, 0, 256, 3000, 0, 25600), 0);
+  check("light average ratio one", wvm_light_average(320, 200, 0, 0, 390, 0, 10, 3000, 0, 25600), 320);
   // 320 * 10 * (12 + 0.7) / ((0.8 + 0.7) * 256) = 105.8
-  check("light average diode drop", wvm_light_average(320, 10, 0, 0, 0, 256, 3000, 175, 25600), 106);
+  check("light average diode drop", wvm_light_average(320, 10, 0, 0, 390, 0, 256, 3000, 175, 25600),
+        106);
 
   // resume on-time: 0.8 V from 12 V is 2184.5 fine LSB at P = 64 and
   // 8738.1 at P = 256
@@ -901,7 +1077,7 @@ int main(void) {
   test_comb();
   test_dither();
   test_dist_directed();
-  test_dist_fractional_high();
+  test_dist_fine();
   test_dist_age();
   test_dist_random();
 

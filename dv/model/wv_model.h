@@ -22,8 +22,8 @@ int wvm_itrim(int adc, int i_offset, int i_gain);
 // correction in 2^-14 current LSB with the trim's rounding included.
 int wvm_isense_tap(int scale);
 int wvm_isense_slope(int vin, int volt, int i_slope, int which);
-int wvm_icorrect(int mod, int off_tick, int falling, int code, int tap, int high_time,
-                 int elapsed, int slope_on, int slope_vin);
+int wvm_icorrect(int mod, int off_tick, int late, int code, int tap, int elapsed, int slope_on,
+                 int slope_vin);
 int wvm_itrim_corrected(int adc, int i_offset, int i_gain, int correction);
 
 // Compensator
@@ -47,12 +47,11 @@ void wvm_comb_start(int value);
 
 // Distributor
 void wvm_dist_reset(void);
-// high_time in 1/16 fine LSB
-void wvm_dist_config(int min_on, int min_off, int period, int scale, int high_time);
+void wvm_dist_config(int min_on, int min_off, int period, int scale);
 // One plan. state: 0 Off, 1 On, 2 Mod, 3 Tri. Returns the new residue.
 // error is high when this plan reached the residue bound.
 int wvm_dist_step(int command, int count, int sublen, int switching, int restart,
-                  const int *trim, int *state, int *off_tick, int *falling, int *taps,
+                  const int *trim, int *state, int *off_tick, int *late, int *taps,
                   int *saturated, int *error);
 int wvm_dist_residue(void);
 // Force levels and the stage's high phases for the next plan only
@@ -91,9 +90,10 @@ void wvm_phase_light_ontime(int over);
 int wvm_light_entry(int level, int gain, int period);
 // Continuous-conduction on-time R * P * 4 / vin for the exit from diode emulation
 int wvm_light_resume(int reference, int vin, int period);
-// Light-load average from the current sampled at ((off_tick + 1) >> 1) ticks
-int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
-                      int vin, int drop, int volt);
+// Light-load average from the current sampled at max(2, (off_tick + 1 + h) >> 1)
+// ticks, h from the edge codes and the tap delay (2^-14 tick)
+int wvm_light_average(int i_sample, int off_tick, int late, int code, int tap, int plan_on,
+                      int between, int vin, int drop, int volt);
 
 #ifdef __cplusplus
 }

@@ -25,13 +25,14 @@ static int64_t min_on;
 static int64_t min_off;
 static int64_t period;
 static int64_t scale;
-static int64_t high_time;  // 1/16 fine LSB
 
 // PLAN STATE
 static int phase_state[8];
 static int last_position[8];  // held position N-1 in the plan before
 static int64_t age[8];         // ticks since the start of the latest on edge's subcycle
 static int64_t amount[8];      // on-time of the latest plan, fine LSB
+static int late_record[8];     // the latest planned on edge carried LateCode
+static int row_used[8];        // fine fraction row of the latest plan
 static int64_t residue;
 static int firing;
 static int error_count;
@@ -65,21 +66,23 @@ static void clear_plan_state(void) {
 
 void wvm_dist_reset(void) {
   clear_plan_state();
-  for (int n = 0; n < 8; n++) amount[n] = 0;
+  for (int n = 0; n < 8; n++) {
+    amount[n] = 0;
+    late_record[n] = 0;
+    row_used[n] = 0;
+  }
   error_count = 0;
   min_on = 0;
   min_off = 0;
   period = 0;
   scale = 0;
-  high_time = 0;
 }
 
-void wvm_dist_config(int min_on_ticks, int min_off_ticks, int period_ticks, int taps_scale, int high) {
+void wvm_dist_config(int min_on_ticks, int min_off_ticks, int period_ticks, int taps_scale) {
   min_on = zext(min_on_ticks, 5);
   min_off = zext(min_off_ticks, 5);
   period = zext(period_ticks, 9);
   scale = zext(taps_scale, 16);
-  high_time = zext(high, 13);
 }
 
 int wvm_dist_residue(void) { return (int)residue; }
@@ -96,9 +99,69 @@ int wvm_dist_error_count(void) { return error_count; }
 
 int wvm_dist_ontime(int phase) { return (int)amount[phase & 7]; }
 
+// Row of the fine fraction table (1 to 6, 0 for no Mod) that placed one
+// phase's off edge in the latest plan, plus 8 for the top tick of the last
+// position and 16 for a chain end placed from the late record. Testbenches
+// import it over DPI to count the rows they reach.
+#ifdef __cplusplus
+extern "C"
+#endif
+int wvm_dist_row(int phase) { return row_used[phase & 7]; }
+
+// FINE FRACTION
+// Tap counts in 1/16 tap. The shift floors, also for the negative products of w.
+static int64_t taps_early(int64_t fraction) { return (fraction * scale + (1 << 14)) >> 15; }
+
+static int64_t taps_late(int64_t fraction) {
+  return (((fraction - 512) * scale + (1 << 14)) >> 15) + 496;
+}
+
+// Places the off edge of a Mod amount from an on edge with the late bit,
+// and returns the amount the plan delivers.
+static int64_t place(int n, int64_t a, int64_t cap, int late, int top_tick, int *off_tick,
+                     int *taps) {
+  int64_t t = a >> 9;
+  int64_t f = a & 511;
+  int64_t x = taps_early(f);
+  int64_t w = taps_late(f);
+  int row;
+  int64_t delivered = a;
+
+  if (!late && x <= 511) {
+    row = 1;
+    *off_tick = (int)t;
+    *taps = (int)x;
+  } else if (!late) {
+    row = 2;
+    *off_tick = (int)(t + 1);
+    *taps = 0;
+    delivered = (t + 1) << 9;
+  } else if (top_tick) {
+    row = 3;
+    *off_tick = (int)((cap >> 9) - 1);
+    *taps = 496;
+    delivered = cap - 512;
+  } else if (x <= 15) {
+    row = 4;
+    *off_tick = (int)t;
+    *taps = (int)(496 + x);
+  } else if (w >= 0) {
+    row = 5;
+    *off_tick = (int)(t + 1);
+    *taps = (int)w;
+  } else {
+    row = 6;
+    *off_tick = (int)t;
+    *taps = 496;
+    delivered = t << 9;
+  }
+  row_used[n] = row | (top_tick ? 8 : 0);
+  return delivered;
+}
+
 // PLAN
 int wvm_dist_step(int command, int count, int sublen, int switching, int restart,
-                  const int *trim, int *state, int *off_tick, int *falling, int *taps,
+                  const int *trim, int *state, int *off_tick, int *late, int *taps,
                   int *saturated, int *error) {
   int n_count = count < 1 ? 1 : count > 8 ? 8 : count;
   int64_t c = sext(command, 22);
@@ -109,8 +172,9 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   for (int n = 0; n < 8; n++) {
     amount[n] = 0;
     off_tick[n] = 0;
-    falling[n] = 0;
+    late[n] = 0;
     taps[n] = 0;
+    row_used[n] = 0;
   }
   *saturated = 0;
   *error = 0;
@@ -137,7 +201,6 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   int64_t m = cp - q * sf;
 
   // newest phase
-  if (firing >= n_count) firing = 0;
   int newest_state = phase_state[firing];
   int64_t newest_cap = n_count == 1 ? sf - off_f : sf;
   int64_t newest_base = q > 0 ? newest_cap : (m < newest_cap ? m : newest_cap);
@@ -147,48 +210,82 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   int before[8];
   for (int n = 0; n < 8; n++) before[n] = phase_state[n];
 
-  // machines and trim
+  // machines, trim and the fine fraction of the loop plan
   int next_state[8];
   int next_last[8];
+  int loop_tick[8];
+  int loop_late[8];
+  int loop_taps[8];
+  int64_t loop_amount[8];
+  int last_top = 0;  // the last position of this plan lies in its top tick
   for (int n = 0; n < 8; n++) {
     next_state[n] = PH_TRI;
     next_last[n] = 0;
+    loop_tick[n] = 0;
+    loop_late[n] = 0;
+    loop_taps[n] = 0;
+    loop_amount[n] = 0;
   }
   for (int n = 0; n < n_count; n++) {
     int position = (firing - n + n_count) % n_count;
-    int ready = position == 0 || phase_state[n] == PH_ON;
+    int ready = position == 0 || before[n] == PH_ON;
     int64_t cap = position == n_count - 1 ? sf - off_f : sf;
     int64_t a = !ready ? 0 : position < q ? cap : position == q ? (m < cap ? m : cap) : 0;
+    int64_t trim_value = sext(trim[n], 19);
 
     if (position == 0 && skip) a = 0;
     next_state[n] = a == sf ? PH_ON : a == 0 ? PH_OFF : PH_MOD;
-    if (next_state[n] == PH_MOD) {
-      int64_t low = position == 0 && phase_state[n] != PH_ON ? on_f : 1;
-      int64_t high = cap == sf ? sf - 1 : cap;
-      a = clamp(a + sext(trim[n], 19), low, high);
-    }
-    amount[n] = a;
     next_last[n] = position == n_count - 1;
+    loop_amount[n] = a;
+    if (next_state[n] == PH_ON) {
+      // A newest On that turns on guesses the late bit its chain end will
+      // want. One that was On already continues its chain, as a chained On.
+      loop_late[n] = position == 0 && before[n] != PH_ON
+                         ? (int)((((c & 511) + (trim_value & 511)) >> 8) & 1)
+                         : late_record[n];
+    } else if (next_state[n] == PH_MOD) {
+      int64_t low = position == 0 && before[n] != PH_ON ? on_f : 1;
+      int64_t high = cap == sf ? sf - 1 : cap;
+      a = clamp(a + trim_value, low, high);
+      int top_tick = position == n_count - 1 && a > cap - 512;
+      int chain_end = before[n] == PH_ON;
+      loop_late[n] = chain_end ? late_record[n] : top_tick ? 0 : (int)((a >> 8) & 1);
+      loop_amount[n] = place(n, a, cap, loop_late[n], top_tick, &loop_tick[n], &loop_taps[n]);
+      row_used[n] |= chain_end ? 16 : 0;
+      last_top |= top_tick;
+      // A forced On takes the loop's end before rounding.
+      loop_tick[n] = force_on || force_off ? (int)(a >> 9) : loop_tick[n];
+    }
+  }
+
+  // A chain that most likely ends in the top tick of the last position
+  // starts early.
+  for (int n = 0; n < n_count; n++) {
+    int position = (firing - n + n_count) % n_count;
+    if (next_state[n] == PH_ON && position == 0 && before[n] != PH_ON && last_top) loop_late[n] = 0;
   }
 
   // Forced plan of a transient event: no chain and the residue kept. A
-  // forced On carries the loop's end, the whole tick of a Mod edge, tick 0
-  // for Off and the falling bit for On, which the output stage uses once
-  // force-on has fallen.
+  // forced On carries the loop's end, the whole tick of a Mod amount, tick 0
+  // for Off and the late bit for On, which the output stage uses once
+  // force-on has fallen. Its on edge is launched with code 0.
   if (force_on || force_off) {
     for (int n = 0; n < 8; n++) {
       state[n] = PH_TRI;
       last_position[n] = 0;
+      row_used[n] = 0;
     }
     for (int n = 0; n < n_count; n++) {
       int position = (firing - n + n_count) % n_count;
       state[n] = force_off ? PH_OFF : (position == 0 || high_next[n]) ? PH_ON : PH_OFF;
       last_position[n] = position == n_count - 1;
       if (state[n] == PH_ON) {
-        off_tick[n] = next_state[n] == PH_MOD ? (int)(amount[n] >> 9) : 0;
-        falling[n] = next_state[n] == PH_ON;
+        off_tick[n] = next_state[n] == PH_MOD ? loop_tick[n] : 0;
+        late[n] = next_state[n] == PH_ON;
       }
-      amount[n] = 0;
+      if (state[n] == PH_ON && ((position == 0 && before[n] != PH_ON) || before[n] == PH_OFF ||
+                                before[n] == PH_TRI))
+        late_record[n] = 0;
     }
     for (int n = 0; n < 8; n++) phase_state[n] = state[n];
     update_ages(n_count, before, state, zext(sublen, 9));
@@ -199,7 +296,7 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
 
   // residue, pointer and flags
   int64_t delivered = 0;
-  for (int n = 0; n < n_count; n++) delivered += amount[n];
+  for (int n = 0; n < n_count; n++) delivered += loop_amount[n];
   int64_t bound = period * 2048;
   int64_t d = c - delivered;
   residue = clamp(d, -bound, bound);
@@ -207,23 +304,22 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   if (*error && error_count < 65535) error_count++;
   *saturated = residue > sf;
   saturated_last = *saturated;
+  for (int n = 0; n < n_count; n++) {
+    int on = n == firing && (next_state[n] == PH_ON || next_state[n] == PH_MOD) && before[n] != PH_ON;
+    if (on) late_record[n] = loop_late[n];
+  }
   update_ages(n_count, before, next_state, zext(sublen, 9));
   if (!skip) firing = (firing + 1) % n_count;
 
-  // fine fraction
   for (int n = 0; n < 8; n++) {
     phase_state[n] = next_state[n];
     last_position[n] = next_last[n];
     state[n] = next_state[n];
+    amount[n] = loop_amount[n];
+    if (next_state[n] == PH_ON || next_state[n] == PH_MOD) late[n] = loop_late[n];
     if (next_state[n] != PH_MOD) continue;
-    int64_t x = (amount[n] & 511) << 4;
-    off_tick[n] = (int)(amount[n] >> 9);
-    if (x >= high_time) {
-      falling[n] = 1;
-      x -= high_time;
-    }
-    int64_t fine = (x * scale + (1 << 18)) >> 19;
-    taps[n] = (int)(fine < 511 ? fine : 511);
+    off_tick[n] = loop_tick[n];
+    taps[n] = loop_taps[n];
   }
   return (int)residue;
 }

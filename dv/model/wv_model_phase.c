@@ -173,23 +173,32 @@ int wvm_phase_light(int level, int enter, int exit, int dwell_periods, int commi
 }
 
 // Light-load average of one pulse, 1/16 I-ADC LSB. The on-time is counted in
-// 1/8 tick with the tap code at 3/16 of 1/8 tick. The sample taken m ticks
-// after the on edge is scaled to the midpoint by t_on / (2 m). The freewheel
-// drop, in Vin LSB, adds to Vin and to Vout (128 V LSB of 1/16 each).
-int wvm_light_average(int i_sample, int off_tick, int falling, int code, int plan_on, int between,
-                      int vin, int drop, int volt) {
+// 1/8 tick with the tap code at 3/16 of 1/8 tick, less 6/8 tick for a late on
+// edge. The sample lies m ticks after the coarse on edge, with m rounded like
+// the current request (tap in 2^-14 tick), and the ramp starts 6/8 tick after
+// that edge when it is late. The freewheel drop, in Vin LSB, adds to Vin and
+// to Vout (128 V LSB of 1/16 each).
+int wvm_light_average(int i_sample, int off_tick, int late, int code, int tap, int plan_on,
+                      int between, int vin, int drop, int volt) {
   int64_t sample = i_sample > 0 ? i_sample : 0;
   if (sample > 32767) sample = 32767;
   if (plan_on) return (int)sample;
-  int64_t ontime = ((int64_t)off_tick << 3) + ((int64_t)falling << 2) + ((code * 3) >> 4);
+  int64_t ontime = ((int64_t)off_tick << 3) + ((code * 3) >> 4) - (late ? 6 : 0);
+  if (ontime < 0) ontime = 0;
   int64_t num = ontime * (vin + drop) * 16;
   int64_t v = volt < 16 ? 16 : volt > 65535 ? 65535 : volt;
   int64_t den = (v + ((int64_t)drop << 7)) * between;
   if (num >= den) return (int)sample;
   int64_t ratio = (num << 14) / den;
-  int64_t offset = (off_tick + 1) >> 1;
-  if (offset < 1) offset = 1;
-  int64_t scale = (ontime << 14) / (32 * offset);
+
+  // sample tick
+  int64_t fraction = ((int64_t)(code & 31) * (tap & 0xFFF) + 2) >> 2;
+  int64_t on_delay = late ? (31 * (int64_t)(tap & 0xFFF) + 2) >> 2 : 0;
+  int64_t round_up = fraction + on_delay >= 4096;
+  int64_t offset = ((int64_t)off_tick + 1 + round_up) >> 1;
+  if (offset < 2) offset = 2;
+
+  int64_t scale = (ontime << 14) / (32 * offset - (late ? 24 : 0));
   int64_t conducted = (sample * ratio + 8192) >> 14;
   int64_t rebuilt = (conducted * scale + 4096) >> 13;
   return (int)(rebuilt > 32767 ? 32767 : rebuilt);

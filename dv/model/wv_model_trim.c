@@ -111,17 +111,17 @@ int wvm_isense_slope(int vin, int volt, int i_slope, int which) {
   return (int)(slope > 262143 ? 262143 : slope);
 }
 
-int wvm_icorrect(int mod, int off_tick, int falling, int code, int tap, int high_time,
-                 int elapsed, int slope_on, int slope_vin) {
+int wvm_icorrect(int mod, int off_tick, int late, int code, int tap, int elapsed, int slope_on,
+                 int slope_vin) {
   int64_t correction = 1 << 13;
   if (mod) {
-    int64_t fraction = (falling ? (zext(high_time, 13) + 1) >> 1 : 0) +
-                       ((zext(code, 5) * zext(tap, 12) + 2) >> 2);
-    int64_t early = ((int64_t)off_tick - 2 * (int64_t)elapsed) * 4096 + fraction;
-    int64_t late = ((int64_t)elapsed - off_tick) * 4096 - fraction;
+    int64_t fraction = (zext(code, 5) * zext(tap, 12) + 2) >> 2;
+    int64_t on_delay = late ? (31 * zext(tap, 12) + 2) >> 2 : 0;
+    int64_t early = ((int64_t)off_tick - 2 * (int64_t)elapsed) * 4096 + fraction + on_delay;
+    int64_t late_part = ((int64_t)elapsed - off_tick) * 4096 - fraction;
     early = early > 65535 ? 65535 : early < -65536 ? -65536 : early;
-    late = late < 0 ? 0 : late > 65535 ? 65535 : late;
-    correction += asr(slope_on * early, 7) + ((slope_vin * late) >> 6);
+    late_part = late_part < 0 ? 0 : late_part > 65535 ? 65535 : late_part;
+    correction += asr(slope_on * early, 7) + ((slope_vin * late_part) >> 6);
   }
   return (int)correction;
 }

@@ -7,8 +7,7 @@ module tb_bal_cut;
     input int min_on,
     input int min_off,
     input int period,
-    input int scale,
-    input int high_time
+    input int scale
   );
   import "DPI-C" function int wvm_dist_step(
     input int command,
@@ -19,7 +18,7 @@ module tb_bal_cut;
     input int trim[8],
     output int state[8],
     output int off_tick[8],
-    output int falling[8],
+    output int late[8],
     output int taps[8],
     output int saturated,
     output int error
@@ -126,16 +125,16 @@ module tb_bal_cut;
     int trim[8];
     int state[8];
     int off_tick[8];
-    int falling[8];
+    int late[8];
     int taps[8];
     int saturated;
     int error;
     int command;
-    // rising-edge launches only, so the pins can be sampled mid-clock
+    // no tap codes, so the pins can be sampled mid-clock
     for (int n = 0; n < 8; n++) trim[n] = 0;
     command = ontime_ticks * 512 + residue;
     residue = wvm_dist_step(command, count_next, Period / count_next, 1, 0, trim, state, off_tick,
-                            falling, taps, saturated, error);
+                            late, taps, saturated, error);
     plan.valid = 1'b1;
     plan.tag = '0;
     plan.tag.count = count_t'(count_next);
@@ -145,7 +144,7 @@ module tb_bal_cut;
     for (int n = 0; n < NumPhases; n++) begin
       plan.phase[n].state = phase_state_e'(state[n]);
       plan.phase[n].off_tick = tick_t'(off_tick[n]);
-      plan.phase[n].falling = 1'b0;
+      plan.phase[n].late = 1'b0;
       plan.phase[n].taps = '0;
       plan_state[n] = state[n];
     end
@@ -319,7 +318,7 @@ module tb_bal_cut;
     cfg.scale = ScaleW'(43008);
     cfg.high_time = FineFracW'(256);
     wvm_dist_reset();
-    wvm_dist_config(MinOn, MinOff, Period, 43008, 256 << HighFracW);
+    wvm_dist_config(MinOn, MinOff, Period, 43008);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);

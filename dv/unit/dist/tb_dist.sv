@@ -8,8 +8,7 @@ module tb_dist;
     input int min_on,
     input int min_off,
     input int period,
-    input int scale,
-    input int high_time
+    input int scale
   );
   import "DPI-C" function int wvm_dist_step(
     input int command,
@@ -20,12 +19,13 @@ module tb_dist;
     input int trim[8],
     output int state[8],
     output int off_tick[8],
-    output int falling[8],
+    output int late[8],
     output int taps[8],
     output int saturated,
     output int error
   );
   import "DPI-C" function int wvm_dist_firing_pointer();
+  import "DPI-C" function int wvm_dist_row(input int phase);
   import "DPI-C" function void wvm_dist_force(
     input int force_on,
     input int force_off,
@@ -46,7 +46,7 @@ module tb_dist;
   ctok_t                    ctok;
   trim_t    [NumPhases-1:0] trim;
   logic     [   ScaleW-1:0] scale;
-  logic     [HighTimeW-1:0] high_time;
+  logic                     track;
   plan_t                    plan;
   residue_t                 residue;
   logic                     saturated;
@@ -65,8 +65,7 @@ module tb_dist;
       .nlt_dist_force_off (1'b0),
       .dpwm_dist_high     ('0),
       .cal_dist_scale     (scale),
-      .cal_dist_high_time (high_time),
-      .cal_dist_track     (1'b0),
+      .cal_dist_track     (track),
       .dist_dpwm_plan     (plan),
       .dist_dpwm_forced   (),
       .dist_comb_residue  (residue),
@@ -113,6 +112,10 @@ module tb_dist;
   int unsigned seen_clip_low       [NumPhases];
   int unsigned seen_clip_high      [NumPhases];
   count_t      previous_count;
+  int unsigned seen_row            [1:6];  // rows of the fine fraction table
+  int unsigned seen_top_tick;
+  int unsigned seen_chain_end      [2];  // chain ends by their late record
+  int unsigned seen_tracked;
 
   // MIRROR OF THE SPECIFIED INPUT RULES
   typedef struct {
@@ -120,7 +123,6 @@ module tb_dist;
     int min_off;
     int period;
     int scale;
-    int high_time;
   } active_t;
 
   typedef struct {
@@ -128,7 +130,7 @@ module tb_dist;
     tag_t tag;
     int state[8];
     int off_tick[8];
-    int falling[8];
+    int late[8];
     int taps[8];
     int residue;
     int saturated;
@@ -147,7 +149,7 @@ module tb_dist;
   int unsigned error_count;
 
   task automatic clear_mirror();
-    active  = '{0, 0, 0, 0, 0};
+    active  = '{0, 0, 0, 0};
     pending = 1'b0;
     queue.delete();
     residue_due  = 1'b0;
@@ -165,9 +167,11 @@ module tb_dist;
           int'(cfg.min_on),
           int'(cfg.min_off),
           int'(cfg.period),
-          int'(scale),
-          int'(high_time)
+          int'(scale)
       };
+    end else if (ctok.valid && track && ctok.tag.subcycle == '0) begin
+      if (switching) seen_tracked++;
+      active.scale = int'(scale);
     end
     if (ctok.valid) begin
       expect_t item;
@@ -176,7 +180,7 @@ module tb_dist;
       item.due = cycle + Latency;
       item.tag = ctok.tag;
       item.restart = pending || event_now;
-      wvm_dist_config(active.min_on, active.min_off, active.period, active.scale, active.high_time);
+      wvm_dist_config(active.min_on, active.min_off, active.period, active.scale);
       wvm_dist_force(int'(force_on), 0, '{default: 0});
       item.residue = wvm_dist_step(
           int'(ctok.command),
@@ -187,12 +191,19 @@ module tb_dist;
           trims,
           item.state,
           item.off_tick,
-          item.falling,
+          item.late,
           item.taps,
           item.saturated,
           item.error
       );
       item.pointer = wvm_dist_firing_pointer();
+      for (int n = 0; n < NumPhases; n++) begin
+        int row;
+        row = wvm_dist_row(n);
+        if (row % 8 != 0) seen_row[row%8]++;
+        if (row / 8 % 2 != 0) seen_top_tick++;
+        if (row / 16 % 2 != 0) seen_chain_end[item.late[n]]++;
+      end
       item.reached = int'(switching && active.period != 0 &&
                           (item.residue == active.period * 2048 ||
                            item.residue == -active.period * 2048));
@@ -251,17 +262,17 @@ module tb_dist;
           phase_plan_t got;
           got = plan.phase[n];
           if (int'(got.state) != item.state[n] || int'(got.off_tick) != item.off_tick[n] ||
-              int'(got.falling) != item.falling[n] || int'(got.taps) != item.taps[n]) begin
+              int'(got.late) != item.late[n] || int'(got.taps) != item.taps[n]) begin
             fail($sformatf(
-                 "phase %0d: state %0d tick %0d falling %0d taps %0d, model %0d %0d %0d %0d",
+                 "phase %0d: state %0d tick %0d late %0d taps %0d, model %0d %0d %0d %0d",
                  n,
                  got.state,
                  got.off_tick,
-                 got.falling,
+                 got.late,
                  got.taps,
                  item.state[n],
                  item.off_tick[n],
-                 item.falling[n],
+                 item.late[n],
                  item.taps[n]
                  ));
           end
@@ -332,21 +343,20 @@ module tb_dist;
     cfg.min_off = 5'(pick(3, room > 31 ? 31 : room));
   endtask
 
+  int fixed_scale;  // scale of the next starts, or -1 for a random one
+
   task automatic pick_calibration();
-    case ($urandom_range(
-        0, 7
-    ))
-      0: scale = '1;
-      1: scale = 16'(pick(0, 64));
-      default: scale = 16'(pick(32256, 53760));  // 42 taps a tick, plus or minus 25%
-    endcase
-    case ($urandom_range(
-        0, 7
-    ))
-      0: high_time = HighTimeW'(pick(0, 17));
-      1: high_time = HighTimeW'(pick(8160, 8176));  // up to 511 fine LSB
-      default: high_time = HighTimeW'(pick(3680, 4512));  // 230 to 282 fine LSB
-    endcase
+    if (fixed_scale >= 0) begin
+      scale = ScaleW'(fixed_scale);
+    end else begin
+      case ($urandom_range(
+          0, 7
+      ))
+        0: scale = '1;  // SCALE_MAX
+        1: scale = ScaleW'(pick(53760, 65535));
+        default: scale = ScaleW'(pick(32256, 53760));  // 42 taps a tick, plus or minus 25%
+      endcase
+    end
   endtask
 
   task automatic pick_trims();
@@ -460,6 +470,7 @@ module tb_dist;
     cfg.period = tick_t'(p);
     pick_min_times();
     pick_calibration();
+    track = $urandom_range(0, 3) == 0;
     set_count(n);
     switching = 1'b0;
     drive();
@@ -595,6 +606,8 @@ module tb_dist;
       end
     end
 
+    fine_rows();
+
     // restart in every position relative to a token
     scenario = "restart";
     start(100, 4);
@@ -646,6 +659,48 @@ module tb_dist;
       for (int t = 0; t < 5; t++) token();
       token_then_reset(offset);
       for (int t = 0; t < 5; t++) token();
+    end
+  endtask
+
+  // Chains of a fixed length k at fixed scales. Every token makes positions 0
+  // to k-1 On and ends the chain of position k at m, so each chain end meets
+  // the late bit that its newest plan guessed k tokens before. k = N - 1
+  // ends in the last position, and N = 1 has only newest phases.
+  function automatic int chain_amount(input int s, input int cap);
+    int fraction;
+    case ($urandom_range(
+        0, 4
+    ))
+      0: fraction = pick(0, 16);
+      1: fraction = pick(16, 140);
+      2: fraction = pick(480, 511);
+      3: return cap - pick(0, 700);
+      default: fraction = pick(140, 480);
+    endcase
+    return pick(0, s - 1) * 512 + fraction;
+  endfunction
+
+  task automatic fine_rows();
+    int scales[5] = '{57344, 34406, 32256, 53760, 65535};
+    int s;
+    int cap;
+    int chain;
+    foreach (scales[si]) begin
+      for (int n = 1; n <= 3; n++) begin
+        scenario = $sformatf("fine rows, scale %0d N %0d", scales[si], n);
+        fixed_scale = scales[si];
+        start((si % 2 == 0) ? 64 : 100, n);
+        fixed_scale = -1;
+        feedback  = 1'b0;
+        trim_mode = si % 2;
+        pick_trims();
+        for (int t = 0; t < 60 * n; t++) begin
+          s = sublen_of(period, count, subcycle);
+          chain = (n == 1) ? 0 : pick(1, n - 1);
+          cap = s * 512 - ((chain == n - 1) ? int'(cfg.min_off) * 512 : 0);
+          token_fixed(chain * s * 512 + chain_amount(s, cap));
+        end
+      end
     end
   endtask
 
@@ -732,6 +787,7 @@ module tb_dist;
             level = pick(0, (period - int'(cfg.min_off)) * 512 - 1);
           end
           if ($urandom_range(0, 31) == 0) trim_mode = pick(0, 3);
+          if ($urandom_range(0, 63) == 0) pick_calibration();
           if (!feedback && $urandom_range(0, 7) == 0) token(1'b0, pick(2, 4));
           else token();
         end
@@ -792,6 +848,10 @@ module tb_dist;
         seen_restart, seen_forced_restart, seen_stopped, seen_count_change, seen_saturated,
         seen_reached);
     $display("newest passed over less than a period after its on edge %0d", seen_young);
+    $display("fine rows %0d %0d %0d %0d %0d %0d, top tick %0d, chain ends early %0d late %0d",
+             seen_row[1], seen_row[2], seen_row[3], seen_row[4], seen_row[5], seen_row[6],
+             seen_top_tick, seen_chain_end[0], seen_chain_end[1]);
+    $display("tracked scales %0d", seen_tracked);
     expect_seen("newest pulse skipped", seen_skip);
     expect_seen("newest skipped after an N change", guard);
     expect_seen("trim clipped low", clip_low);
@@ -804,6 +864,16 @@ module tb_dist;
     expect_seen("N change", seen_count_change);
     expect_seen("saturation", seen_saturated);
     expect_seen("residue bound", seen_reached);
+    expect_seen("row r = 0, x reached", seen_row[1]);
+    expect_seen("row r = 0, rounded up", seen_row[2]);
+    expect_seen("row r = 1, top tick of the last position", seen_row[3]);
+    expect_seen("row r = 1, x up to 15", seen_row[4]);
+    expect_seen("row r = 1, w reached", seen_row[5]);
+    expect_seen("row r = 1, rounded down", seen_row[6]);
+    expect_seen("top tick of the last position", seen_top_tick);
+    expect_seen("chain end from an early on edge", seen_chain_end[0]);
+    expect_seen("chain end from a late on edge", seen_chain_end[1]);
+    expect_seen("tracked scale", seen_tracked);
   endtask
 
   // MAIN
@@ -834,7 +904,8 @@ module tb_dist;
     force_on = 1'b0;
     switching = 1'b0;
     scale = 16'(42 << 10);
-    high_time = HighTimeW'(4096);
+    track = 1'b0;
+    fixed_scale = -1;
     period = 64;
     count = 1;
     subcycle = 0;

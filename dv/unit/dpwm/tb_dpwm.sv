@@ -12,8 +12,7 @@ module tb_dpwm;
     input int min_on,
     input int min_off,
     input int period,
-    input int scale,
-    input int high_time
+    input int scale
   );
   import "DPI-C" function int wvm_dist_step(
     input int command,
@@ -24,7 +23,7 @@ module tb_dpwm;
     input int trim[8],
     output int state[8],
     output int off_tick[8],
-    output int falling[8],
+    output int late[8],
     output int taps[8],
     output int saturated,
     output int error
@@ -52,6 +51,7 @@ module tb_dpwm;
   logic grid_restart = 1'b0;
   logic plan_forced = 1'b0;
   logic diode = 1'b0;
+  logic [NumPhases-1:0] cut = '0;
 
   edge_t [NumPhases-1:0] dpwm_sense_pending;
   edge_t [NumPhases-1:0] dpwm_sense_active;
@@ -82,7 +82,7 @@ module tb_dpwm;
       .tb_apply_done         (tb_apply_done),
       .dist_dpwm_plan        (plan),
       .dist_dpwm_forced      (plan_forced),
-      .bal_dpwm_cut          ('0),
+      .bal_dpwm_cut          (cut),
       .nlt_dpwm_force_on     (force_on),
       .nlt_dpwm_force_off    (1'b0),
       .phase_dpwm_diode      (diode),
@@ -114,10 +114,16 @@ module tb_dpwm;
   string first_error = "";
   int seed = 1;
 
-  int seen_falling = 0;
   bit force_seen = 0;  // a force level or a forced plan has been driven
   int shaped_checks = 0;
-  int seen_fine_rising = 0;
+  int seen_code_off = 0;  // off edges with a nonzero code
+  int seen_late_on = 0;  // on edges with LateCode
+  int seen_w_edges = 0;  // Mod off edges in the tick after a late on edge's whole ticks
+  int seen_length_offs = 0;  // Mod off edges at the subcycle length, taken at the next start
+  int seen_zero_offs = 0;  // Mod off edges at off tick 0
+  int seen_extra_on = 0;  // on edges held by the extra tick alone
+  int seen_extra_off = 0;  // off edges held by the extra tick alone
+  int seen_extra_dist = 0;  // of those, under distributor plans
   int seen_corrections = 0;
   int seen_tri = 0;
   int seen_adds = 0;
@@ -133,8 +139,8 @@ module tb_dpwm;
   int seen_period_waits = 0;  // planned on edges held less than P after the latest slot
   int seen_run_waits = 0;  // later starts of a run before its first plan is taken
   bit model_run_started;  // a subcycle start since switching rose
-  int seen_diode_rising = 0;  // diode releases after a rising-edge launch
-  int seen_diode_falling = 0;  // and after a falling-edge launch
+  int seen_diode_code = 0;  // diode releases after an off edge with a code
+  int seen_diode_plain = 0;  // and after one with code 0
   bit command_walk = 1;  // random walk of the distributor command
   bit model_on = 1;  // the model has no force levels or grid restarts
 
@@ -161,8 +167,12 @@ module tb_dpwm;
   int model_on_at[NumPhases];
   int model_off_at[NumPhases];
   int model_slot_at[NumPhases];  // subcycle start that asked for the latest on edge
-  bit model_fine_off[NumPhases];
+  int model_on_code[NumPhases];  // code of the latest on edge
+  int model_off_code[NumPhases];  // code of the latest off edge
   bit model_request[NumPhases];
+  bit model_held[NumPhases];  // a Mod off edge held by the guard
+  int model_held_code[NumPhases];
+  int model_request_code[NumPhases];
   bit model_on_counted[NumPhases];
   bit model_off_counted[NumPhases];
   int model_code[NumPhases];
@@ -191,7 +201,6 @@ module tb_dpwm;
 
   // per decision clock, for the pins two clocks later
   bit history_level[History][NumPhases];
-  bit history_fall[History][NumPhases];
   bit history_tri[History][NumPhases];
   int history_code[History][NumPhases];
   bit history_enable[History][NumPhases];
@@ -208,8 +217,12 @@ module tb_dpwm;
       model_on_at[n] = Never;
       model_off_at[n] = Never;
       model_slot_at[n] = Never;
-      model_fine_off[n] = 0;
+      model_on_code[n] = 0;
+      model_off_code[n] = 0;
       model_request[n] = 0;
+      model_request_code[n] = 0;
+      model_held[n] = 0;
+      model_held_code[n] = 0;
       model_on_counted[n] = 0;
       model_off_counted[n] = 0;
       model_code[n] = 0;
@@ -219,7 +232,6 @@ module tb_dpwm;
       model_active[n] = '0;
       for (int h = 0; h < History; h++) begin
         history_level[h][n] = 0;
-        history_fall[h][n] = 0;
         history_tri[h][n] = 1;
         history_code[h][n] = 0;
         history_enable[h][n] = 0;
@@ -306,29 +318,50 @@ module tb_dpwm;
     corrections = 0;
     for (int n = 0; n < NumPhases; n++) begin
       bit present;
+      bit leave;
+      bit held;
       bit due;
+      bit mod_off;
       bit want_low;
       bit low_ok;
+      bit tri_ok;
       bit request;
+      int request_code;
+      int off_code;
+      int on_needed;
+      int off_needed;
       bit on;
       bit on_wait;
       bit drop;
       bit off;
       bit off_wait;
-      bit fine;
       bit go_tri;
+      bit hold;
       if (model_state[n] != ModelTri) all_tri = 0;
       present = n < populated;
-      due = now[n].state == PhMod && sub_tick >= int'(now[n].off_tick);
-      want_low = stop || !present || due || now[n].state == PhOff || now[n].state == PhTri;
-      low_ok = (x - model_off_at[n]) >= min_off + int'(model_fine_off[n]);
 
-      // A low phase whose previous plan had it On waits for its own slot
+      // The leaving plan's Mod off edge at the subcycle length is taken in
+      // the start clock, ahead of the new plan. A Mod off edge that the guard
+      // holds keeps its code until it launches, across a start too.
+      held = model_held[n] && model_state[n] == ModelHigh;
+      leave = tb_sub_start && model_state[n] == ModelHigh && model_active[n].state == PhMod
+          && model_sub_tick >= int'(model_active[n].off_tick);
+      due = now[n].state == PhMod && sub_tick >= int'(now[n].off_tick);
+      mod_off = (held || leave || due) && !stop && present;
+      want_low = stop || !present || held || leave || due || now[n].state == PhOff
+          || now[n].state == PhTri;
+      off_code = !mod_off ? model_on_code[n] : held ? model_held_code[n]
+          : leave ? int'(model_active[n].code) : int'(now[n].code);
+
+      // A low phase whose previous plan had it On waits for its own slot,
+      // except at N = 1 after an On with its late bit clear
       if (tb_sub_start) begin
         request = model_state[n] != ModelHigh && (now[n].state == PhOn || now[n].state == PhMod);
-        if (request && model_live && model_active[n].state == PhOn && !stop && n < populated)
-          seen_chain_waits++;
-        request = request && !(model_live && model_active[n].state == PhOn) && !model_missing;
+        request_code = now[n].late ? int'(LateCode) : 0;
+        hold = model_live && model_active[n].state == PhOn
+            && !(int'(tb_count) == 1 && !model_active[n].late);
+        if (request && hold && !stop && n < populated) seen_chain_waits++;
+        request = request && !hold && !model_missing;
         // a planned on edge less than P after the slot of the latest one waits
         if (request && x - model_slot_at[n] < period && !stop && present) begin
           seen_period_waits++;
@@ -340,49 +373,73 @@ module tb_dpwm;
         model_on_counted[n] = 0;
       end else begin
         request = model_request[n];
+        request_code = model_request_code[n];
       end
       request = request && !stop && present;
+
+      // guards, with one tick more where the earlier edge has the larger code
+      on_needed = min_off + int'(model_off_code[n] > request_code);
+      off_needed = min_on + int'(model_on_code[n] > off_code);
+      low_ok = (x - model_off_at[n]) >= on_needed;
+      tri_ok = (x - model_off_at[n]) >= min_off + int'(model_off_code[n] != 0);
       on = request && !due && low_ok;
       on_wait = request && !due && !low_ok;
       drop = request && due;
       if ((on_wait || drop) && !model_on_counted[n]) corrections++;
+      if (on_wait && (x - model_off_at[n]) >= min_off) begin
+        seen_extra_on++;
+        if (mode == PlanDist) seen_extra_dist++;
+      end
       model_on_counted[n] = on_wait;
       model_request[n] = on_wait;
+      model_request_code[n] = request_code;
 
-      off = model_state[n] == ModelHigh && want_low && (x - model_on_at[n]) >= min_on;
-      off_wait = model_state[n] == ModelHigh && want_low && (x - model_on_at[n]) < min_on;
+      off = model_state[n] == ModelHigh && want_low && (x - model_on_at[n]) >= off_needed;
+      off_wait = model_state[n] == ModelHigh && want_low && (x - model_on_at[n]) < off_needed;
       if (off_wait && !model_off_counted[n] && !stop) corrections++;
+      if (off_wait && !stop && (x - model_on_at[n]) >= min_on) begin
+        seen_extra_off++;
+        if (mode == PlanDist) seen_extra_dist++;
+      end
       model_off_counted[n] = off_wait;
-      fine = due && !stop && present && (now[n].falling || now[n].code != 0);
+      model_held[n] = off_wait && mod_off;
+      model_held_code[n] = off_code;
 
-      go_tri = model_state[n] == ModelLow && !on && low_ok
+      go_tri = model_state[n] == ModelLow && !on && tri_ok
                && (stop || ((!present || now[n].state == PhTri) && (x - model_on_at[n]) >= period));
       // Diode emulation releases the stage two clocks after the off decision
       if (model_state[n] == ModelLow && !on && diode && (x - model_off_at[n]) >= 2) begin
         if (!go_tri && x - model_off_at[n] == 2) begin
-          if (history_fall[slot(model_off_at[n])][n]) seen_diode_falling++;
-          else seen_diode_rising++;
+          if (model_off_code[n] != 0) seen_diode_code++;
+          else seen_diode_plain++;
         end
         go_tri = 1;
       end
 
-      history_fall[slot(x)][n] = off && fine && now[n].falling;
-      if (off && fine && sub_tick == 0) seen_chain_fine++;
       if (on) begin
         model_state[n] = ModelHigh;
         model_on_at[n] = x;
         model_slot_at[n] = x - sub_tick;
+        model_on_code[n] = request_code;
+        if (request_code != 0) seen_late_on++;
       end else if (off) begin
         model_state[n] = ModelLow;
         model_off_at[n] = x;
-        model_fine_off[n] = fine;
+        model_off_code[n] = off_code;
         model_last_on[n] = (x - model_on_at[n]) > AgeMax ? AgeMax : x - model_on_at[n];
+        if (off_code != 0) seen_code_off++;
+        if (mod_off && leave && !held) seen_length_offs++;
+        if (mod_off && !held && !leave && now[n].off_tick == '0) seen_zero_offs++;
+        if (mod_off && !held && !leave && sub_tick == 0 && off_code != 0) seen_chain_fine++;
+        if (mod_off && model_on_code[n] == int'(LateCode) && off_code < int'(LateCode))
+          seen_w_edges++;
       end else if (go_tri) begin
         model_state[n] = ModelTri;
       end
 
-      if (off) begin
-        model_code[n] = fine ? int'(now[n].code) : 0;
+      // fine code: each edge's code for three clocks, or until the next edge
+      if (on || off) begin
+        model_code[n] = on ? request_code : off_code;
         model_code_left[n] = 2;
       end else if (model_code_left[n] > 0) begin
         model_code_left[n]--;
@@ -441,7 +498,7 @@ module tb_dpwm;
       for (int n = 0; n < NumPhases; n++) begin
         incoming[n].state = plan.phase[n].state;
         incoming[n].off_tick = plan.phase[n].off_tick;
-        incoming[n].falling = plan.phase[n].falling;
+        incoming[n].late = plan.phase[n].late;
         incoming[n].code = '0;
         if (plan.phase[n].state == PhMod) begin
           incoming[n].code = TapW'(wvm_dither_step(n, int'(plan.phase[n].taps)));
@@ -472,16 +529,15 @@ module tb_dpwm;
     end
   endtask
 
-  // Pins of clock x against the decisions of clocks x-1 and x-2
+  // Pins of clock x against the decisions of clocks x-1 and x-2. The pin
+  // must hold its level through both halves of the clock.
   task automatic compare(input int x);
     for (int n = 0; n < NumPhases; n++) begin
       bit level;
-      bit first_half;
       level = history_level[slot(x-2)][n];
-      first_half = (level || history_fall[slot(x-2)][n]) && !history_fall[slot(x-3)][n];
       check(pwm[n] == level, $sformatf("phase %0d pwm %0b, expected %0b", n, pwm[n], level));
-      check(pwm_first_half[n] == first_half, $sformatf(
-            "phase %0d pwm in the first half %0b, expected %0b", n, pwm_first_half[n], first_half));
+      check(pwm_first_half[n] == level, $sformatf(
+            "phase %0d pwm in the first half %0b, expected %0b", n, pwm_first_half[n], level));
       check(pwm_oe[n] == !history_tri[slot(x-2)][n], $sformatf("phase %0d pwm_oe %0b", n, pwm_oe[n]
             ));
       check(int'(fine_code[n]) == history_code[slot(x-1)][n], $sformatf(
@@ -497,15 +553,6 @@ module tb_dpwm;
           int'(dpwm_sense_last_ontime[n]) == model_last_on[n], $sformatf(
           "phase %0d last on-time %0d, expected %0d", n, dpwm_sense_last_ontime[n], model_last_on[n]
           ));
-      if (history_fall[slot(x-2)][n]) seen_falling++;
-      if (!level && history_level[slot(
-              x-3
-          )][n] && history_code[slot(
-              x-2
-          )][n] != 0 && !history_fall[slot(
-              x-2
-          )][n])
-        seen_fine_rising++;
       if (history_tri[slot(x-2)][n] && !history_tri[slot(x-3)][n]) seen_tri++;
       if (!history_tri[slot(x-2)][n] && history_tri[slot(x-3)][n]) seen_adds++;
     end
@@ -525,7 +572,7 @@ module tb_dpwm;
   typedef enum int {
     PlanDist,   // plans from the distributor model
     PlanRaw,    // random plans that ignore the minimum times
-    PlanDither  // one phase with constant taps
+    PlanDirected  // phase 0 Mod in subcycle 0 only, the rest Off
   } plan_mode_e;
 
   plan_mode_e mode = PlanDist;
@@ -539,6 +586,8 @@ module tb_dpwm;
   bit apply_next = 0;  // configuration apply at the next boundary
   int command = 0;
   int dither_taps = 0;
+  bit directed_late = 0;
+  bit directed_full = 0;  // off tick at the subcycle length, else at half of it
   plan_t plan_next;
   longint plan_at = -1;
   int late_left = 0;  // plans still to be sent after their own start
@@ -548,6 +597,7 @@ module tb_dpwm;
   int count_planned = 1;  // N of the next period, fixed with its first plan
   bit apply_planned = 0;
   int raw_was_on[NumPhases];
+  bit raw_end_off[NumPhases];  // Mod off at the subcycle length, so Off next
   bit restart_wait = 0;  // no plans in the first period of a new grid
   bit dist_restart = 0;  // the next plan is the first of a new grid
 
@@ -565,7 +615,7 @@ module tb_dpwm;
     int trim[8];
     int state[8];
     int off_tick[8];
-    int falling[8];
+    int late[8];
     int taps[8];
     int saturated;
     int error;
@@ -587,7 +637,7 @@ module tb_dpwm;
             trim,
             state,
             off_tick,
-            falling,
+            late,
             taps,
             saturated,
             error
@@ -595,7 +645,7 @@ module tb_dpwm;
         for (int i = 0; i < NumPhases; i++) begin
           result.phase[i].state = phase_state_e'(state[i]);
           result.phase[i].off_tick = tick_t'(off_tick[i]);
-          result.phase[i].falling = falling[i][0];
+          result.phase[i].late = late[i][0];
           result.phase[i].taps = TapFineW'(taps[i]);
         end
       end
@@ -607,21 +657,29 @@ module tb_dpwm;
           st   = PhOff;
           if (i >= n) st = PhTri;
           else if (!switching) st = PhOff;
+          else if (raw_end_off[i]) st = PhOff;
           else if (i == k || raw_was_on[i] != 0) st = pick < 3 ? PhOn : (pick < 8 ? PhMod : PhOff);
           result.phase[i].state = st;
+          result.phase[i].late = 1'($urandom_range(0, 1));
+          // A sixth of the Mod off ticks fall on the subcycle length and a
+          // sixth a few ticks before it, where the next on edge meets the guard.
           if (st == PhMod) begin
-            result.phase[i].off_tick = tick_t'($urandom_range(0, s + 1));
-            result.phase[i].falling = $urandom_range(0, 1);
+            pick = $urandom_range(0, 5);
+            if (pick == 0) result.phase[i].off_tick = tick_t'(s);
+            else if (pick == 1) result.phase[i].off_tick = tick_t'(s - $urandom_range(2, 6));
+            else result.phase[i].off_tick = tick_t'($urandom_range(0, s));
             result.phase[i].taps = TapFineW'($urandom_range(0, 511));
           end
           raw_was_on[i] = st == PhOn;
+          raw_end_off[i] = st == PhMod && int'(result.phase[i].off_tick) == s;
         end
       end
       default: begin
         for (int i = 0; i < NumPhases; i++) result.phase[i].state = i < n ? PhOff : PhTri;
         if (k == 0) begin
           result.phase[0].state = PhMod;
-          result.phase[0].off_tick = tick_t'(s / 2);
+          result.phase[0].off_tick = tick_t'(directed_full ? s : s / 2);
+          result.phase[0].late = directed_late;
           result.phase[0].taps = TapFineW'(dither_taps);
         end
       end
@@ -630,8 +688,8 @@ module tb_dpwm;
   endfunction
 
   // A forced token's plan with force-on already fallen at its start. Every
-  // Mod entry becomes a forced On that carries the loop's whole off tick
-  // with its falling bit clear.
+  // Mod entry becomes a forced On that carries the loop's whole off tick,
+  // with the late bit clear because the loop's own plan was not On.
   bit forced_plans = 0;
 
   function automatic plan_t forced_of(input plan_t loop_plan);
@@ -639,7 +697,7 @@ module tb_dpwm;
     for (int n = 0; n < NumPhases; n++) begin
       if (loop_plan.phase[n].state == PhMod) begin
         forced_of.phase[n].state   = PhOn;
-        forced_of.phase[n].falling = 1'b0;
+        forced_of.phase[n].late    = 1'b0;
         forced_of.phase[n].taps    = '0;
       end
     end
@@ -789,8 +847,9 @@ module tb_dpwm;
     cfg.min_on = MinTimeW'(min_on);
     cfg.min_off = MinTimeW'(min_off);
     wvm_dist_reset();
-    wvm_dist_config(min_on, min_off, p, int'(cfg.scale), int'(cfg.high_time) << HighFracW);
+    wvm_dist_config(min_on, min_off, p, int'(cfg.scale));
     foreach (raw_was_on[i]) raw_was_on[i] = 0;
+    foreach (raw_end_off[i]) raw_end_off[i] = 0;
     clocks(2);
     switching = 1'b1;
     tb_on = 1;
@@ -822,8 +881,8 @@ module tb_dpwm;
     model_reset();
     foreach (raw_was_on[i]) raw_was_on[i] = 0;
     wvm_dist_reset();
-    wvm_dist_config(int'(cfg.min_on), int'(cfg.min_off), period_ticks, int'(cfg.scale),
-                    int'(cfg.high_time) << HighFracW);
+    wvm_dist_config(int'(cfg.min_on), int'(cfg.min_off), period_ticks, int'(cfg.scale));
+    foreach (raw_end_off[i]) raw_end_off[i] = 0;
     rst_req = 1'b0;
     rst_n = 1'b1;
 
@@ -872,7 +931,9 @@ module tb_dpwm;
   task automatic dither_run(input int taps);
     int codes[$];
     int written;
-    mode = PlanDither;
+    mode = PlanDirected;
+    directed_full = 0;
+    directed_late = 0;
     dither_taps = taps;
     written = 0;
     while (written < 40) begin
@@ -1113,6 +1174,95 @@ module tb_dpwm;
     end
   endtask
 
+  // LATE EDGES
+  // N = 8, P = 64 and c = 5.75 ticks, so the newest phase is a Mod with a
+  // fraction of 384. It starts late with LateCode, and its off edge falls in
+  // the tick after its whole ticks with a smaller code.
+  task automatic late_w_case();
+    int w_before;
+    int late_before;
+    mode = PlanDist;
+    command_walk = 0;
+    restart(64, 8, 8, 3, 3);
+    command = 5 * 512 + 384;
+    w_before = seen_w_edges;
+    late_before = seen_late_on;
+    periods(6);
+    check(seen_w_edges - w_before >= 32, $sformatf(
+          "w case: %0d off edges after a late on edge in 6 periods", seen_w_edges - w_before));
+    check(seen_late_on - late_before >= 32, $sformatf(
+          "w case: %0d late on edges in 6 periods", seen_late_on - late_before));
+    command_walk = 1;
+  endtask
+
+  // N = 2, P = 64, phase 0 Mod in subcycle 0 with its off tick at the
+  // subcycle length, so the off edge is taken at the start of subcycle 1
+  task automatic mod_at_length();
+    int length_before;
+    mode = PlanDirected;
+    directed_full = 1;
+    dither_taps = 200;
+    restart(64, 2, 8, 3, 3);
+    length_before = seen_length_offs;
+    directed_late = 0;
+    periods(5);
+    directed_late = 1;
+    periods(5);
+    directed_full = 0;
+    directed_late = 0;
+    check(seen_length_offs - length_before >= 8, $sformatf(
+          "Mod at the subcycle length: %0d off edges in 10 periods", seen_length_offs - length_before));
+  endtask
+
+  task automatic wait_level(input int phase, input bit level);
+    int waited;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (pwm[phase] != level && waited < 300);
+    check(pwm[phase] == level, $sformatf("phase %0d pin never %0b", phase, level));
+  endtask
+
+  // A late pulse cut by the current limit ends on whole ticks, with
+  // LateCode at both edges. An uncut pulse ends with its own Mod code.
+  task automatic late_cut();
+    longint rise_cycle;
+    model_on = 0;
+    force_seen = 1;
+    mode = PlanDirected;
+    directed_full = 0;
+    directed_late = 1;
+    dither_taps = 160;  // code 10 on every edge
+    restart(64, 2, 8, 4, 4);
+    periods(3);
+    for (int i = 0; i < 4; i++) begin
+      wait_level(0, 1'b1);
+      rise_cycle = cycle;
+      check(int'(fine_code[0]) == int'(LateCode), $sformatf(
+            "late cut: on edge with code %0d", fine_code[0]));
+      clocks(5);
+      cut[0] = 1'b1;
+      clocks(1);
+      cut[0] = 1'b0;
+      wait_level(0, 1'b0);
+      check(int'(fine_code[0]) == int'(LateCode), $sformatf(
+            "late cut: off edge with code %0d", fine_code[0]));
+      check(cycle - rise_cycle >= 4 && cycle - rise_cycle < 16, $sformatf(
+            "late cut: pulse of %0d clocks", cycle - rise_cycle));
+      check(dpwm_sense_last_shaped[0], "late cut: cut pulse not marked shaped");
+      wait_level(0, 1'b1);
+      rise_cycle = cycle;
+      check(int'(fine_code[0]) == int'(LateCode), $sformatf(
+            "late pulse: on edge with code %0d", fine_code[0]));
+      wait_level(0, 1'b0);
+      check(int'(fine_code[0]) == 10, $sformatf("late pulse: off edge with code %0d",
+                                                fine_code[0]));
+      check(cycle - rise_cycle == 16, $sformatf("late pulse: %0d clocks", cycle - rise_cycle));
+    end
+    directed_late = 0;
+  endtask
+
   // SEQUENCE
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1120,7 +1270,6 @@ module tb_dpwm;
     cfg = '0;
     cfg.enable = 1'b1;
     cfg.scale = ScaleW'(42 * 1024);  // 42 taps per tick
-    cfg.high_time = FineFracW'(256);
     cfg.period = tick_t'(64);
     cfg.populated = count_t'(8);
     cfg.min_on = MinTimeW'(4);
@@ -1149,7 +1298,6 @@ module tb_dpwm;
     restart(256, 1, 8, 6, 5);
     command = 60000;
     traffic(60);
-    cfg.high_time = FineFracW'(240);
     restart(200, 7, 8, 5, 4);
     command = 50000;
     traffic(80);
@@ -1169,6 +1317,11 @@ module tb_dpwm;
     end
     restart(128, 8, 8, 5, 5);
     traffic(30);
+
+    // raw plans at N = 1, where an on edge follows the Mod off edge of the
+    // period before and meets the extra tick of the off-time guard
+    restart(64, 1, 8, 4, 4);
+    periods(80);
 
     // late plans, each followed by an on-time plan
     mode = PlanRaw;
@@ -1229,9 +1382,11 @@ module tb_dpwm;
     for (int i = 0; i < 3; i++) begin
       mode = PlanDist;
       restart(64, 4, 8, 8 + i, 5);
+      command_walk = 0;
       command = 9000;
       periods(4);
       reset_hold();
+      command_walk = 1;
       restart(100, 3, 8, 4, 4);
       command = 15000;
       traffic(8);
@@ -1257,18 +1412,25 @@ module tb_dpwm;
     restart(64, 4, 8, 4, 4);
     traffic(40);
     diode = 1'b0;
-    check(seen_diode_rising > 0 && seen_diode_falling > 0, $sformatf(
-          "diode releases: %0d after rising and %0d after falling launches", seen_diode_rising,
-          seen_diode_falling));
+    check(seen_diode_code > 0 && seen_diode_plain > 0, $sformatf(
+          "diode releases: %0d after off edges with a code and %0d with code 0",
+          seen_diode_code, seen_diode_plain));
 
+    late_w_case();
+    mod_at_length();
+    late_cut();
     missed_chain_forced();
     missed_chain_restart();
     missed_chain_late();
     released_single();
 
-    check(seen_falling > 0, "no falling-edge launch seen");
     check(shaped_checks == 4, $sformatf("%0d shaped-pulse checks reached, 4 expected", shaped_checks));
-    check(seen_fine_rising > 0, "no rising-edge launch with a code seen");
+    check(seen_code_off > 0 && seen_late_on > 0, "no off edge with a code or no late on edge");
+    check(seen_zero_offs > 0, "no Mod off edge at off tick 0");
+    check(seen_extra_on > 0 && seen_extra_off > 0, $sformatf(
+          "extra-tick guards: %0d on edges and %0d off edges held", seen_extra_on, seen_extra_off));
+    check(seen_extra_dist == 0, $sformatf(
+          "%0d edges of distributor plans held by the extra tick", seen_extra_dist));
     check(seen_corrections > 0, "no guard correction seen");
     check(seen_tri > 0 && seen_adds > 0, "no shed or add seen");
     check(seen_period_waits > 0, "no planned on edge held by the period guard");
@@ -1276,8 +1438,13 @@ module tb_dpwm;
     check(seen_carry_windows >= 3 * 17, "dither windows missing");
     check(seen_first_plans > 0, "no plan in the first clock after a reset");
     check(seen_run_waits > 0, "no second start of a run before its first plan");
-    $display("checks %0d errors %0d plans %0d falling %0d fine rising %0d corrections %0d", checks,
-             errors, seen_plans, seen_falling, seen_fine_rising, seen_corrections);
+    $display("checks %0d errors %0d plans %0d corrections %0d", checks, errors, seen_plans,
+             seen_corrections);
+    $display("late on edges %0d, off edges with a code %0d, w-case off edges %0d", seen_late_on,
+             seen_code_off, seen_w_edges);
+    $display("Mod off edges at the subcycle length %0d, at off tick 0 %0d", seen_length_offs,
+             seen_zero_offs);
+    $display("held by the extra tick: on edges %0d, off edges %0d", seen_extra_on, seen_extra_off);
     $display("tri %0d adds %0d safe %0d carry windows %0d first plans %0d", seen_tri, seen_adds,
              seen_safe, seen_carry_windows, seen_first_plans);
     $display("fine chain edges at a subcycle start %0d, late plans dropped %0d (%0d at N = 1, 2)",
@@ -1285,8 +1452,8 @@ module tb_dpwm;
     $display("low phases held off in a missed chain %0d, live starts with no plan %0d",
              seen_chain_waits, seen_missing);
     $display("later starts of a run before its first plan %0d", seen_run_waits);
-    $display("diode releases after rising launches %0d, after falling launches %0d",
-             seen_diode_rising, seen_diode_falling);
+    $display("diode releases after off edges with a code %0d, with code 0 %0d", seen_diode_code,
+             seen_diode_plain);
     $display("planned on edges held less than a period after the latest slot %0d",
              seen_period_waits);
     if (errors == 0 && checks > 0) $display("RESULT PASS");

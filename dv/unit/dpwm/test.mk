@@ -1,5 +1,5 @@
-DPWM_SOURCES := rtl/wv_pkg.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm.sv dv/checkers/wv_dpwm_chk.sv \
-                dv/unit/dpwm/tb_dpwm.sv dv/model/wv_model_dither.c dv/model/wv_model_dist.c
+DPWM_SOURCES := rtl/wv_pkg.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm_stage.sv rtl/wv_dpwm.sv \
+                dv/checkers/wv_dpwm_chk.sv dv/unit/dpwm/tb_dpwm.sv dv/model/wv_model_dither.c dv/model/wv_model_dist.c
 
 $(BUILD)/dpwm/tb: $(DPWM_SOURCES) $(COVERAGE_FLAG)
 	@mkdir -p $(BUILD)/dpwm

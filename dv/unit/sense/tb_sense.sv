@@ -36,10 +36,9 @@ module tb_sense;
   import "DPI-C" function int wvm_icorrect(
     int mod,
     int off_tick,
-    int falling,
+    int late,
     int code,
     int tap,
-    int high_time,
     int elapsed,
     int slope_on,
     int slope_vin
@@ -47,8 +46,9 @@ module tb_sense;
   import "DPI-C" function int wvm_light_average(
     int i_sample,
     int off_tick,
-    int falling,
+    int late,
     int code,
+    int tap,
     int plan_on,
     int between,
     int vin,
@@ -84,7 +84,6 @@ module tb_sense;
   logic learn_freeze;
   logic vadc_req;
   logic [ScaleW-1:0] cal_scale;
-  logic [HighTimeW-1:0] cal_high_time;
   logic vadc_strobe;
   logic vadc_valid;
   logic [VAdcW-1:0] vadc_data;
@@ -153,7 +152,6 @@ module tb_sense;
       .dpwm_sense_last_ontime(last_ontime),
       .dpwm_sense_last_shaped(last_shaped),
       .cal_sense_scale       (cal_scale),
-      .cal_sense_high_time   (cal_high_time),
       .learn_freeze          (learn_freeze),
       .vadc_req              (vadc_req),
       .vadc_strobe           (vadc_strobe),
@@ -395,10 +393,13 @@ module tb_sense;
   int newest_off;  // off tick of the newest Mod pulse
   bit chain_mode;
   bit collide_mode;
-  bit random_codes;  // Mod plans with random launch edges and tap codes
+  bit random_codes;  // random late bits and tap codes, and now and then an off tick of 0 or S
+  int stat_late_plans;  // newest Mod plans with the late bit set
+  int stat_off_zero;  // Mod plans with an off tick of 0
+  int stat_off_full;  // Mod plans with an off tick of S
 
   // Light-load plans of phase 0: a fixed plan, or a draw of Off, On and Mod
-  // with a random off edge, fall bit and tap code
+  // with a random off tick, late bit and tap code
   bit light_mode;
   bit light_fixed;
   edge_t light_fixed_plan;
@@ -409,13 +410,31 @@ module tb_sense;
   int light_skip;  // Off plans still to come before the draws go on
 
   function automatic edge_t make_edge(input phase_state_e state, input int off_tick,
-                                      input bit falling);
+                                      input bit late);
     edge_t value;
     value = '0;
     value.state = state;
     value.off_tick = tick_t'(off_tick);
-    value.falling = falling;
+    value.late = late;
     return value;
+  endfunction
+
+  // Off tick of a drawn Mod plan in subcycle k: the set value, or 0 or S.
+  // An off tick of S is drawn only at N of 2 or more, because at N = 1 the
+  // distributor keeps min_off before the next start.
+  function automatic int draw_off_tick(input int k, input int count);
+    int sublen;
+    int draw;
+    sublen = grid(k + 1, int'(cfg.period), count) - grid(k, int'(cfg.period), count);
+    draw = int'($urandom_range(0, 99));
+    if (!random_codes || draw >= 16) return newest_off;
+    if (draw < 8) begin
+      stat_off_zero++;
+      return 0;
+    end
+    if (count < 2) return newest_off;
+    stat_off_full++;
+    return sublen;
   endfunction
 
   function automatic edge_t light_plan();
@@ -429,7 +448,7 @@ module tb_sense;
     draw = int'($urandom_range(0, 99));
     if (draw < light_off_percent) return make_edge(PhOff, 0, 1'b0);
     if (draw < light_off_percent + light_on_percent) return make_edge(PhOn, 0, 1'b0);
-    plan = make_edge(PhMod, int'($urandom_range(1, light_off_max)), 1'($urandom_range(0, 1)));
+    plan = make_edge(PhMod, int'($urandom_range(0, light_off_max)), 1'($urandom_range(0, 1)));
     plan.code = TapW'($urandom_range(0, 31));
     return plan;
   endfunction
@@ -444,14 +463,16 @@ module tb_sense;
     if (light_mode) begin
       plan[0] = light_plan();
     end else if (chain_mode && count > 1) begin
-      plan[k] = make_edge(PhOn, 0, 1'b0);
-      plan[(k+count-1)%count] = make_edge(PhMod, newest_off, 1'b0);
+      plan[k] = make_edge(PhOn, 0, random_codes ? 1'($urandom_range(0, 1)) : 1'b0);
+      plan[(k+count-1)%count] = make_edge(PhMod, draw_off_tick(k, count),
+                                          random_codes ? 1'($urandom_range(0, 1)) : 1'b0);
     end else begin
-      plan[k] = make_edge(PhMod, newest_off, 1'b1);
+      plan[k] = make_edge(PhMod, draw_off_tick(k, count), 1'b1);
       if (random_codes) begin
-        plan[k].falling = 1'($urandom_range(0, 1));
+        plan[k].late = 1'($urandom_range(0, 1));
         plan[k].code = TapW'($urandom_range(0, 31));
       end
+      if (plan[k].late) stat_late_plans++;
       if (collide_mode && count > 2 && index % 3 == 0) begin
         plan[(k+1)%count] = make_edge(PhOn, 0, 1'b0);
       end
@@ -987,8 +1008,15 @@ module tb_sense;
   int i_requests;
   int i_short_pulses;  // requests of pulses under four ticks
   int i_on_pin[Ring][NumPhases];  // by due clock, clock that begins with the pin on edge
-  int i_ontime_x2[Ring][NumPhases];  // by due clock, on-time at the pin in half ticks
+  int i_width[Ring][NumPhases];  // by due clock, coarse on-time at the pin in ticks
+  int i_fine[Ring][NumPhases];  // by due clock, f + g in 2^-12 tick
+  bit i_round_up[Ring][NumPhases];  // by due clock, h = 1 with an even width
+  bit i_round_late[Ring][NumPhases];  // and a late on edge
   int i_midpoint_checks;
+  int i_midpoint_far;  // requests not compared, because f + g is two ticks or more
+  int i_rounded;  // requests with h = 1 and an even width, on edge not late
+  int i_rounded_late;  // the same with a late on edge
+  int i_rounded_short;  // requests with h = 1 at a width of 2
   int i_ontime[NumPhases];  // latest unshaped last_ontime of at most P - MIN_OFF since run rose
 
   // Pin and ADC timing of the specification. The on edge reaches the pin at
@@ -1014,22 +1042,21 @@ module tb_sense;
   int mid_volt_log[Ring];
   bit mid_mod[NumPhases];
   int mid_off[NumPhases];
-  int mid_falling[NumPhases];
+  int mid_late[NumPhases];
   int mid_code[NumPhases];
   int mid_tap_start[NumPhases];
-  int mid_high_start[NumPhases];
   int mid_start_cyc[NumPhases];
   bit mid_pick;
   int mid_pick_phase;
   int mid_pick_elapsed;
   bit mid_pick_mod;
   int mid_pick_off;
-  int mid_pick_falling;
+  int mid_pick_late;
   int mid_pick_code;
   int mid_pick_tap;
-  int mid_pick_high;
   int ref_corr[NumPhases];
   int mid_corrections;  // requests of Mod pulses with a nonzero correction
+  int mid_late_corrections;  // of those, pulses whose on edge was late
 
   // SLOW REFERENCE
   bit slow_check;
@@ -1048,6 +1075,7 @@ module tb_sense;
   bit light_have_pulse;  // an on edge of phase 0 since run rose
   int light_edge_cyc;  // clock of that on edge
   edge_t light_pulse_plan;  // active plan of phase 0 in the clock after it
+  int light_pulse_tap;  // tap delay in that clock
   bit light_pulse_diode;
   bit light_wait;  // an update is expected from light_wait_from to light_wait_until
   int light_wait_from;
@@ -1055,6 +1083,9 @@ module tb_sense;
   bit light_wait_optional;  // the window may also pass without an update
   bit light_wait_known;  // and the update carries light_wait_value
   int light_wait_value;
+  bit light_wait_late;  // a Mod pulse with a late on edge, in discontinuous conduction
+  bit light_wait_empty;  // and its on-time reads zero
+  bit light_wait_rounded;  // and its sample tick was rounded up at an even off tick
   bit light_last_known;
   int light_last;
   int light_total_free;  // clocks left in which the midpoint total is not compared
@@ -1066,6 +1097,10 @@ module tb_sense;
   int light_long_gaps;  // averages over 4095 ticks or more
   int light_zero_checks;
   int light_total_checks;
+  int light_late_checked;
+  int light_empty_checked;
+  int light_rounded_checked;
+  int light_rounded_late_checked;
 
   // SCHEDULER REFERENCE
   bit v_check;  // compare request timing and tags
@@ -1435,7 +1470,10 @@ module tb_sense;
       i_due_at[i] = 8'd0;
       for (int n = 0; n < NumPhases; n++) begin
         i_on_pin[i][n] = 0;
-        i_ontime_x2[i][n] = 0;
+        i_width[i][n] = 0;
+        i_fine[i][n] = 0;
+        i_round_up[i][n] = 1'b0;
+        i_round_late[i][n] = 1'b0;
       end
       last_close_log[i] = -100;
       last_request_log[i] = -100;
@@ -1794,6 +1832,15 @@ module tb_sense;
     end
   endtask
 
+  // Off-edge fraction plus on-edge delay of a Mod pulse, f + g in 2^-12 tick
+  function automatic int fine_delay(input int code, input bit late, input int tap);
+    int fraction;
+    int on_delay;
+    fraction = ((code & 31) * (tap & 4095) + 2) >> 2;
+    on_delay = late ? (31 * (tap & 4095) + 2) >> 2 : 0;
+    return fraction + on_delay;
+  endfunction
+
   task automatic monitor_i();
     logic [NumPhases-1:0] want;
     logic [NumPhases-1:0] waited;
@@ -1811,18 +1858,22 @@ module tb_sense;
                                   int'(cfg.i_slope), 0);
       slope_vin = wvm_isense_slope(mid_vin_log[(cyc-2)%Ring], mid_volt_log[(cyc-2)%Ring],
                                    int'(cfg.i_slope), 1);
-      ref_corr[mid_pick_phase] = wvm_icorrect(int'(mid_pick_mod), mid_pick_off, mid_pick_falling,
-                                              mid_pick_code, mid_pick_tap, mid_pick_high,
-                                              mid_pick_elapsed, slope_on, slope_vin);
-      if (i_check && mid_pick_mod && ref_corr[mid_pick_phase] != (1 << 13)) mid_corrections++;
+      ref_corr[mid_pick_phase] = wvm_icorrect(int'(mid_pick_mod), mid_pick_off, mid_pick_late,
+                                              mid_pick_code, mid_pick_tap, mid_pick_elapsed,
+                                              slope_on, slope_vin);
+      if (i_check && mid_pick_mod && ref_corr[mid_pick_phase] != (1 << 13)) begin
+        mid_corrections++;
+        if (mid_pick_late != 0) mid_late_corrections++;
+      end
       mid_pick = 1'b0;
     end
     for (int n = 0; n < NumPhases; n++) new_start[n] = 1'b0;
 
     // Pulse starts, one per on edge, in the clock after its decision. A Mod
-    // plan whose off tick lies after the decision is a pulse of the remaining
-    // width, and every other pulse is half the latest on-time of at most
-    // P - MIN_OFF with its shaped bit low since run rose, at least 2.
+    // plan whose off tick lies after the decision samples at the whole tick
+    // nearest the midpoint of its remaining width at the pin, taps included,
+    // and every other pulse at half the latest on-time of at most P - MIN_OFF
+    // with its shaped bit low since run rose, at least 2.
     for (int n = 0; n < NumPhases; n++) begin
       if (!run) begin
         i_ontime[n] = 0;
@@ -1837,21 +1888,26 @@ module tb_sense;
           int width;
           int request_at;
           int on_pin;
-          int ontime_x2;
+          int fine;
+          bit round_up;
           bit mod;
           width = int'(edge_plan[n].off_tick) - edge_decision_tick[n];
           mod = edge_plan[n].state == PhMod && width > 0;
-          half = mod ? (width + 1) / 2 : (i_ontime[n] + 1) / 2;
+          fine = mod ? fine_delay(int'(edge_plan[n].code), edge_plan[n].late, mid_tap) : 0;
+          round_up = fine >= 4096;
+          half = mod ? (width + 1 + int'(round_up)) / 2 : (i_ontime[n] + 1) / 2;
           if (half < 2) half = 2;
           on_pin = cyc + PinOnDelay - 1;
-          ontime_x2 = mod ? 2 * width + int'(edge_plan[n].falling) : 2 * i_ontime[n];
 
           // the sample edge is half the on-time after the pin on edge
           request_at = on_pin + half - SampleDelay;
           for (int d = 1; d < 512; d++) i_due_at[(cyc+d)%Ring][n] = 1'b0;
           i_due_at[(request_at-1)%Ring][n] = 1'b1;
           i_on_pin[(request_at-1)%Ring][n] = on_pin;
-          i_ontime_x2[(request_at-1)%Ring][n] = ontime_x2;
+          i_width[(request_at-1)%Ring][n] = mod ? width : i_ontime[n];
+          i_fine[(request_at-1)%Ring][n] = fine;
+          i_round_up[(request_at-1)%Ring][n] = round_up && width % 2 == 0;
+          i_round_late[(request_at-1)%Ring][n] = edge_plan[n].late;
           if (i_check && mod && width < 4) i_short_pulses++;
           new_start[n] = 1'b1;
           new_mod[n] = mod;
@@ -1873,14 +1929,27 @@ module tb_sense;
     for (int n = 0; n < NumPhases; n++) begin
       if (want[n]) begin
         // A request that did not wait samples within half a tick of the
-        // midpoint of its on-time at the pin, for pulses of 3 ticks or more.
-        if (i_check && !waited[n] && i_ontime_x2[cyc%Ring][n] >= 6) begin
-          int offset_x4;
-          offset_x4 = 4 * (cyc + 1 + SampleDelay - i_on_pin[cyc%Ring][n])
-                      - i_ontime_x2[cyc%Ring][n];
-          i_midpoint_checks++;
-          check(offset_x4 >= -2 && offset_x4 <= 2, $sformatf(
-                "phase %0d sampled %0.2f ticks from its pin midpoint", n, real'(offset_x4) / 4.0));
+        // midpoint at the pin, taps included, for pulses of 3 ticks or more.
+        // Where f + g reaches two ticks (about 31 taps per tick or fewer) h is
+        // still 1 and the sample can fall further from it, so those are only
+        // counted.
+        if (i_check && !waited[n] && i_round_up[cyc%Ring][n]) begin
+          if (i_round_late[cyc%Ring][n]) i_rounded_late++;
+          else i_rounded++;
+          if (i_width[cyc%Ring][n] == 2) i_rounded_short++;
+        end
+        if (i_check && !waited[n] && i_width[cyc%Ring][n] >= 3) begin
+          if (i_fine[cyc%Ring][n] >= 8192) begin
+            i_midpoint_far++;
+          end else begin
+            int offset;
+            offset = 8192 * (cyc + 1 + SampleDelay - i_on_pin[cyc%Ring][n])
+                     - 4096 * i_width[cyc%Ring][n] - i_fine[cyc%Ring][n];
+            i_midpoint_checks++;
+            check(offset >= -4096 && offset <= 4096, $sformatf(
+                  "phase %0d sampled %0.3f ticks from its pin midpoint", n,
+                  real'(offset) / 8192.0));
+          end
         end
         i_waiting[n] = 1'b0;
         mid_pick = 1'b1;
@@ -1888,10 +1957,9 @@ module tb_sense;
         mid_pick_elapsed = cyc - mid_start_cyc[n] > 511 ? 511 : cyc - mid_start_cyc[n];
         mid_pick_mod = mid_mod[n];
         mid_pick_off = mid_off[n];
-        mid_pick_falling = mid_falling[n];
+        mid_pick_late = mid_late[n];
         mid_pick_code = mid_code[n];
         mid_pick_tap = mid_tap_start[n];
-        mid_pick_high = mid_high_start[n];
         i_expect_req[(cyc+1)%Ring] = 1'b1;
         i_expect_phase[(cyc+1)%Ring] = n;
         if (i_check && blanked(cyc - 1, cyc + 1, int'(cfg.i_blank))) ref_i_unblanked++;
@@ -1940,10 +2008,9 @@ module tb_sense;
       if (new_start[n]) begin
         mid_mod[n] = new_mod[n];
         mid_off[n] = new_width[n];
-        mid_falling[n] = int'(edge_plan[n].falling);
+        mid_late[n] = int'(edge_plan[n].late);
         mid_code[n] = int'(edge_plan[n].code);
         mid_tap_start[n] = mid_tap;
-        mid_high_start[n] = int'(cal_high_time);
         mid_start_cyc[n] = cyc - 1;
       end
     end
@@ -1963,8 +2030,9 @@ module tb_sense;
     longint ontime;
     longint v;
     if (plan.state == PhOn) return 1'b1;
-    ontime = (longint'(plan.off_tick) << 3) + (longint'(plan.falling) << 2)
-           + ((longint'(plan.code) * 3) >> 4);
+    ontime = (longint'(plan.off_tick) << 3) + ((longint'(plan.code) * 3) >> 4)
+           - (plan.late ? 6 : 0);
+    if (ontime < 0) ontime = 0;
     v = volt < 16 ? 16 : volt > 65535 ? 65535 : volt;
     return ontime * (vin + drop) * 16 >= (v + (longint'(drop) << 7)) * between;
   endfunction
@@ -1994,6 +2062,10 @@ module tb_sense;
           check(int'(light_current) == light_wait_value, $sformatf(
                 "light-load average %0d, expected %0d", int'(light_current), light_wait_value));
           light_checked++;
+          if (light_wait_late) light_late_checked++;
+          if (light_wait_empty) light_empty_checked++;
+          if (light_wait_rounded && light_wait_late) light_rounded_late_checked++;
+          else if (light_wait_rounded) light_rounded_checked++;
         end
         light_last_known = light_wait_known;
         light_last = light_wait_value;
@@ -2056,6 +2128,9 @@ module tb_sense;
       light_wait_optional = 1'b1;
       light_wait_known = 1'b0;
       light_wait_value = 0;
+      light_wait_late = 1'b0;
+      light_wait_empty = 1'b0;
+      light_wait_rounded = 1'b0;
       if (light_have_pulse) begin
         int between;
         int drop;
@@ -2069,8 +2144,9 @@ module tb_sense;
         light_wait_value = wvm_light_average(
             ref_light_sample,
             int'(light_pulse_plan.off_tick),
-            int'(light_pulse_plan.falling),
+            int'(light_pulse_plan.late),
             int'(light_pulse_plan.code),
+            light_pulse_tap,
             int'(light_pulse_plan.state == PhOn),
             between,
             slow_vin,
@@ -2082,6 +2158,13 @@ module tb_sense;
         end else begin
           light_wait_from  = decided + LightDelay;
           light_wait_until = decided + LightDelay;
+          light_wait_late  = light_pulse_plan.late;
+          light_wait_empty = light_pulse_plan.late
+                             && (int'(light_pulse_plan.off_tick) << 3)
+                                + ((int'(light_pulse_plan.code) * 3) >> 4) <= 6;
+          light_wait_rounded = int'(light_pulse_plan.off_tick) % 2 == 0
+                               && fine_delay(int'(light_pulse_plan.code), light_pulse_plan.late,
+                                             light_pulse_tap) >= 4096;
         end
         if (!light_wait_known) light_unknown++;
         if (light_wait_known && light_pulse_diode) light_diode_checked++;
@@ -2091,6 +2174,7 @@ module tb_sense;
     end
     if (light_have_pulse && cyc == light_edge_cyc + 1) begin
       light_pulse_plan  = active[0];
+      light_pulse_tap   = mid_tap;
       light_pulse_diode = light_diode;
     end
   endtask
@@ -2187,12 +2271,12 @@ module tb_sense;
     end
     cfg.slow_avg_log2 = 4'd2;
     cal_scale = ScaleW'(43008);
-    cal_high_time = HighTimeW'(4096);
   endtask
 
   task automatic set_static_plan();
     for (int n = 0; n < NumPhases; n++) begin
-      static_plan[n] = make_edge(static_mod[n] ? PhMod : PhOff, static_off[n], 1'b0);
+      static_plan[n] = make_edge(static_mod[n] ? PhMod : PhOff, static_off[n],
+                                 1'($urandom_range(0, 1)));
     end
   endtask
 
@@ -2282,7 +2366,7 @@ module tb_sense;
       end
       if (round % 5 == 4) begin
         static_mod[2] = 1'b1;
-        static_off[2] = int'($urandom_range(1, sublen - 1));
+        static_off[2] = int'($urandom_range(0, sublen));
       end
       set_static_plan();
       run_segment(count, period, lead, round % 3 == 0 ? int'($urandom_range(1, 3)) : 0, 6);
@@ -2295,7 +2379,7 @@ module tb_sense;
     for (int round = 0; round < 30; round++) begin
       for (int n = 0; n < NumPhases; n++) begin
         static_mod[n] = n < 3;
-        static_off[n] = int'($urandom_range(1, 7));
+        static_off[n] = int'($urandom_range(0, 8));
       end
       cfg.v_blank <= 3'($urandom_range(0, 3));
       set_static_plan();
@@ -2490,6 +2574,12 @@ module tb_sense;
     cfg.i_blank <= 3'd2;
     run_segment(8, 64, 20, 0, 20);
     check(i_short_pulses > 0, "no short pulse was planned");
+
+    // 2-tick pulses, where h = 1 gives m = 2 with nothing to raise
+    newest_off = 2;
+    cal_scale <= ScaleW'($urandom_range(8192, 16384));
+    run_segment(8, 64, 20, 0, 20);
+    check(i_rounded_short > 5, $sformatf("only %0d 2-tick pulses rounded up", i_rounded_short));
     foreach (counts[c]) begin
       foreach (periods[p]) begin
         newest_off   = int'($urandom_range(3, periods[p] / counts[c] - 1));
@@ -2499,10 +2589,9 @@ module tb_sense;
           for (int n = 0; n < NumPhases; n++) last_ontime[n] = tick_t'(newest_off);
         end
         cfg.i_blank <= 3'($urandom_range(0, 3));
-        // scales from 4 taps per tick and below to 64, high times 0.3 to 0.6 tick
+        // scales from 4 taps per tick and below to 64
         cal_scale <= ScaleW'((c + p) % 4 == 3 ? $urandom_range(1000, 4096)
                                               : $urandom_range(4097, 65535));
-        cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
         run_segment(counts[c], periods[p], 20, 0, 10);
         chain_mode   = 1'b0;
         collide_mode = 1'b0;
@@ -2510,6 +2599,13 @@ module tb_sense;
     end
     check(i_requests > 200, $sformatf("only %0d current requests", i_requests));
     check(mid_corrections > 200, $sformatf("only %0d midpoint corrections", mid_corrections));
+    check(mid_late_corrections > 50, $sformatf(
+          "only %0d midpoint corrections of late pulses", mid_late_corrections));
+    check(stat_off_zero > 20 && stat_off_full > 20, $sformatf(
+          "only %0d Mod plans with an off tick of 0 and %0d of S", stat_off_zero, stat_off_full));
+    check(i_rounded > 20 && i_rounded_late > 20, $sformatf(
+          "only %0d requests rounded up at an even width with the on edge on time and %0d late",
+          i_rounded, i_rounded_late));
 
     // RESULTS ONE AND TWO CLOCKS AFTER THEIR REQUEST
     // At one clock the correction is written in the clock of the strobe.
@@ -2519,7 +2615,6 @@ module tb_sense;
       i_latency = latency;
       newest_off = int'($urandom_range(3, 7));
       cal_scale <= ScaleW'($urandom_range(4097, 65535));
-      cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
       run_segment(8, 64, 20, 0, 10);
       newest_off = int'($urandom_range(3, 40));
       run_segment(2, 100, 20, 0, 10);
@@ -2559,8 +2654,9 @@ module tb_sense;
           last_ontime[n] = tick_t'($urandom_range(3, sublen));
         end
         cfg.i_blank <= 3'($urandom_range(0, 3));
-        cal_scale <= ScaleW'($urandom_range(4097, 65535));
-        cal_high_time <= HighTimeW'($urandom_range(2400, 4900));
+        // at up to 16 taps per tick the tap code alone can round the sample tick up
+        cal_scale <= ScaleW'((c + p) % 2 == 0 ? $urandom_range(4097, 16384)
+                                              : $urandom_range(16385, 65535));
         run_segment(counts[c], periods[p], 20, 0, 16);
         chain_mode = 1'b0;
       end
@@ -2570,6 +2666,13 @@ module tb_sense;
                     stat_noplan, stat_passed, stat_delayed, stat_forced));
     check(i_requests > 300, $sformatf("only %0d current requests", i_requests));
     check(mid_corrections > 100, $sformatf("only %0d midpoint corrections", mid_corrections));
+    check(mid_late_corrections > 25, $sformatf(
+          "only %0d midpoint corrections of late pulses", mid_late_corrections));
+    check(stat_off_zero > 20 && stat_off_full > 20, $sformatf(
+          "only %0d Mod plans with an off tick of 0 and %0d of S", stat_off_zero, stat_off_full));
+    check(i_rounded > 20 && i_rounded_late > 20, $sformatf(
+          "only %0d requests rounded up at an even width with the on edge on time and %0d late",
+          i_rounded, i_rounded_late));
   endtask
 
   // Force-on pulses from 3 ticks to UNDER_MAX, each followed
@@ -2637,7 +2740,7 @@ module tb_sense;
     for (int n = 0; n < NumPhases; n++) last_ontime[n] = tick_t'($urandom_range(3, 40));
 
     // 10 ticks of 256 at Vin code 3000 and V code 1600, without and with a
-    // diode drop of 175, then with a fall bit and a tap code
+    // diode drop of 175, then with a late on edge and a tap code
     i_fixed_data = 20;
     light_fixed = 1'b1;
     light_fixed_plan = make_edge(PhMod, 10, 1'b0);
@@ -2647,6 +2750,13 @@ module tb_sense;
     light_fixed_plan = make_edge(PhMod, 10, 1'b1);
     light_fixed_plan.code = TapW'(16);
     light_segment(256, 3000, 1600, 175, 12, 0, 0);
+
+    // late pulses of 0.25 and 0 tick, the second limited to zero on-time
+    light_fixed_plan = make_edge(PhMod, 1, 1'b1);
+    light_segment(256, 3000, 1600, 175, 8, 0, 0);
+    light_fixed_plan = make_edge(PhMod, 0, 1'b1);
+    light_fixed_plan.code = TapW'(31);
+    light_segment(256, 3000, 1600, 0, 8, 0, 0);
 
     // continuous conduction, then gaps of 15 and 18 periods, below and
     // above the 4095-tick limit
@@ -2679,6 +2789,9 @@ module tb_sense;
       cfg.i_offset[0] <= ioffset_t'($urandom_range(0, 400)) - ioffset_t'(200);
       cfg.i_gain[0]   <= gain_t'($urandom_range(12000, 20000));
       last_ontime[0] = tick_t'($urandom_range(3, period - 4));
+      // at 8 to 16 taps per tick the tap code alone can round the sample tick up
+      cal_scale <= ScaleW'(round % 2 == 1 ? $urandom_range(8192, 16384)
+                                          : $urandom_range(32768, 54613));
       light_segment(period, vin_code, v_code, int'($urandom_range(0, 255)), 40, 0, 0);
     end
   endtask
@@ -3098,6 +3211,10 @@ module tb_sense;
     collide_mode = 1'b0;
     random_codes = 1'b0;
     mid_corrections = 0;
+    mid_late_corrections = 0;
+    stat_late_plans = 0;
+    stat_off_zero = 0;
+    stat_off_full = 0;
     edge_noplan_percent = 0;
     edge_pass_percent = 0;
     edge_delay_percent = 0;
@@ -3158,10 +3275,18 @@ module tb_sense;
     light_long_gaps = 0;
     light_zero_checks = 0;
     light_total_checks = 0;
+    light_late_checked = 0;
+    light_empty_checked = 0;
+    light_rounded_checked = 0;
+    light_rounded_late_checked = 0;
     slow_averages = 0;
     i_requests = 0;
     i_short_pulses = 0;
     i_midpoint_checks = 0;
+    i_midpoint_far = 0;
+    i_rounded = 0;
+    i_rounded_late = 0;
+    i_rounded_short = 0;
     slow_last_strobe = -1000;
     learn_freeze = 1'b0;
     apply_kick = 1'b0;
@@ -3206,9 +3331,16 @@ module tb_sense;
         "%s: %0d tokens after a miss without a wait (%0d at latency 1 and 2), %0d waits after an early strobe",
         test_name, stat_after_miss, stat_after_miss_short, stat_waits_early);
     $display(
-        "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint, %0d corrected), %0d slow averages",
+        "%s: %0d I requests (%0d collisions, %0d short pulses, %0d unblanked, %0d at the midpoint, %0d corrected, %0d of them late), %0d slow averages",
         test_name, i_requests, stat_collisions, i_short_pulses, ref_i_unblanked, i_midpoint_checks,
-        mid_corrections, slow_averages);
+        mid_corrections, mid_late_corrections, slow_averages);
+    if (random_codes) begin
+      $display("%s: %0d newest Mod plans with a late on edge, %0d Mod plans ending at 0, %0d at S",
+               test_name, stat_late_plans, stat_off_zero, stat_off_full);
+      $display(
+          "%s: %0d requests rounded up at an even width (%0d with a late on edge, %0d at a width of 2), %0d too far from the midpoint to compare",
+          test_name, i_rounded + i_rounded_late, i_rounded_late, i_rounded_short, i_midpoint_far);
+    end
     if (test_name == "lead_raise")
       $display(
           "%s: %0d requests held 2 ticks or more, %0d requests less than D_min after a held one, %0d time-outs of held requests",
@@ -3232,13 +3364,17 @@ module tb_sense;
           test_name, stat_steps_timeouts, stat_steps_cut, stat_steps_dropped);
     if (light_check)
       $display(
-          "%s: %0d light-load averages compared (%0d continuous or On, %0d with the diode drop, %0d over 4095 ticks, %0d not known), %0d zero checks, %0d totals in diode emulation",
+          "%s: %0d light-load averages compared (%0d continuous or On, %0d with the diode drop, %0d over 4095 ticks, %0d not known, %0d late, %0d of zero on-time, %0d rounded up on time, %0d rounded up late), %0d zero checks, %0d totals in diode emulation",
           test_name,
           light_checked,
           light_full,
           light_diode_checked,
           light_long_gaps,
           light_unknown,
+          light_late_checked,
+          light_empty_checked,
+          light_rounded_checked,
+          light_rounded_late_checked,
           light_zero_checks,
           light_total_checks
       );
@@ -3268,7 +3404,8 @@ module tb_sense;
       check(
           light_checked > 300 && light_full > 30 && light_checked - light_full > 150
             && light_diode_checked > 50 && light_long_gaps > 0 && light_zero_checks > 0
-            && light_total_checks > 30,
+            && light_total_checks > 30 && light_late_checked > 50 && light_empty_checked > 0
+            && light_rounded_checked > 10 && light_rounded_late_checked > 10,
           "light-load average not exercised");
       "slow": check(slow_averages > 20, "too few slow averages");
       "apply":
