@@ -159,7 +159,7 @@ formal-%:
 	@mkdir -p $(BUILD)/formal
 	@run=$*; file=$${run%%-*}; task=$${run##*-}; \
 	  known=$$(grep "^formal_$${file}_$$task " dv/known_issues.txt | cut -d' ' -f2-); \
-	  if (cd dv/formal && sby -f -d $(CURDIR)/$(BUILD)/formal/$${file}_$$task $$file.sby $$task) \
+	  if (cd dv/formal && sby -f -d $(abspath $(BUILD))/formal/$${file}_$$task $$file.sby $$task) \
 	      > $(BUILD)/formal/$${file}_$$task.log 2>&1; then echo "PASS formal $$file $$task"; \
 	    [ -z "$$known" ] || echo "NOTE formal $$file $$task passes but is listed as a known issue"; \
 	  elif [ -n "$$known" ]; then echo "KNOWN formal $$file $$task: $$known, log $(BUILD)/formal/$${file}_$$task.log"; \
@@ -168,7 +168,7 @@ formal-%:
 # Release flow on the IHP SG13G2 platform, outside per-landing CI
 # FLOW_HOME names the OpenROAD flow scripts installation
 ORFS = $(MAKE) -C $(BUILD)/pnr -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-       WV_ROOT=$(CURDIR) WORK_HOME=$(CURDIR)/$(BUILD)/pnr NUM_CORES=$(JOBS)
+       WV_ROOT=$(CURDIR) WORK_HOME=$(abspath $(BUILD))/pnr NUM_CORES=$(JOBS)
 
 
 # Slow-corner setup timing of the synthesis result, before placement, of the

@@ -13,7 +13,6 @@ smtbmc yices
 p19: read_slang -DFORMAL -DFORMAL_PERIOD -G Period=19 --top wv_formal_dist wv_pkg.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_dist_edge_chk.sv wv_formal_dist.sv
 p64: read_slang -DFORMAL -G Period=64 --top wv_formal_dist wv_pkg.sv wv_dist_div.sv wv_dist_fine.sv wv_dist_phase.sv wv_dist.sv wv_dist_edge_chk.sv wv_formal_dist.sv
 prep -top wv_formal_dist
-cutpoint wv_formal_dist/w:u_dist.taps_* wv_formal_dist/w:u_dist.falling_*
 opt_clean
 
 [files]

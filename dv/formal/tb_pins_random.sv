@@ -4,7 +4,7 @@ module tb_pins_random;
 
   localparam longint Clocks = 200000;
 
-  logic global_clock = 1'b0;
+  logic clk = 1'b0;
   int   seed;
 
   initial begin
@@ -12,7 +12,7 @@ module tb_pins_random;
     void'($urandom(seed));
   end
 
-  always #5 global_clock = !global_clock;
+  always #5 clk = !clk;
 
   // ONE HARNESS PER PERIOD
   for (genvar k = 0; k < 2; k++) begin : g_run
@@ -63,7 +63,7 @@ module tb_pins_random;
         .cut_in        (cut),
         .min_on_in     (min_on),
         .min_off_in    (min_off),
-        .global_clock  (global_clock),
+        .clk           (clk),
         .lead_base_in  (lead)
     );
 

@@ -1,7 +1,7 @@
 PINS_SOURCES := rtl/wv_pkg.sv rtl/wv_timebase.sv rtl/wv_dist_div.sv rtl/wv_dist_fine.sv \
-                rtl/wv_dist_phase.sv rtl/wv_dist.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm.sv \
-                dv/checkers/wv_pins_chk.sv dv/formal/wv_formal_tokens.sv dv/formal/wv_formal_pins.sv \
-                dv/formal/tb_pins_random.sv
+                rtl/wv_dist_phase.sv rtl/wv_dist.sv rtl/wv_pwm_edge_cell.sv rtl/wv_dpwm_stage.sv \
+                rtl/wv_dpwm.sv dv/checkers/wv_pins_chk.sv dv/formal/wv_formal_tokens.sv \
+                dv/formal/wv_formal_pins.sv dv/formal/tb_pins_random.sv
 
 # The pin harness with the proof form of its assertions, on random inputs
 $(BUILD)/pins_random/tb: $(PINS_SOURCES) dv/checkers/wv_grid.svh $(COVERAGE_FLAG)

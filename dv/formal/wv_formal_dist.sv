@@ -126,6 +126,10 @@ module wv_formal_dist
   end
 
   // DISTRIBUTOR
+  // The scale is fixed at 42 taps per tick, so the tap products have a
+  // constant operand once the active copy has taken it.
+  localparam logic [ScaleW-1:0] Scale = ScaleW'(42 << 10);
+
   plan_t        dist_dpwm_plan;
   logic         dist_dpwm_forced;
   logic         dist_comp_saturated;
@@ -143,8 +147,7 @@ module wv_formal_dist
       .nlt_dist_force_on  (1'b0),
       .nlt_dist_force_off (1'b0),
       .dpwm_dist_high     ('0),
-      .cal_dist_scale     (ScaleW'(42 << 10)),
-      .cal_dist_high_time (HighTimeW'(4096)),
+      .cal_dist_scale     (Scale),
       .cal_dist_track     (1'b0),
       .dist_dpwm_plan     (dist_dpwm_plan),
       .dist_dpwm_forced   (dist_dpwm_forced),
@@ -234,12 +237,15 @@ module wv_formal_dist
       if (switching) begin
         assert (u_dist.min_on_q == min_on && u_dist.min_off_q == min_off);
         assert (u_dist.period_q == tick_t'(Period));
+        assert (u_dist.u_dist_edge_chk.scale_q == Scale);
+        assert (u_dist.scale_now == Scale);
       end
       for (int i = 0; i < 3; i++) begin
         if (spacing_q == 4'(i + 2)) begin
           assert (u_dist.u_dist_edge_chk.token_q[i].min_on == min_on);
           assert (u_dist.u_dist_edge_chk.token_q[i].min_off == min_off);
           assert (u_dist.u_dist_edge_chk.token_q[i].period == tick_t'(Period));
+          assert (u_dist.u_dist_edge_chk.token_q[i].scale == Scale);
         end
       end
 
@@ -276,6 +282,9 @@ module wv_formal_dist
 
     always_comb begin
       ok = u_dist.u_dist_edge_chk.state_q[n] == u_dist.g_phase[n].u_phase.state_q;
+      ok &= u_dist.u_dist_edge_chk.g_phase[n].on_taps_q inside {'0, TapFineW'(496)};
+      ok &= $signed(u_dist.u_dist_edge_chk.g_phase[n].low_taps_q) <= 0;
+      ok &= $signed(u_dist.u_dist_edge_chk.g_phase[n].low_taps_q) >= -511;
       if (n >= 3) ok &= u_dist.g_phase[n].u_phase.state_q inside {PhOff, PhTri};
       ok &= !(u_dist.g_phase[n].u_phase.state_q == PhOn && u_dist.g_phase[n].u_phase.last_q);
       if (switching) begin
@@ -285,12 +294,16 @@ module wv_formal_dist
               || !u_dist.u_dist_edge_chk.g_phase[n].low_known_q;
       end
       if (u_dist.g_phase[n].u_phase.state_q == PhOn) begin
-        ok &= u_dist.u_dist_edge_chk.g_phase[n].high_q >= 24'({min_on, FineFracW'(0)});
+        // A whole subcycle, so a chain end clears min on whatever its taps
+        ok &= u_dist.u_dist_edge_chk.g_phase[n].high_q
+              >= 24'({tick_t'(min_on) + tick_t'(min_off), FineFracW'(0)});
       end
       if (u_dist.u_dist_edge_chk.g_phase[n].low_known_q
           && (u_dist.g_phase[n].u_phase.state_q inside {PhOff, PhTri}
               || (u_dist.g_phase[n].u_phase.state_q == PhMod && u_dist.g_phase[n].u_phase.last_q))) begin
-        ok &= u_dist.u_dist_edge_chk.g_phase[n].low_q >= 24'({min_off, FineFracW'(0)});
+        ok &= u_dist.u_dist_edge_chk.g_phase[n].low_q
+              >= 24'({min_off, FineFracW'(0)})
+                 + (u_dist.u_dist_edge_chk.g_phase[n].low_taps_q != '0 ? 24'(512) : 24'(0));
       end
     end
 

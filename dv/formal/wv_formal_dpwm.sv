@@ -18,22 +18,14 @@ module wv_formal_dpwm
     input logic        [         2:0] cut_in,
     input logic        [MinTimeW-1:0] min_on_in,
     input logic        [MinTimeW-1:0] min_off_in,
-    input logic        [         3:0] lead_base_in
+    input logic        [         3:0] lead_base_in,
+    input logic                       clk
 );
 
   localparam count_t Populated = count_t'(3);
   localparam int unsigned PlanDelay = 3;  // clocks from a token at the distributor to its plan
 
   `include "wv_grid.svh"
-
-  // CLOCK
-  // Each solver step is half a clock, so the falling-edge launch of the
-  // edge cell is seen between two rising edges.
-  (* gclk *)
-  logic global_clock;
-  logic clk = 1'b0;
-
-  always_ff @(posedge global_clock) clk <= !clk;
 
   // RESET
   // The output stage is reset in the first clock. The timebase starts
@@ -548,17 +540,9 @@ module wv_formal_dpwm
   // then no longer sees a delayed edge excused. The proof stops short of it.
   always_comb assume (u_dpwm.guard_count_q != '1);
 
-  // INDUCTION HELPERS
-  // Invariants that tie the output stage, its edge cells and the pin
-  // checker to one another, so the proof closes by k-induction. Each one is
-  // proved like the pin properties. The pins follow the stage register by
-  // two clocks, so each relation is stated against the age of the latest
-  // edge decision.
-  localparam logic [1:0] StageTri = 2'd0;
-  localparam logic [1:0] StageLow = 2'd1;
-  localparam logic [1:0] StageHigh = 2'd2;
-  localparam tick_t AgeMax = '1;
-
+  // HELPER INVARIANTS
+  // The grid of the timebase, the configuration copies and the reset
+  // clocks, each proved like the pin properties.
   logic settled;  // past the reset clocks
 
   assign settled = !first && !second;
@@ -616,168 +600,143 @@ module wv_formal_dpwm
     assert (tb_ready);
   end
 
+  // STAGE HELPERS
+  // Each populated stage against its launch flop and the pin checker. The
+  // pin follows the stage state by two clocks, so every relation is stated
+  // against the age of the latest edge decision. Only the induction of the
+  // guard rules needs them, and they slow the bounded runs down.
+  localparam logic [1:0] StageTri = 2'd0;
+  localparam logic [1:0] StageLow = 2'd1;
+  localparam logic [1:0] StageHigh = 2'd2;
+  localparam tick_t AgeMax = '1;
+
+`ifdef PINS_GUARDS
   for (genvar n = 0; n < 3; n++) begin : g_hold
-    logic  [1:0] state;
-    tick_t       age;
-    tick_t       since_on;
-    logic        fine_off;
-    logic        fall_event;
-    logic        fall_arm;
-    logic        rise_flop;
-    logic        fall_flop;
-    tick_t       ontime;
-    logic        falling_q;  // latest off edge launched on the falling clock edge
-    tick_t       age_at_on_q;  // age when the latest on edge was decided
-    tick_t       since_at_on_q;  // ticks from the on edge before it
-    logic        high_late;  // high, and the pin already follows
-    logic        pin_first;  // pin in the first half of this clock
-    logic        pin_before;  // pin in the first half of the clock before
+    logic  [     1:0] state;
+    tick_t            age;
+    tick_t            since_on;
+    tick_t            ontime;
+    logic             fine_off;
+    logic             on_late;
+    logic  [TapW-1:0] code;
+    logic  [     1:0] code_hold;
+    logic             launch;
+    logic  [TapW-1:0] on_code;
+    logic             high_before;  // pin high in the clock before
+    logic             tri_q;  // tri-stated in the clock before
+    logic             tri_before_q;  // and in the clock before that
+    tick_t            age_at_on_q;  // age when the latest on edge was decided
+    tick_t            since_at_on_q;  // since_on at that decision
 
-    assign state      = u_dpwm.g_stage[n].state_q;
-    assign age        = u_dpwm.g_stage[n].age_q;
-    assign since_on   = u_dpwm.g_stage[n].since_on_q;
-    assign fine_off   = u_dpwm.g_stage[n].fine_off_q;
-    assign fall_event = u_dpwm.g_stage[n].fall_event_q;
-    assign fall_arm   = u_dpwm.g_stage[n].fall_arm_q;
-    assign rise_flop  = u_dpwm.g_stage[n].u_edge_cell.rise_q;
-    assign fall_flop  = u_dpwm.g_stage[n].u_edge_cell.fall_q;
-    assign ontime     = u_dpwm.g_stage[n].last_ontime_q;
+    assign state     = u_dpwm.g_stage[n].u_stage.state_q;
+    assign age       = u_dpwm.g_stage[n].u_stage.age_q;
+    assign since_on  = u_dpwm.g_stage[n].u_stage.since_on_q;
+    assign ontime    = u_dpwm.g_stage[n].u_stage.last_ontime_q;
+    assign fine_off  = u_dpwm.g_stage[n].u_stage.fine_off_q;
+    assign on_late   = u_dpwm.g_stage[n].u_stage.on_late_q;
+    assign code      = u_dpwm.g_stage[n].u_stage.code_q;
+    assign code_hold = u_dpwm.g_stage[n].u_stage.code_hold_q;
+    assign launch    = u_dpwm.g_stage[n].u_stage.u_edge_cell.launch_q;
+    assign on_code   = on_late ? LateCode : '0;
 
-    logic was_tri_q;  // tri-stated in the clock before
-    logic was_tri_before_q;  // and in the clock before that
-
-    always_ff @(posedge clk) begin
-      if (first) begin
-        was_tri_q        <= 1'b1;
-        was_tri_before_q <= 1'b1;
-      end else begin
-        was_tri_q        <= state == StageTri;
-        was_tri_before_q <= was_tri_q;
-      end
-    end
+    assign high_before = (state == StageHigh && age >= tick_t'(3))
+                         || (state == StageLow && age <= tick_t'(2));
 
     always_ff @(posedge clk) begin
       if (first) begin
-        falling_q     <= 1'b0;
+        tri_q         <= 1'b1;
+        tri_before_q  <= 1'b1;
         age_at_on_q   <= AgeMax;
         since_at_on_q <= AgeMax;
       end else begin
-        if (u_dpwm.g_stage[n].off_event) begin
-          falling_q <= u_dpwm.g_stage[n].off_fine && u_dpwm.g_stage[n].plan.falling;
-        end
-        if (u_dpwm.g_stage[n].on_event) begin
+        tri_q        <= state == StageTri;
+        tri_before_q <= tri_q;
+        if (u_dpwm.g_stage[n].u_stage.on_event) begin
           age_at_on_q   <= age;
           since_at_on_q <= since_on;
         end
       end
     end
 
-    assign high_late = state == StageHigh && age >= tick_t'(3);
-    assign pin_first = (state == StageHigh && age >= tick_t'(2))
-                       || (state == StageLow && (age == tick_t'(1) || (age == tick_t'(2) && falling_q)));
-    assign pin_before = high_late
-                        || (state == StageLow && (age <= tick_t'(2) || (age == tick_t'(3) && falling_q)));
-
     always_comb begin
       if (!first) begin
-        // edge cell
-        assert (state != 2'd3);
-        if (u_dpwm.g_stage[n].on_request_q) assert (state != StageHigh);
-        if (fall_event) assert (state == StageLow && age == tick_t'(1));
-        if (fall_arm) assert (state == StageLow && age == tick_t'(2));
-        if (state == StageLow && age == tick_t'(1)) assert (fall_event == falling_q);
-        if (state == StageLow && age == tick_t'(2)) assert (fall_arm == falling_q);
-        if (falling_q) assert (fine_off);
-        if (state == StageHigh) assert (rise_flop == (age != tick_t'(1)));
-        if (state == StageLow)
-          assert (rise_flop == (age == tick_t'(1) || (age == tick_t'(2) && falling_q)));
-        if (state == StageTri) assert (!rise_flop && age >= tick_t'(3));
-        if (state == StageHigh) assert (since_on == age && age != '0);
-        if (state != StageHigh) begin
-          assert (age != '0);
-          assert (32'(since_on) == ((32'(age) + 32'(ontime) > 32'(AgeMax)) ? 32'(AgeMax)
-                                    : 32'(age) + 32'(ontime)));
-        end
-        if (state == StageLow && age <= tick_t'(2)) assert (settled && ontime >= tick_t'(min_on_q));
-        if (state == StageHigh) begin
-          assert (settled && 32'(age_at_on_q) >= 32'(min_off_q) + 32'(fine_off));
+        // stage and launch flop
+        assert (state != 2'd3 && age != '0);
+        if (u_dpwm.g_stage[n].u_stage.on_request_q) assert (state != StageHigh);
+        assert (launch == ((state == StageHigh && age != tick_t'(1))
+                           || (state == StageLow && age == tick_t'(1))));
+        if (state == StageTri) assert (age >= tick_t'(3));
+        if (state == StageHigh) assert (since_on == age);
+        if (state != StageHigh) assert (since_on >= tick_t'(3));
+
+        // edge ages and codes at the decision
+        if (state == StageHigh && age <= tick_t'(2)) begin
+          assert (settled && 32'(age_at_on_q) >= 32'(min_off_q) + 32'(fine_off && !on_late));
           assert (since_at_on_q >= tick_t'(3));
-        end
-        if (clk) begin
-          assert (second || fall_flop == !(state == StageLow && age == tick_t'(3) && falling_q));
-          assert (u_pins_chk.pwm_mid[n] == pin_before);
-        end else begin
-          assert (fall_flop == !fall_arm);
-          assert (u_pins_chk.pwm_mid[n] == pin_first);
-        end
-
-        // pin checker counts
-        assert (u_pins_chk.g_phase[n].last_q == (high_late || (state == StageLow && age <= tick_t'(2))));
-        if (high_late && age != AgeMax)
-          assert (32'(u_pins_chk.g_phase[n].high_q) == 2 * (32'(age) - 2));
-        if (high_late && age == AgeMax)
-          assert (32'(u_pins_chk.g_phase[n].high_q) >= 2 * (32'(AgeMax) - 2));
-        if (state == StageLow && age == tick_t'(1)) begin
-          assert (32'(u_pins_chk.g_phase[n].high_q) >= 2 * 32'(min_on_q) - 2);
-        end
-        if (state == StageLow && age == tick_t'(2)) begin
-          assert (32'(u_pins_chk.g_phase[n].high_q) >= 2 * 32'(min_on_q));
-        end
-        if (state != StageHigh && age >= tick_t'(3) || state == StageHigh) begin
-          assert (u_pins_chk.g_phase[n].extra_q == (falling_q ? 2'd1 : fine_off ? 2'd2 : 2'd0));
-        end
-        if (state != StageHigh && age >= tick_t'(3) && age != AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].low_q) == 2 * (32'(age) - 2) - 32'(falling_q));
-        end
-        if (state != StageHigh && age == AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].low_q) >= 2 * (32'(AgeMax) - 2) - 1);
-        end
-        if (state == StageHigh && age == tick_t'(1) && age_at_on_q != AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].low_q) == 2 * (32'(age_at_on_q) - 1) - 32'(falling_q));
-        end
-        if (state == StageHigh && age == tick_t'(2) && age_at_on_q != AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].low_q) == 2 * 32'(age_at_on_q) - 32'(falling_q));
-        end
-        if (state == StageHigh && age <= tick_t'(2) && age_at_on_q == AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].low_q) >= 2 * (32'(AgeMax) - 2) - 1);
-        end
-        if (since_on >= tick_t'(3) && since_on != AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].since_rise_q) == 32'(since_on) - 3);
-        end
-        if (since_on == AgeMax) assert (32'(u_pins_chk.g_phase[n].since_rise_q) >= 32'(AgeMax) - 3);
-        if (since_on < tick_t'(3) && since_at_on_q != AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].since_rise_q) == 32'(since_at_on_q) + 32'(since_on) - 3);
-        end
-        if (since_on < tick_t'(3) && since_at_on_q == AgeMax) begin
-          assert (32'(u_pins_chk.g_phase[n].since_rise_q) >= 32'(AgeMax) + 32'(since_on) - 3);
-        end
-
-        // fine code
-        if (u_dpwm.g_stage[n].code_q != '0)
-          assert (state == StageLow && age <= tick_t'(3) && fine_off);
-        if (u_dpwm.g_stage[n].code_hold_q != '0) begin
-          assert (state == StageLow && 32'(age) + 32'(u_dpwm.g_stage[n].code_hold_q) == 3);
+          assert (code == on_code && 32'(code_hold) == 3 - 32'(age));
         end
         if (state == StageLow && age <= tick_t'(2)) begin
-          assert (32'(u_dpwm.g_stage[n].code_hold_q) == 3 - 32'(age));
-          if (!falling_q) assert ((u_dpwm.g_stage[n].code_q != '0) == fine_off);
+          assert (settled && 32'(ontime) >= 32'(min_on_q) + 32'(on_late && code != LateCode));
+          assert ((code != '0) == fine_off && 32'(code_hold) == 3 - 32'(age));
+        end
+
+        // pin checker pulse counts
+        assert (u_pins_chk.g_phase[n].last_q == high_before);
+        if (state == StageHigh && age >= tick_t'(3)) begin
+          if (age != AgeMax) assert (32'(u_pins_chk.g_phase[n].high_q) == 32'(age) - 2);
+          else assert (32'(u_pins_chk.g_phase[n].high_q) >= 32'(AgeMax) - 2);
+        end
+        if (state == StageLow && age <= tick_t'(2)) begin
+          if (ontime != AgeMax) begin
+            assert (32'(u_pins_chk.g_phase[n].high_q) + 2 == 32'(ontime) + 32'(age));
+          end else begin
+            assert (32'(u_pins_chk.g_phase[n].high_q) + 2 >= 32'(ontime) + 32'(age));
+          end
+        end
+        if (state != StageHigh && age >= tick_t'(3)) begin
+          if (age != AgeMax) assert (32'(u_pins_chk.g_phase[n].low_q) == 32'(age) - 2);
+          else assert (32'(u_pins_chk.g_phase[n].low_q) >= 32'(AgeMax) - 2);
+          assert ((u_pins_chk.g_phase[n].off_code_q != '0) == fine_off);
+        end
+        if (state == StageHigh && age <= tick_t'(2)) begin
+          if (age_at_on_q != AgeMax) begin
+            assert (32'(u_pins_chk.g_phase[n].low_q) + 2 == 32'(age_at_on_q) + 32'(age));
+          end else begin
+            assert (32'(u_pins_chk.g_phase[n].low_q) + 2 >= 32'(age_at_on_q) + 32'(age));
+          end
+          assert ((u_pins_chk.g_phase[n].off_code_q != '0) == fine_off);
+        end
+        if (!(state == StageHigh && age <= tick_t'(2))) begin
+          assert (u_pins_chk.g_phase[n].on_code_q == on_code);
+        end
+        if (since_on >= tick_t'(3) && since_on != AgeMax) begin
+          assert (32'(u_pins_chk.g_phase[n].since_rise_q) + 3 == 32'(since_on));
+        end
+        if (since_on == AgeMax) begin
+          assert (32'(u_pins_chk.g_phase[n].since_rise_q) + 3 >= 32'(AgeMax));
+        end
+        if (since_on < tick_t'(3) && since_at_on_q != AgeMax) begin
+          assert (32'(u_pins_chk.g_phase[n].since_rise_q) + 3 == 32'(since_at_on_q) + 32'(since_on));
+        end
+        if (since_on < tick_t'(3) && since_at_on_q == AgeMax) begin
+          assert (32'(u_pins_chk.g_phase[n].since_rise_q) + 3 >= 32'(AgeMax) + 32'(since_on));
         end
 
         // output enable
-        assert (u_dpwm.g_stage[n].oe_q == !was_tri_q);
-        assert (u_pins_chk.g_phase[n].oe_q == !was_tri_before_q);
-        if (state == StageLow || (state == StageHigh && age >= tick_t'(2))) assert (!was_tri_q);
-        if (state == StageHigh && age >= tick_t'(3)) assert (!was_tri_before_q);
-        if (state == StageLow && age == tick_t'(1)) assert (!was_tri_before_q);
-        if (state == StageTri && !was_tri_q) begin
+        assert (u_dpwm.g_stage[n].u_stage.oe_q == !tri_q);
+        assert (u_pins_chk.g_phase[n].oe_q == !tri_before_q);
+        if (state == StageLow) assert (!tri_q && !tri_before_q);
+        if (state == StageHigh && age >= tick_t'(2)) assert (!tri_q);
+        if (state == StageHigh && age >= tick_t'(3)) assert (!tri_before_q);
+        if (state == StageTri && !tri_q) begin
           assert (32'(age) >= 32'(min_off_q) + 32'(fine_off) + 1);
           if (u_pins_chk.line_q[0].free_run) assert (32'(since_on) >= Period + 1);
         end
-        if (state == StageTri && was_tri_q && !was_tri_before_q) begin
+        if (state == StageTri && tri_q && !tri_before_q) begin
           assert (32'(age) >= 32'(min_off_q) + 32'(fine_off) + 2);
           if (u_pins_chk.line_q[1].free_run) assert (32'(since_on) >= Period + 2);
         end
-        if (state == StageHigh && age == tick_t'(1) && was_tri_q && !was_tri_before_q) begin
+        if (state == StageHigh && age == tick_t'(1) && tri_q && !tri_before_q) begin
           assert (32'(age_at_on_q) >= 32'(min_off_q) + 32'(fine_off) + 1);
           if (u_pins_chk.line_q[1].free_run) assert (32'(since_at_on_q) >= Period + 1);
         end
@@ -789,15 +748,18 @@ module wv_formal_dpwm
     end
   end
 
+`endif
+
   // Unpopulated phases stay tri-stated and low
   for (genvar n = 3; n < NumPhases; n++) begin : g_unpopulated
     always_comb begin
       if (!first) begin
-        assert (u_dpwm.g_stage[n].state_q == StageTri);
-        assert (!u_dpwm.g_stage[n].fall_event_q && !u_dpwm.g_stage[n].fall_arm_q);
-        assert (!u_dpwm.g_stage[n].u_edge_cell.rise_q && !u_dpwm.g_stage[n].on_request_q);
-        assert (!u_dpwm.g_stage[n].oe_q && !u_pins_chk.g_phase[n].oe_q);
-        assert (!u_pins_chk.g_phase[n].last_q && !u_pins_chk.pwm_mid[n]);
+        assert (u_dpwm.g_stage[n].u_stage.state_q == StageTri);
+        assert (!u_dpwm.g_stage[n].u_stage.u_edge_cell.launch_q);
+        assert (!u_dpwm.g_stage[n].u_stage.on_request_q);
+        assert (!u_dpwm.g_stage[n].u_stage.oe_q && u_dpwm.g_stage[n].u_stage.code_q == '0);
+        assert (!pwm_oe[n] && !pwm[n] && fine_code[n] == '0);
+        assert (!u_pins_chk.g_phase[n].oe_q && !u_pins_chk.g_phase[n].last_q);
       end
     end
   end
@@ -811,7 +773,7 @@ module wv_formal_dpwm
       cover (u_pins_chk.rise[0] && u_pins_chk.pin_d.quiet);
       cover (u_pins_chk.rise[1] && u_pins_chk.pin_d.quiet);
       cover (u_pins_chk.rise[2] && u_pins_chk.pin_d.quiet);
-      cover (u_pins_chk.g_phase[0].fall_falling);
+      cover (u_pins_chk.rise[0] && fine_code[0] == LateCode);
     end
   end
 `endif

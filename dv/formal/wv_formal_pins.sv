@@ -20,9 +20,7 @@ module wv_formal_pins
     input logic    [         2:0] cut_in,
     input logic    [MinTimeW-1:0] min_on_in,
     input logic    [MinTimeW-1:0] min_off_in,
-`ifdef WV_PINS_RANDOM
-    input logic                   global_clock,
-`endif
+    input logic                   clk,
     input logic    [         3:0] lead_base_in
 );
 
@@ -30,19 +28,14 @@ module wv_formal_pins
 
   `include "wv_grid.svh"
 
-  // CLOCK
-  // Each solver step is half a clock, so the output stage's falling-edge
-  // launch is seen between two rising edges. The random run drives the same
-  // clock from its testbench and builds the start table after reset.
+  // START TABLE
+  // Each solver step is one clock. The random run builds the start table
+  // after reset.
 `ifdef WV_PINS_RANDOM
   localparam logic TableBuilt = 1'b0;
 `else
   localparam logic TableBuilt = 1'b1;
-  (* gclk *) logic global_clock;
 `endif
-  logic clk = 1'b0;
-
-  always_ff @(posedge global_clock) clk <= !clk;
 
   // RESET
   // The core reset is low in the first clock. The timebase is not reset:
@@ -96,7 +89,6 @@ module wv_formal_pins
     cfg.min_on    = min_on_q;
     cfg.min_off   = min_off_q;
     cfg.scale     = ScaleW'(42 << 10);
-    cfg.high_time = FineFracW'(256);
   end
 
   // CONTROL INPUTS
@@ -297,7 +289,6 @@ module wv_formal_pins
       .nlt_dist_force_off (force_off_q),
       .dpwm_dist_high     (dpwm_dist_high),
       .cal_dist_scale     (ScaleW'(42 << 10)),
-      .cal_dist_high_time (HighTimeW'(4096)),
       .cal_dist_track     (1'b0),
       .dist_dpwm_plan     (dist_dpwm_plan),
       .dist_dpwm_forced   (dist_dpwm_forced),
