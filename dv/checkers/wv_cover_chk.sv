@@ -218,7 +218,7 @@ module wv_cover_chk
   endfunction
 
   // N = 1 RELEASE
-  // At N = 1 every On is a forced one. An entry with its falling bit clear
+  // At N = 1 every On is a forced one. An entry with its late bit clear
   // and a nonzero off tick carries the loop's Mod end. The pulse counts as
   // ended there when the pin falls with force-on low over the decision
   // delay, and the case is complete when phase 0 rises right after the next
@@ -234,7 +234,7 @@ module wv_cover_chk
   logic release_rise;
 
   assign release_mod_end = tb_count == count_t'(1) && dpwm_sense_active[0].state == PhOn
-      && !dpwm_sense_active[0].falling && dpwm_sense_active[0].off_tick != '0;
+      && !dpwm_sense_active[0].late && dpwm_sense_active[0].off_tick != '0;
 
   always_ff @(posedge clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

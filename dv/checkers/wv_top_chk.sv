@@ -60,7 +60,7 @@ module wv_top_chk
   assert property (@(posedge clk) disable iff (!started) !(psel && penable && !pwrite && !pslverr) |-> prdata == '0);
 
   // OUTPUT STAGE
-  // Both clock edges, because an off edge may launch on the falling one.
+  // pwm never high without its output enable, on either clock edge
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     pwm_high_needs_enable_rise :
     assert property (@(posedge clk) disable iff (!started) pwm[n] |-> pwm_oe[n]);

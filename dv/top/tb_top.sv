@@ -2946,6 +2946,8 @@ module tb_top;
     known.push_back("top_cal_linearity_p256");
     known.push_back("top_cal_linearity_exact_p64");
     known.push_back("top_cal_linearity_exact_p256");
+    known.push_back("top_cal_linearity_issue");
+    known.push_back("top_cal_linearity_chain");
     known.push_back("top_cal_drift");
     known.push_back("top_cal_start");
     known.push_back("top_cal_faults");

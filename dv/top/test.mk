@@ -125,7 +125,8 @@ test-top_short_reset_powerup: $(TOP_TB)
 # Calibrated-loop tests, each on its own seed
 TOP_CAL_SEEDS := top_cal_linearity_p64:61 top_cal_linearity_p256:62 top_cal_drift:63 \
                  top_cal_start:64 top_cal_faults:65 top_cal_linearity_exact_p64:66 \
-                 top_cal_linearity_exact_p256:67
+                 top_cal_linearity_exact_p256:67 top_cal_linearity_issue:68 \
+                 top_cal_linearity_chain:69
 TESTS += $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t))))
 $(foreach t,$(TOP_CAL_SEEDS),test-$(word 1,$(subst :, ,$(t)))): test-%: $(TOP_TB)
 	$(call TOP_RUN,$*,900,$(word 2,$(subst :, ,$(filter $*:%,$(TOP_CAL_SEEDS)))))

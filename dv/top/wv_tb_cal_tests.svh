@@ -2,12 +2,9 @@
   localparam real ScaleBudget = 1.5e-3;  // relative scale error while in use
   localparam int CalValidTicks = 400_000;  // first block at the slow extreme, with margin
 
-  // The scoreboard places off edges with the values the distributor copies
-  // with the token of subcycle 0, so it follows the engine's outputs here.
-  always @(negedge clk) begin
-    sb.cal_scale = int'(dut.cal_dist_scale);
-    sb.cal_high_time = int'(dut.cal_dist_high_time);
-  end
+  // The scoreboard places off edges with the scale the distributor copies
+  // with the token of subcycle 0, so it follows the engine's output here.
+  always @(negedge clk) sb.cal_scale = int'(dut.cal_dist_scale);
 
   // Macro at drift times its nominal tap, clock high for high_ps
   function automatic void set_macro(input real drift, input int high_ps);
@@ -30,7 +27,9 @@
     $display("INFO %s: calibration valid after %0d ticks", where, waited);
   endtask
 
-  // Accepted values against the macro and the clock as they are now
+  // Accepted values against the macro and the clock as they are now. The
+  // high time is held to the bound of the ring's own comb, because no edge
+  // depends on it.
   task automatic check_cal_values(input string where);
     logic [31:0] scale;
     logic [31:0] high_time;
@@ -38,16 +37,22 @@
     real ideal_high;
     real high_error;
     real scale_error;
+    real bound;
+    int  shown;
     reg_read(AddrCalScale, scale);
+    shown = int'(dut.cal_status.high_time);
     reg_read(AddrCalHighTime, high_time);
+    expect_true(int'(high_time) == shown || int'(high_time) == int'(dut.cal_status.high_time),
+                $sformatf("%s: CAL_HIGH_TIME %0d, cal_status %0d", where, high_time, shown));
     ideal_scale = TickPs / power.tap_ps * 1024.0;
     ideal_high  = real'(clock_high_ps) / TickPs * 512.0;
     scale_error = (real'(scale) - ideal_scale) / ideal_scale;
     measure("cal_scale_rel_error", where, scale_error, ScaleBudget,
             scale_error <= ScaleBudget && scale_error >= -ScaleBudget);
-    high_error  = real'(high_time) / real'(1 << HighFracW) - ideal_high;
-    measure("cal_high_time_error_lsb", where, high_error, 1.0,
-            high_error <= 1.0 && high_error >= -1.0);
+    high_error = real'(high_time) / real'(1 << HighFracW) - ideal_high;
+    bound = high_time_bound();
+    measure("cal_high_time_error_lsb", where, high_error, bound,
+            high_error <= bound && high_error >= -bound);
   endtask
 
   // Calibrated start at one phase: reset, calibrate, then bring up
@@ -120,6 +125,280 @@
       power.nominal_tap_ps = TickPs / 42.0;
       power.ring_exact = 1'b1;
       test_cal_linearity(test_name == "top_cal_linearity_exact_p64" ? 64 : 256);
+      finish_test();
+    end
+  end
+
+
+  // EXACT TAP WITH PINNED COMMANDS
+  // Every edge of these runs is checked at the stage input against a command
+  // held by the banks, on a tap of exactly drift / 42 of a tick.
+  localparam int CalWindowTransitions = 1024;  // 2^(CAL_WINDOW + 1) at reset
+  localparam int CalCodeHigh = 31;  // CAL_CODE at reset
+  localparam int CalCodeLow = 0;
+
+  function automatic int gcd(input int a, input int b);
+    int t;
+    while (b != 0) begin
+      t = a % b;
+      a = b;
+      b = t;
+    end
+    return a;
+  endfunction
+
+  // Comb error E_c of the high-time count at one ring code, fine LSB
+  function automatic real comb_error(input int code);
+    real alpha;
+    real best;
+    real term;
+    real miss;
+    int  p;
+    alpha = 16.0 * (real'(code) + 8.0) * power.tap_ps * power.ring_stretch / TickPs;
+    best  = 1.0e9;
+    for (int q = 1; q <= CalWindowTransitions; q++) begin
+      p = int'($floor(real'(q) * alpha + 0.5));
+      if (p < 1 || gcd(p, q) != 1) continue;
+      miss = real'(q) * alpha - real'(p);
+      if (miss < 0.0) miss = -miss;
+      term = 512.0 * (1.0 / real'(q) + miss +
+                      real'(CalWindowTransitions % q) / real'(CalWindowTransitions));
+      if (term < best) best = term;
+    end
+    return best;
+  endfunction
+
+  function automatic real high_time_bound();
+    return (comb_error(CalCodeHigh) + comb_error(CalCodeLow)) / 2.0 + 1.0 / 32.0;
+  endfunction
+
+  // Command held at exactly u: no gain, both integrator limits at u
+  function automatic void pin_command(input int ontime);
+    for (int b = 0; b < NumPhases; b++) begin
+      staged.bank[b].kp = '0;
+      staged.bank[b].kd = '0;
+      staged.bank[b].ki = '0;
+      staged.bank[b].int_min = 20'(ontime);
+      staged.bank[b].int_max = 20'(ontime);
+    end
+  endfunction
+
+  task automatic stop_switching(input string where);
+    logic [31:0] status;
+    int polls;
+    write_ctrl(1'b0, 1'b0);
+    polls = 0;
+    do begin
+      ticks(64);
+      reg_read(AddrStatus, status);
+      polls++;
+    end while (status[StatusSwitchingShift] && polls < 200);
+    expect_true(!status[StatusSwitchingShift], $sformatf("%s: switching did not stop", where));
+    ticks(256);
+  endtask
+
+  // Calibrated start at count phases on an exact tap. With recalibrate
+  // clear the block keeps its calibration and only restarts switching.
+  task automatic exact_start(input int count, input int period, input real drift,
+                             input int high_ps, input bit recalibrate, input string where);
+    logic [31:0] scale;
+    logic [31:0] high_time;
+    real ideal_scale;
+    real scale_error;
+    real high_error;
+    real bound;
+    power.nominal_tap_ps = TickPs / 42.0;
+    power.ring_exact = 1'b1;
+    if (!recalibrate) stop_switching(where);
+    setup_plant(12.0, 0.8);
+    set_macro(drift, high_ps);
+    if (recalibrate) reset_block();
+    stage_case(count, period, 25600, 0);
+    staged.populated = 4'(count);
+    staged.v_latency = 3'd3;
+    adc.v_latency = 3;
+    set_macro(drift, high_ps);
+    cal_override = 0;
+    sb.follow_cal = 1;
+    wait_cal_valid(where);
+
+    reg_read(AddrCalScale, scale);
+    reg_read(AddrCalHighTime, high_time);
+    ideal_scale = TickPs / power.tap_ps * 1024.0;
+    scale_error = (real'(scale) - ideal_scale) / ideal_scale;
+    measure("cal_scale_rel_error", where, scale_error, ScaleBudget,
+            scale_error <= ScaleBudget && scale_error >= -ScaleBudget);
+    high_error = real'(high_time) / real'(1 << HighFracW) - real'(high_ps) / TickPs * 512.0;
+    bound = high_time_bound();
+    measure("cal_high_time_error_lsb", where, high_error, bound,
+            high_error <= bound && high_error >= -bound);
+    bring_up(20000);
+  endtask
+
+  // Mean on-time of every phase below count over its next 16 whole pulses at
+  // the stage input, on edge to off edge with both codes, in fine LSB
+  task automatic pinned_pulses(input int command, input int count, output real mean_fine[NumPhases]);
+    int waited;
+    int period;
+    bit complete;
+    period = int'(staged.period);
+    pin_command(command);
+    write_banks_and_apply();
+    ticks(4 * period);
+    power.pulse_window = 16;
+    power.clear_measurements();
+    waited = 0;
+    complete = 0;
+    while (!complete && waited < 40 * period) begin
+      ticks(8);
+      waited += 8;
+      complete = 1;
+      for (int n = 0; n < count; n++) if (power.pulses[n] < 16) complete = 0;
+    end
+    for (int n = 0; n < NumPhases; n++) begin
+      mean_fine[n] = 0.0;
+      if (n < count) begin
+        expect_true(power.pulses[n] >= 16, $sformatf(
+                    "command %0d: phase %0d gave %0d pulses", command, n, power.pulses[n]));
+        mean_fine[n] = power.pulse_sum_ticks[n] / 16.0 * 512.0;
+      end
+    end
+    power.pulse_window = 1 << 30;
+  endtask
+
+  // PHASE 0 ALONE ON AN EXACT TAP
+  // At 0.75 of an exact 1/42-tick tap and a 55% clock the count cannot place
+  // the high time. The fractions run across the range and through the
+  // stretch between the true and the measured high time.
+  task automatic test_cal_linearity_issue();
+    int commands[$];
+    real mean_fine[NumPhases];
+    real error;
+    real worst;
+    string where;
+    commands = '{13532, 37597, 122178, 6143};
+    for (int f = 200; f <= 300; f += 5) commands.push_back((20 + f % 200) * 512 + f);
+    commands.push_back(40 * 512 + 262);
+    commands.push_back(90 * 512 + 281);
+    commands.push_back(150 * 512 + 282);
+    commands.push_back(200 * 512 + 276);
+    commands.push_back(3 * 512);
+    commands.push_back(3 * 512 + 1);
+    commands.push_back(64 * 512 + 2);
+    commands.push_back(128 * 512);
+    commands.push_back(180 * 512 + 509);
+    commands.push_back(100 * 512 + 510);
+    commands.push_back(252 * 512 + 511);
+    commands.push_back(253 * 512);
+    for (int k = 0; k < 8; k++) commands.push_back(1536 + int'($urandom % (253 * 512 - 1536 + 1)));
+
+    where = "p=256 n=1 drift=0.75 exact duty=55%";
+    exact_start(1, 256, 0.75, 8594, 1'b1, where);
+    worst = 0.0;
+    foreach (commands[k]) begin
+      pinned_pulses(commands[k], 1, mean_fine);
+      error = mean_fine[0] - real'(commands[k]);
+      if (error > worst) worst = error;
+      if (-error > worst) worst = -error;
+      $display("INFO %s command %0d (fraction %0d): %0.2f off", where, commands[k],
+               commands[k] % 512, error);
+      checks++;
+      if (error > 1.0 || error < -1.0)
+        fail($sformatf("%s command %0d (fraction %0d): mean on-time %0.2f fine LSB, %0.2f off",
+                       where, commands[k], commands[k] % 512, mean_fine[0], error));
+    end
+    measure("dpwm_linearity_lsb", where, worst, 1.0, worst <= 1.0);
+  endtask
+
+  // CHAINS ON AN EXACT TAP
+  // The mean over all phases is held to u. A Mod amount that the delay line
+  // cannot reach is rounded to a whole tick and its remainder goes with the
+  // residue to the next token, which at N > 1 belongs to another phase, so
+  // only the sum over the phases is tied to the command. Each phase's own
+  // mean is reported.
+  task automatic chain_case(input int count, input int period, input string where,
+                            inout real worst);
+    int commands[$];
+    int span;
+    int low;
+    int high;
+    real mean_fine[NumPhases];
+    real sum;
+    real error;
+    real spread;
+    span = period / count * 512;
+    low  = int'(staged.min_on) * 512;
+    high = (period - int'(staged.min_off)) * 512;
+    for (int q = 0; q < count; q++) begin
+      commands.push_back(q * span + 100 + (q % 2) * 155);
+      commands.push_back(q * span + 262 + (q % 2) * 149);
+    end
+    commands.push_back(high);
+    commands.push_back(high - 250);
+    commands.push_back(low + 300);
+    foreach (commands[k]) begin
+      if (commands[k] < low) commands[k] = low + commands[k] % 512;
+      if (commands[k] > high) commands[k] = high;
+      pinned_pulses(commands[k], count, mean_fine);
+      sum = 0.0;
+      spread = 0.0;
+      for (int n = 0; n < count; n++) begin
+        sum += mean_fine[n];
+        error = mean_fine[n] - real'(commands[k]);
+        if (error > spread) spread = error;
+        if (-error > spread) spread = -error;
+      end
+      error = sum / real'(count) - real'(commands[k]);
+      if (error > worst) worst = error;
+      if (-error > worst) worst = -error;
+      $display("INFO %s command %0d (fraction %0d): mean of the phases %0.2f off, largest phase %0.2f off",
+               where, commands[k], commands[k] % 512, error, spread);
+      checks++;
+      if (error > 1.0 || error < -1.0)
+        fail($sformatf("%s command %0d (fraction %0d): mean of the phases %0.2f fine LSB, %0.2f off",
+                       where, commands[k], commands[k] % 512, sum / real'(count), error));
+    end
+  endtask
+
+  task automatic test_cal_linearity_chain();
+    real drift[2];
+    int high_ps[2];
+    int periods[2];
+    int counts[3];
+    real worst;
+    string where;
+    drift   = '{0.75, 1.25};
+    high_ps = '{7031, 8594};  // 45% and 55%
+    periods = '{64, 256};
+    counts  = '{2, 4, 8};
+    for (int d = 0; d < 2; d++) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int p = 0; p < 2; p++) begin
+          for (int c = 0; c < 3; c++) begin
+            where = $sformatf("p=%0d n=%0d drift=%0.2f exact duty=%0.0f%%", periods[p], counts[c],
+                              drift[d], 100.0 * high_ps[h] / TickPs);
+            exact_start(counts[c], periods[p], drift[d], high_ps[h], p == 0 && c == 0, where);
+            worst = 0.0;
+            chain_case(counts[c], periods[p], where, worst);
+            measure("dpwm_linearity_lsb", where, worst, 1.0, worst <= 1.0);
+          end
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_linearity_issue") begin
+      test_cal_linearity_issue();
+      finish_test();
+    end
+  end
+
+  initial begin
+    wait (started);
+    if (test_name == "top_cal_linearity_chain") begin
+      test_cal_linearity_chain();
       finish_test();
     end
   end

@@ -34,9 +34,11 @@ endtask
 // Every pulse at the pins must get exactly one current request. A pulse
 // whose end is planned at its on edge (a Mod plan at a subcycle start) is
 // sampled within half a tick of its midpoint at the stage. Any other pulse
-// is sampled half the phase's previous on-time after its on edge, where
-// whole ticks may be rounded either way, and never sooner than 2 ticks. A request may come later only
-// while the ADC port carries another phase's request in every clock between.
+// is sampled half the phase's previous on-time after its coarse on edge,
+// where whole ticks may be rounded either way, and never sooner than 2
+// ticks. A request may come later only while the ADC port carries another
+// phase's request in every clock between. Times are kept from the coarse
+// on edge, and the stage rises the on code's taps later.
 localparam int RequestHistory = 1024;
 localparam real EdgeSlackTicks = 0.05;  // dither of one tap at the off edge
 
@@ -67,6 +69,7 @@ bit ireq_exempted[NumPhases];
 bit ireq_forced[NumPhases];
 bit ireq_planned_start[NumPhases];
 realtime ireq_rise[NumPhases];
+real ireq_rise_delay[NumPhases];  // ticks from the coarse on edge to the stage
 realtime ireq_fall[NumPhases];
 realtime ireq_request[NumPhases];
 real ireq_previous_ticks[NumPhases];  // on-time of the pulse before, stage level
@@ -108,9 +111,9 @@ function automatic void ireq_range(input int n, output real low, output real hig
   real planned_low, planned_high;
   real unplanned_low, unplanned_high;
   int whole_low, whole_high;
-  width = (ireq_fall[n] - ireq_rise[n]) / TickPs;
-  planned_low = width / 2.0 - 0.5 - EdgeSlackTicks;
-  planned_high = width / 2.0 + 0.5 + EdgeSlackTicks;
+  width = (ireq_fall[n] - ireq_rise[n]) / TickPs - ireq_rise_delay[n];
+  planned_low = ireq_rise_delay[n] + width / 2.0 - 0.5 - EdgeSlackTicks;
+  planned_high = ireq_rise_delay[n] + width / 2.0 + 0.5 + EdgeSlackTicks;
   whole_low = (int'($floor(ireq_previous_ticks[n] + EdgeSlackTicks)) + 1) >> 1;
   whole_high = (int'($ceil(ireq_previous_ticks[n] - EdgeSlackTicks)) + 1) >> 1;
   if (whole_low < 2) whole_low = 2;
@@ -213,6 +216,7 @@ always @(pwm or pwm_oe) begin
         ireq_fail($sformatf("phase %0d: no current request for the pulse at %0t", n, ireq_rise[n]));
       ireq_previous_ticks[n] = ireq_latest_ticks[n];
       ireq_rise[n] = $realtime;
+      ireq_rise_delay[n] = real'(fine_code[n]) * power.tap_ps / TickPs;
       ireq_known[n] = 1;
       ireq_counted[n] = ireq_watch && dut.run === 1'b1 && dut.ref_switching === 1'b1;
       ireq_open[n] = ireq_counted[n];
@@ -231,7 +235,7 @@ always @(pwm or pwm_oe) begin
     end else if (!high && ireq_high[n]) begin
       ireq_fall[n] = $realtime;
       if (pwm[n] !== 1'b1) ireq_fall[n] += real'(fine_code[n]) * power.tap_ps;
-      ireq_latest_ticks[n] = (ireq_fall[n] - ireq_rise[n]) / TickPs;
+      ireq_latest_ticks[n] = (ireq_fall[n] - ireq_rise[n]) / TickPs - ireq_rise_delay[n];
       ireq_ended[n] = 1;
       if (ireq_counted[n] && !ireq_exempted[n] && ireq_requested[n]) ireq_evaluate(n);
     end
@@ -335,14 +339,15 @@ task automatic test_current_requests();
 endtask
 
 // DIODE-EMULATION RELEASE
-// Each off edge of phase 0 in diode emulation is launched on a rising or a
-// falling clock edge, and pwm_oe must fall on the rising edge that starts
-// the second clock after the launching clock.
+// Each off edge of phase 0 in diode emulation is launched on a rising clock
+// edge, with a code of zero or not, and pwm_oe must fall on the rising edge
+// that starts the second clock after the launching clock.
 bit dio_watch = 1'b0;
 bit dio_high = 1'b0;
 bit dio_pending;
 realtime dio_launch;
-int dio_released[2];  // rising and falling launches checked
+bit dio_coded;  // the pending off edge carries a nonzero code
+int dio_released[2];  // off edges with code zero and with a code checked
 int dio_errors;
 
 always @(pwm[0] or pwm_oe[0]) begin
@@ -351,30 +356,28 @@ always @(pwm[0] or pwm_oe[0]) begin
     if (dio_high && pwm[0] !== 1'b1) begin
       dio_pending = 1;
       dio_launch  = $realtime;
+      dio_coded   = fine_code[0] != '0;
     end
     if (pwm_oe[0] !== 1'b1 && dio_pending) begin
       realtime offset;
       realtime expected;
       longint launch_clock;
-      bit falling;
       dio_pending = 0;
-      launch_clock = longint'($floor((dio_launch - ireq_origin) / TickPs));
+      launch_clock = longint'($floor((dio_launch - ireq_origin) / TickPs + 0.5));
       offset = dio_launch - ireq_origin - real'(launch_clock) * TickPs;
-      falling = offset > 1.0;
       expected = ireq_origin + real'(launch_clock + 2) * TickPs;
       checks++;
-      if (offset > 1.0 && (offset < real'(clock_high_ps) - 1.0 || offset > real'(clock_high_ps) + 1.0))
-      begin
+      if (offset > 1.0 || offset < -1.0) begin
         dio_errors++;
-        fail($sformatf("phase 0 off edge at %0t launched %0.0f ps into its clock", dio_launch,
-                       offset));
+        fail($sformatf("phase 0 off edge at %0t launched %0.0f ps from a rising clock edge",
+                       dio_launch, offset));
       end else if ($realtime < expected - 1.0 || $realtime > expected + 1.0) begin
         dio_errors++;
-        fail($sformatf("%s launch at %0t: pwm_oe fell at %0t, %0.2f clocks after the launching clock started, expected 2",
-                       falling ? "falling" : "rising", dio_launch, $realtime,
+        fail($sformatf("off edge with code %0s at %0t: pwm_oe fell at %0t, %0.2f clocks after the launching clock started, expected 2",
+                       dio_coded ? "nonzero" : "zero", dio_launch, $realtime,
                        ($realtime - ireq_origin - real'(launch_clock) * TickPs) / TickPs));
       end
-      dio_released[falling]++;
+      dio_released[dio_coded]++;
     end
   end
   dio_high = pwm[0] === 1'b1 && pwm_oe[0] === 1'b1;
@@ -382,11 +385,14 @@ end
 
 // The light-load bank takes over in diode emulation and holds its entry
 // on-time while the V samples sit on the target, so the current code
-// chooses the pulse and with it the launching edge.
-task automatic diode_release_case(input int code);
+// chooses the pulse and with it the off code. A nonzero pinned on-time
+// holds the light-load bank there instead, through zero gains and equal
+// integrator limits, written before the entry rewrites the integrator.
+task automatic diode_release_case(input int code, input int pinned);
   int waited;
   string where;
   where = $sformatf("diode n=1 p=64 current %0d codes", code);
+  if (pinned > 0) where = $sformatf("%s on-time pinned at %0d", where, pinned);
   setup_plant(12.0, 0.8);
   reset_block();
   fixed_stage(1, 1, 64, 20, 4000);
@@ -395,6 +401,14 @@ task automatic diode_release_case(input int code);
     adc.i_code_fixed[n] = code;
   end
   bring_up(20000);
+  if (pinned > 0) begin
+    reg_write(AddrPhLightKp, 32'd0);
+    reg_write(AddrPhLightKi, 32'd0);
+    reg_write(AddrPhLightKd, 32'd0);
+    reg_write(AddrPhLightIntMin, 32'(pinned));
+    reg_write(AddrPhLightIntMax, 32'(pinned));
+    wvm_comp_light_bank(0, 0, 0, int'(PhLightShiftReset), pinned, pinned);
+  end
   reg_write(AddrPhCtrl, ph_ctrl_word(.diode(1'b1), .undershoot_add(1'b0), .auto(1'b0)));
   waited = 0;
   while (dut.phase_diode !== 1'b1 && waited < 400 * 64) begin
@@ -408,26 +422,38 @@ task automatic diode_release_case(input int code);
   dio_watch = 1;
   ticks(48 * 64);
   dio_watch = 0;
-  $display("INFO %s: %0d rising and %0d falling launches released, %0d errors, latest pulse %0.3f ticks",
+  $display("INFO %s: %0d off edges with code zero and %0d with a code released, %0d errors, latest pulse %0.3f ticks",
            where, dio_released[0], dio_released[1], dio_errors, power.last_pulse_ticks[0]);
   expect_true(dio_released[0] + dio_released[1] >= 16, $sformatf(
               "%s: only %0d releases", where, dio_released[0] + dio_released[1]));
+
+  // A whole-tick on-time has x(0) = 0 taps, so no carry of the dither either
+  if (pinned > 0 && pinned % 512 == 0)
+    expect_true(dio_released[1] == 0, $sformatf(
+                "%s: %0d off edges with a code", where, dio_released[1]));
   fixed_release();
 endtask
 
 task automatic test_diode_release();
-  int rising;
-  int falling;
+  int zero;
+  int coded;
   int codes[8] = '{5, 2, 3, 4, 6, 7, 8, 9};
-  rising  = 0;
-  falling = 0;
+  zero  = 0;
+  coded = 0;
   foreach (codes[k]) begin
-    diode_release_case(codes[k]);
-    rising  += dio_released[0];
-    falling += dio_released[1];
+    diode_release_case(codes[k], 0);
+    zero  += dio_released[0];
+    coded += dio_released[1];
   end
-  expect_true(rising > 0 && falling > 0, $sformatf(
-              "launches seen: %0d rising, %0d falling", rising, falling));
+
+  // whole-tick on-times, at the minimum on time and one tick above
+  for (int ticks_on = 3; ticks_on <= 4; ticks_on++) begin
+    diode_release_case(5, ticks_on * 512);
+    zero  += dio_released[0];
+    coded += dio_released[1];
+  end
+  expect_true(zero > 0 && coded > 0, $sformatf(
+              "off edges seen: %0d with code zero, %0d with a code", zero, coded));
 endtask
 
 // BALANCE AT A GRID RESTART

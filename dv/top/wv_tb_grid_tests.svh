@@ -42,7 +42,6 @@ function automatic void grid_stage(input int populated, input int count, input i
   cal_override = 1'b1;
   adc.v_latency = GridLatency;
 
-  // A clock high time of 7812 ps is 0.5 ps short of HIGH_TIME 256
   clock_high_ps = 7812;
   power.tap_ps = GridTapPs;
   power.min_on = 3;
@@ -51,7 +50,6 @@ function automatic void grid_stage(input int populated, input int count, input i
   power.monitor_period = 1;
   sb.tap_ps = GridTapPs;
   sb.tap_fine = 512.0 / 42.0;
-  sb.clock_high_ps = clock_high_ps;
 endfunction
 
 // Largest V_LEAD of the sense notes with one sampling offset: 11 + L + 2S

@@ -54,6 +54,7 @@ module wv_tb_invariants
   int strict_rises;
   int windows_checked;
   int windows_across_change;
+  int windows_shifted;  // windows with a late pulse across an end
   int unplanned_subcycles;
   real window_error_max;  // fine LSB per Mod edge
   int rise_lag;  // clocks from a subcycle start mark to the rise at the pins
@@ -86,6 +87,9 @@ module wv_tb_invariants
     bit hold;
     bit planned;
     bit count_change;
+    bit shift_known;  // the start before was planned, so the shifts below are known
+    real shift_start;  // late codes high across each boundary, fine LSB
+    real shift_end;
   } subcycle_t;
   typedef struct {
     longint delivered;
@@ -95,6 +99,8 @@ module wv_tb_invariants
     int count;
     bit hold;
     bit late;
+    int sublen;
+    phase_plan_t phase[NumPhases];
   } queued_plan_t;
   cmd_t commands[$];
   queued_plan_t plan_queue[$];
@@ -109,6 +115,7 @@ module wv_tb_invariants
   real high_mark;
   int window_subcycles;
   longint window_expected;
+  real window_shift;
   real window_seen;
   int window_mod_edges;
   bit window_across_change;
@@ -130,6 +137,7 @@ module wv_tb_invariants
     windows_checked = 0;
     cut_windows = 0;
     windows_across_change = 0;
+    windows_shifted = 0;
     unplanned_subcycles = 0;
     window_error_max = 0.0;
   endfunction
@@ -137,6 +145,7 @@ module wv_tb_invariants
   function automatic void window_restart();
     window_subcycles = 0;
     window_expected = 0;
+    window_shift = 0.0;
     window_seen = 0.0;
     window_mod_edges = 0;
     window_across_change = 0;
@@ -164,6 +173,7 @@ module wv_tb_invariants
     last_event_edge = -1000;
     last_cut_edge = -100000;
     rise_lag = -1;
+    flight_clear();
     window_restart();
   endfunction
 
@@ -303,6 +313,59 @@ module wv_tb_invariants
   // residue change. A window never spans a transient event or a subcycle
   // without a plan. N in force changes at the subcycle start that
   // activates the first plan of the new N.
+  // A pulse whose on edge carried LateCode taps and is high across a
+  // subcycle boundary moves that many taps of its on-time from the subcycle
+  // before into the one after, against the plans. A Mod off edge at the next
+  // start moves its own taps there. The window takes both out at its ends,
+  // so any other error still counts in full. Where the start before took
+  // no plan that the testbench recorded, the shift is unknown and no window
+  // begins there.
+  bit flight_high[NumPhases];
+  int flight_code[NumPhases];  // taps of the on edge of the pulse in flight
+  real flight_spill;  // taps of Mod off edges on this start, fine LSB
+  bit flight_known;
+
+  function automatic void flight_clear();
+    for (int n = 0; n < NumPhases; n++) begin
+      flight_high[n] = 0;
+      flight_code[n] = 0;
+    end
+    flight_spill = 0.0;
+    flight_known = 0;
+  endfunction
+
+  function automatic real flight_shift();
+    real total;
+    total = flight_spill;
+    for (int n = 0; n < NumPhases; n++) if (flight_high[n]) total += real'(flight_code[n]) * tap_fine;
+    return total;
+  endfunction
+
+  function automatic void flight_step(input bit taken, input queued_plan_t plan,
+                                      inout subcycle_t next);
+    next.shift_known = flight_known;
+    next.shift_start = flight_shift();
+    if (!taken) begin
+      flight_clear();
+      next.shift_end = 0.0;
+      return;
+    end
+    flight_spill = 0.0;
+    for (int n = 0; n < NumPhases; n++) begin
+      phase_state_e state;
+      state = plan.phase[n].state;
+      if ((state == PhOn || state == PhMod) && !flight_high[n]) begin
+        flight_code[n] = (plan.phase[n].late && !event_active) ? int'(LateCode) : 0;
+        flight_high[n] = 1;
+      end
+      if (state == PhMod && int'(plan.phase[n].off_tick) >= plan.sublen)
+        flight_spill += real'(plan.phase[n].taps) / 16.0 * tap_fine;
+      if (state != PhOn) flight_high[n] = 0;
+    end
+    flight_known = 1;
+    next.shift_end = flight_shift();
+  endfunction
+
   // Subcycle (p, k) lies before the present one
   function automatic bit plan_before_now(input int period, input int subcycle);
     return period == (period_now + 3) % 4 || (period == period_now && subcycle < int'(tb_subcycle));
@@ -337,6 +400,7 @@ module wv_tb_invariants
         next.delivered = plan_queue[0].delivered;
         next.mod_edges = plan_queue[0].mod_edges;
         next.hold = plan_queue[0].hold;
+        flight_step(1'b1, plan_queue[0], next);
         if (count_now != 0 && plan_queue[0].count != count_now) begin
           for (int n = plan_queue[0].count; n < count_now; n++) shed_edge[n] = edge_count;
           count_changes++;
@@ -347,6 +411,8 @@ module wv_tb_invariants
         count_now = plan_queue[0].count;
         next.count = count_now;
         void'(plan_queue.pop_front());
+      end else begin
+        flight_step(1'b0, plan_waiting, next);
       end
       subcycles.push_back(next);
     end
@@ -368,6 +434,8 @@ module wv_tb_invariants
             (plan_waiting.period == period_now && plan_waiting.subcycle == int'(tb_subcycle));
         plan_waiting.count = int'(dist_dpwm_plan.tag.count);
         plan_waiting.hold = dist_dpwm_plan.tag.hold;
+        plan_waiting.sublen = int'(dist_dpwm_plan.tag.sublen);
+        for (int n = 0; n < NumPhases; n++) plan_waiting.phase[n] = dist_dpwm_plan.phase[n];
         plan_waiting.mod_edges = 0;
         for (int n = 0; n < NumPhases; n++)
           if (dist_dpwm_plan.phase[n].state == PhMod) plan_waiting.mod_edges++;
@@ -439,7 +507,8 @@ module wv_tb_invariants
         if (!subcycle_now.planned) unplanned_subcycles++;
         if (edge_count - last_cut_edge < 2 * period && window_subcycles > 0) cut_windows++;
         window_restart();
-      end else if (subcycle_now_valid) begin
+      end else if (subcycle_now_valid && (window_subcycles > 0 || subcycle_now.shift_known)) begin
+        if (window_subcycles == 0) window_shift = subcycle_now.shift_start;
         window_expected += subcycle_now.delivered;
         window_seen += seen;
         window_mod_edges += subcycle_now.mod_edges;
@@ -447,7 +516,7 @@ module wv_tb_invariants
         if (subcycle_now.count_change) window_across_change = 1;
         if (subcycle_now.count > window_count_max) window_count_max = subcycle_now.count;
         if (window_subcycles >= window_length) begin
-          error = window_seen - real'(window_expected);
+          error = window_seen - real'(window_expected) - window_shift + subcycle_now.shift_end;
           error = error < 0 ? -error : error;
           // Every phase keeps its own dither accumulator, so each phase that
           // switched in the window may hold back up to one tap across its
@@ -456,11 +525,13 @@ module wv_tb_invariants
           checks++;
           windows_checked++;
           if (window_across_change) windows_across_change++;
+          if (window_shift != 0.0 || subcycle_now.shift_end != 0.0) windows_shifted++;
           if (window_mod_edges > 0 && error / window_mod_edges > window_error_max)
             window_error_max = error / window_mod_edges;
           if (error > bound)
-            fail($sformatf("window on-time at the pins %0.1f fine LSB, plans %0d, bound %0.1f, N %0d changed %0d ticks ago",
-                           window_seen, window_expected, bound, count_now, edge_count - count_change_edge));
+            fail($sformatf("window on-time at the pins %0.1f fine LSB, plans %0d, late shifts %0.1f in and %0.1f out, bound %0.1f, N %0d changed %0d ticks ago",
+                           window_seen, window_expected, window_shift, subcycle_now.shift_end,
+                           bound, count_now, edge_count - count_change_edge));
           window_restart();
         end
       end
@@ -520,8 +591,8 @@ module wv_tb_invariants
     return pwm_oe[n] === 1'b1 && stage_en[n] === 1'b1 && pwm[n] === 1'b1;
   endfunction
 
-  // Launch edges at the pins, both clock edges, because an off edge may
-  // launch on the falling one
+  // Pin levels on both clock edges, so a launch is seen half a clock after
+  // the rising edge that made it
   always @(clk) begin
     if (clk === 1'b1) prot_edge++;
     for (int n = 0; n < NumPhases; n++) begin
@@ -562,7 +633,7 @@ module wv_tb_invariants
       if (prot_cut_pending[n] && prot_high[n]) begin
         deadline = prot_rise[n] + longint'(min_on);
         if (deadline < stop_edge + longint'(stop_latency)) deadline = stop_edge + longint'(stop_latency);
-        // one clock of launch and a falling-edge off of the last tick
+        // one clock of launch and one of sampling
         if (prot_edge > deadline + 1) begin
           prot_checks++;
           prot_cut_pending[n] = 0;

@@ -592,7 +592,7 @@ int nlt_release_clocks;
 function automatic bit nlt_asks_on(input edge_t plan, input logic force_on);
   case (plan.state)
     PhMod: return plan.off_tick != '0;
-    PhOn: return force_on || plan.falling || plan.off_tick != '0;
+    PhOn: return force_on || plan.late || plan.off_tick != '0;
     default: return 1'b0;
   endcase
 endfunction
@@ -613,7 +613,7 @@ always @(posedge clk) begin
   end else begin
     nlt_release_clocks++;
     if (nlt_release_high_q && !high_now && nlt_release_clocks >= NltPinDelay
-        && plan.state == PhOn && !plan.falling && plan.off_tick != '0
+        && plan.state == PhOn && !plan.late && plan.off_tick != '0
         && nlt_release_force == '0 && !dut.nlt_force_on)
       nlt_release_ended = 1;
     if (nlt_release_waiting && !nlt_release_high_q && high_now) nlt_release_rose = 1;

@@ -15,10 +15,10 @@ task automatic invariants_on();
 endtask
 
 task automatic invariants_report(input string where);
-  $display("INFO invariants %s: checks %0d, N changes %0d, rises %0d, sheds %0d, adds %0d, windows %0d (%0d across an N change), unplanned subcycles %0d, worst %0.3f LSB per Mod edge",
+  $display("INFO invariants %s: checks %0d, N changes %0d, rises %0d, sheds %0d, adds %0d, windows %0d (%0d across an N change, %0d with a late pulse across an end), unplanned subcycles %0d, worst %0.3f LSB per Mod edge",
            where, inv.checks, inv.count_changes, inv.strict_rises, inv.sheds,
-           inv.adds, inv.windows_checked, inv.windows_across_change, inv.unplanned_subcycles,
-           inv.window_error_max);
+           inv.adds, inv.windows_checked, inv.windows_across_change, inv.windows_shifted,
+           inv.unplanned_subcycles, inv.window_error_max);
   expect_true(inv.errors == inv_errors_mark, $sformatf("%0d pin invariant errors %s",
                                                        inv.errors - inv_errors_mark, where));
   expect_true(inv.checks > 0, $sformatf("no pin invariant checked %s", where));
@@ -110,17 +110,6 @@ import "DPI-C" function int wvm_light_resume(
   input int ref_value,
   input int vin,
   input int period
-);
-import "DPI-C" function int wvm_light_average(
-  input int i_sample,
-  input int off_tick,
-  input int falling,
-  input int code,
-  input int plan_on,
-  input int between,
-  input int vin,
-  input int drop,
-  input int volt
 );
 
 always_comb inv.diode_allowed = dut.phase_diode | ph_diode_late;

@@ -226,7 +226,9 @@ module wv_tb_power
 
   // PULSE MONITOR
   // Min on and off times and the two-edge rule at the stage input. The
-  // tolerance of two taps covers the rounding of the fine delay.
+  // tolerance of two taps covers the rounding of the fine delay. On edges
+  // leave at subcycle starts with 0 or LateCode taps, so two of them may
+  // come up to LateCode taps closer than a period.
   function automatic void stage_edge(input int n, input level_e from, input level_e to,
                                      input realtime at);
     real width;
@@ -242,7 +244,7 @@ module wv_tb_power
       end
       if (monitor_period && last_rise[n] > 0) begin
         checks++;
-        if (at - last_rise[n] < real'(period) * TickPs - 1.0) begin
+        if (at - last_rise[n] < real'(period) * TickPs - real'(LateCode) * tap_ps - 1.0) begin
           fail($sformatf(
                "phase %0d turned on again after %0.3f ticks, period %0d",
                n,

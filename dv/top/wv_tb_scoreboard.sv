@@ -99,8 +99,7 @@ module wv_tb_scoreboard
     input int min_on,
     input int min_off,
     input int period,
-    input int scale,
-    input int high_time
+    input int scale
   );
   import "DPI-C" function int wvm_dist_step(
     input int command,
@@ -111,7 +110,7 @@ module wv_tb_scoreboard
     input int trim[8],
     output int state[8],
     output int off_tick[8],
-    output int falling[8],
+    output int late[8],
     output int taps[8],
     output int saturated,
     output int error
@@ -172,7 +171,6 @@ module wv_tb_scoreboard
     bit restart;
     bit configure;
     int scale;
-    int high_time;
     bit force_on;
     bit force_off;
     logic [7:0] high;
@@ -198,8 +196,7 @@ module wv_tb_scoreboard
   // CONFIGURATION IN FORCE
   cfg_t staged;  // what software has staged, kept by the configuration layer
   bit follow_cal;  // the distributor takes the calibration engine's values
-  int cal_scale;  // engine outputs, kept current by the testbench
-  int cal_high_time;  // 1/16 fine LSB
+  int cal_scale;  // engine output, kept current by the testbench
   int v_timeout;  // sense copy of V_TIMEOUT
   int v_latency;  // sense copy of V_LATENCY
   int latency_limit;  // clocks, the target unless a test is outside the V_TIMEOUT bound
@@ -230,13 +227,17 @@ module wv_tb_scoreboard
 
   // PIN CONSERVATION
   // Each subcycle's on-time at the stage inputs, summed over all phases,
-  // against c - r of its plan. A window is 16 periods. The bound is one fine
-  // LSB per Mod edge in the window plus one tap, which the dither may hold
-  // back across a window end.
+  // against c - r of its plan, moved by the late pulses that are high across
+  // the window ends. A window is 16 periods. The bound is one fine LSB per
+  // Mod edge in the window plus one tap, which the dither may hold back
+  // across a window end.
   typedef struct {
     longint boundary_edge;
     longint delivered;
     int mod_edges;
+    real shift_start;  // late on codes of the pulses high across each boundary
+    real shift_end;
+    real slack;  // late Mod off edges that fall on either boundary
   } subcycle_t;
   subcycle_t subcycles[$];
   subcycle_t subcycle_now;
@@ -246,6 +247,8 @@ module wv_tb_scoreboard
   int window_length;  // subcycles per window
   int window_subcycles;
   longint window_expected;
+  real window_shift;
+  real window_slack;
   real window_seen;
   int window_mod_edges;
   int windows_checked;
@@ -273,7 +276,7 @@ module wv_tb_scoreboard
   int expected_offset;
   int expected_state[8];
   int expected_off_tick[8];
-  int expected_falling[8];
+  int expected_late[8];
   int expected_code[8];
 
   // Plans waiting in the DPWM's two-entry pending queue, oldest first
@@ -288,8 +291,10 @@ module wv_tb_scoreboard
     int taps[8];
     int state[8];
     int off_tick[8];
-    int falling[8];
+    int late[8];
     int code[8];
+    bit forced;
+    int sublen;
   } queued_plan_t;
   queued_plan_t plan_queue[$];
 
@@ -346,7 +351,12 @@ module wv_tb_scoreboard
     wvm_comp_limits(32'h3ffff, 64, 3);
     wvm_comb_reset();
     wvm_dist_reset();
-    wvm_dist_config(3, 3, 64, 43008, 256 << HighFracW);
+    wvm_dist_config(3, 3, 64, 43008);
+    for (int n = 0; n < NumPhases; n++) begin
+      flight_high[n] = 0;
+      flight_code[n] = 0;
+    end
+    flight_slack_last = 0.0;
     wvm_dither_reset();
     outstanding = 0;
     token_start_last = -100;
@@ -400,9 +410,45 @@ module wv_tb_scoreboard
     shown_known = plan_model_checks;
   endfunction
 
+  // A late pulse that is high across a subcycle boundary moves LateCode taps
+  // of its on-time from the subcycle before into the one after, against its
+  // plans. A Mod off edge that falls on the next start is counted in its own
+  // subcycle, which leaves up to LateCode taps in the next one.
+  bit flight_high[NumPhases];
+  int flight_code[NumPhases];
+  real flight_slack_last;
+
+  function automatic real flight_shift();
+    real total;
+    total = 0.0;
+    for (int n = 0; n < NumPhases; n++) if (flight_high[n]) total += real'(flight_code[n]);
+    return total * tap_fine;
+  endfunction
+
+  function automatic void flight_step(input bit taken, input queued_plan_t plan,
+                                      inout subcycle_t next);
+    real slack;
+    slack = 0.0;
+    for (int n = 0; n < NumPhases; n++) begin
+      int state;
+      state = taken ? plan.state[n] : int'(PhOff);
+      if ((state == int'(PhOn) || state == int'(PhMod)) && !flight_high[n]) begin
+        flight_code[n] = (plan.late[n] != 0 && !plan.forced) ? int'(LateCode) : 0;
+        flight_high[n] = 1;
+      end
+      if (state == int'(PhMod) && flight_code[n] != 0 && plan.off_tick[n] >= plan.sublen)
+        slack += real'(LateCode) * tap_fine;
+      if (state != int'(PhOn)) flight_high[n] = 0;
+    end
+    next.shift_end = flight_shift();
+    next.slack = slack + flight_slack_last;
+    flight_slack_last = slack;
+  endfunction
+
   function automatic void window_restart();
     window_subcycles = 0;
     window_expected = 0;
+    window_shift = 0.0;
     window_seen = 0.0;
     window_mod_edges = 0;
   endfunction
@@ -496,9 +542,9 @@ module wv_tb_scoreboard
           if (shown.state[n] == int'(PhMod)) begin
             compare($sformatf("pending off_tick phase %0d", n),
                     int'(dpwm_sense_pending[n].off_tick), shown.off_tick[n]);
-            compare($sformatf("pending falling phase %0d", n), int'(dpwm_sense_pending[n].falling),
-                    shown.falling[n]);
           end
+          compare($sformatf("pending late phase %0d", n), int'(dpwm_sense_pending[n].late),
+                  shown.late[n]);
           compare($sformatf("pending code phase %0d", n), int'(dpwm_sense_pending[n].code),
                   shown.code[n]);
         end
@@ -515,6 +561,9 @@ module wv_tb_scoreboard
         next.boundary_edge = edge_count + 1;
         next.delivered = 0;
         next.mod_edges = 0;
+        next.shift_start = flight_shift();
+        next.shift_end = 0.0;
+        next.slack = 0.0;
         // A head for an earlier subcycle leaves unused and is counted, and a
         // plan for this subcycle queued behind it is taken in its place.
         dropped = 0;
@@ -528,12 +577,16 @@ module wv_tb_scoreboard
             plan_queue[0].subcycle == int'(tb_subcycle)) begin
           next.delivered = plan_queue[0].delivered;
           next.mod_edges = plan_queue[0].mod_edges;
+          flight_step(1'b1, plan_queue[0], next);
           pulse_start(1'b1, plan_queue[0], plan_queue[0].seq);
           void'(plan_queue.pop_front());
         end else if (switching) begin
+          flight_step(1'b0, no_plan, next);
           starts_without_plan++;
           if (plan_queue.size() > 0) pulse_start(1'b0, plan_queue[0], plan_queue[0].seq);
           else pulse_start(1'b0, no_plan, plan_seq);
+        end else begin
+          flight_step(1'b0, no_plan, next);
         end
 
         // An entry left behind moves up and is shown. A taken head stays
@@ -593,13 +646,17 @@ module wv_tb_scoreboard
       seen = (high_ticks_sum - high_ticks_mark) * 512.0;
       high_ticks_mark = high_ticks_sum;
       if (subcycle_now_valid) begin
+        if (window_subcycles == 0) begin
+          window_shift = subcycle_now.shift_start;
+          window_slack = subcycle_now.slack;
+        end
         window_expected += subcycle_now.delivered;
         window_seen += seen;
         window_mod_edges += subcycle_now.mod_edges;
         window_subcycles++;
         if (window_subcycles == window_length) begin
-          error = window_seen - real'(window_expected);
-          bound = real'(window_mod_edges) + tap_fine;
+          error = window_seen - real'(window_expected) - window_shift + subcycle_now.shift_end;
+          bound = real'(window_mod_edges) + tap_fine + subcycle_now.slack + window_slack;
           checks++;
           windows_checked++;
           if (window_mod_edges > 0 && (error < 0 ? -error : error) / window_mod_edges > window_error_max)
@@ -881,7 +938,6 @@ module wv_tb_scoreboard
     next.configure = low_since_arrival || comb_dist_ctok.tag.apply ||
         (follow_cal && comb_dist_ctok.tag.subcycle == 0);
     next.scale = follow_cal ? cal_scale : int'(staged.scale);
-    next.high_time = follow_cal ? cal_high_time : int'(staged.high_time) << HighFracW;
     low_since_arrival = !switching;
     next.force_on = force_on_now;
     next.force_off = force_off_now;
@@ -897,7 +953,7 @@ module wv_tb_scoreboard
     int high[8];
     int state[8];
     int off_tick[8];
-    int falling[8];
+    int late_bit[8];
     int taps[8];
     int saturated;
     int error;
@@ -936,7 +992,7 @@ module wv_tb_scoreboard
 
     if (entry.configure) begin
       wvm_dist_config(int'(staged.min_on), int'(staged.min_off), int'(staged.period),
-                      entry.scale, entry.high_time);
+                      entry.scale);
     end
     for (int n = 0; n < 8; n++) begin
       trim[n] = entry.trim[n];
@@ -952,7 +1008,7 @@ module wv_tb_scoreboard
         trim,
         state,
         off_tick,
-        falling,
+        late_bit,
         taps,
         saturated,
         error
@@ -963,13 +1019,12 @@ module wv_tb_scoreboard
         compare($sformatf("plan state phase %0d", n), int'(dist_dpwm_plan.phase[n].state), state[n]);
         compare($sformatf("plan off_tick phase %0d", n), int'(dist_dpwm_plan.phase[n].off_tick),
                 off_tick[n]);
-        compare($sformatf("plan falling phase %0d", n), int'(dist_dpwm_plan.phase[n].falling),
-                falling[n]);
+        compare($sformatf("plan late phase %0d", n), int'(dist_dpwm_plan.phase[n].late), late_bit[n]);
         compare($sformatf("plan taps phase %0d", n), int'(dist_dpwm_plan.phase[n].taps), taps[n]);
       end
       expected_state[n] = state[n];
       expected_off_tick[n] = off_tick[n];
-      expected_falling[n] = falling[n];
+      expected_late[n] = late_bit[n];
       expected_code[n] = (state[n] == int'(PhMod) && kept && !late) ? wvm_dither_step(n, taps[n]) : 0;
     end
     residue_update = 1;
@@ -992,11 +1047,13 @@ module wv_tb_scoreboard
       record.subcycle = int'(dist_dpwm_plan.tag.subcycle);
       record.count = int'(dist_dpwm_plan.tag.count);
       record.mod_edges = 0;
+      record.forced = entry.force_on || entry.force_off;
+      record.sublen = int'(entry.ctok.tag.sublen);
       for (int n = 0; n < NumPhases; n++) begin
         if (state[n] == int'(PhMod)) record.mod_edges++;
         record.state[n] = expected_state[n];
         record.off_tick[n] = expected_off_tick[n];
-        record.falling[n] = expected_falling[n];
+        record.late[n] = expected_late[n];
         record.code[n] = expected_code[n];
         record.amount[n] = wvm_dist_ontime(n);
         record.taps[n] = taps[n];
@@ -1023,11 +1080,12 @@ module wv_tb_scoreboard
   // PIN PULSES
   // With pulse_checks set, every on and off edge at the pins must be the one
   // that the plan taken at its subcycle start and the model's dither give.
-  // An on edge switches on the rising clock edge one clock after the start
-  // mark, an off edge off_tick ticks later on the planned clock edge with the
-  // planned code, and a start without a plan turns every high phase off. A
-  // span of whole subcycles then sums the on-time at the stage inputs
-  // against the commands y and the residue change.
+  // Every edge switches on a rising clock edge. An on edge comes one clock
+  // after the start mark with LateCode when its plan is late and not forced,
+  // a Mod off edge off_tick ticks later with the dithered code, and every
+  // other off edge, including those of a start without a plan, carries the
+  // code of its own on edge. A span of whole subcycles then sums the on-time
+  // at the stage inputs against the commands y and the residue change.
   localparam real TickPs = 15625.0;
   localparam real EdgeTolerancePs = 2.0;
   localparam real SpanToleranceLsb = 0.05;
@@ -1050,7 +1108,6 @@ module wv_tb_scoreboard
 
   bit pulse_checks;
   real tap_ps;
-  int clock_high_ps;
   int span_periods;  // period starts a span runs for
   bit span_armed;  // open at the first plan of the next start of switching
   bit span_request;  // open at the next subcycle start with a plan
@@ -1068,6 +1125,7 @@ module wv_tb_scoreboard
   token_t token_log[$];
   pin_edge_t pin_expected[NumPhases][$];
   bit expected_high[NumPhases];
+  int expected_on_code[NumPhases];  // code of the on edge of the pulse in flight
   bit pin_high[NumPhases];
   realtime edge_time;
   bit span_open;
@@ -1083,7 +1141,6 @@ module wv_tb_scoreboard
   initial begin
     pulse_checks = 0;
     tap_ps = TickPs / 42.0;
-    clock_high_ps = 7812;
     span_periods = 4;
     plan_seq = 0;
     pulse_clear();
@@ -1104,6 +1161,7 @@ module wv_tb_scoreboard
     for (int n = 0; n < NumPhases; n++) begin
       pin_expected[n].delete();
       expected_high[n] = 0;
+      expected_on_code[n] = 0;
     end
     span_open = 0;
     span_closing = 0;
@@ -1192,22 +1250,24 @@ module wv_tb_scoreboard
       int state;
       state = taken ? plan.state[n] : int'(PhOff);
       if ((state == int'(PhOn) || state == int'(PhMod)) && !expected_high[n]) begin
-        push_edge(n, at, 1'b1, 0, counted);
+        expected_on_code[n] = (plan.late[n] != 0 && !plan.forced) ? int'(LateCode) : 0;
+        push_edge(n, at, 1'b1, expected_on_code[n], counted);
         expected_high[n] = 1;
+        if (counted) span_rounding -= real'(expected_on_code[n]) * tap_lsb();
       end
       if (state == int'(PhMod)) begin
-        push_edge(n, at + real'(plan.off_tick[n]) * TickPs +
-                  (plan.falling[n] != 0 ? real'(clock_high_ps) : 0.0), 1'b0, plan.code[n], counted);
+        push_edge(n, at + real'(plan.off_tick[n]) * TickPs, 1'b0, plan.code[n], counted);
         expected_high[n] = 0;
         if (counted) begin
           span_edges++;
-          span_rounding += (plan.falling[n] != 0 ? real'(clock_high_ps) / TickPs * 512.0 : 0.0) +
-              real'(plan.taps[n]) / 16.0 * tap_lsb() - real'(plan.amount[n] % 512);
+          span_rounding += real'(plan.off_tick[n] * 512 - plan.amount[n]) +
+              real'(plan.taps[n]) / 16.0 * tap_lsb();
         end
       end
       if ((state == int'(PhOff) || state == int'(PhTri)) && expected_high[n]) begin
-        push_edge(n, at, 1'b0, 0, counted);
+        push_edge(n, at, 1'b0, expected_on_code[n], counted);
         expected_high[n] = 0;
+        if (counted) span_rounding += real'(expected_on_code[n]) * tap_lsb();
       end
     end
   endfunction
@@ -1297,23 +1357,23 @@ module wv_tb_scoreboard
       pin_high[n] = high;
       if (!pulse_checks || !switching || !core_rst_n) continue;
       at = $realtime;
-      code = high ? 0 : int'(fine_code[n]);
+      code = int'(fine_code[n]);
       if (pin_expected[n].size() > 0 && pin_expected[n][0].rise == high &&
           pin_expected[n][0].at - at < EdgeTolerancePs && at - pin_expected[n][0].at < EdgeTolerancePs) begin
         pin_edges_checked++;
         checks++;
         if (code != pin_expected[n][0].code)
-          fail($sformatf("phase %0d off edge at %0t with code %0d, planned %0d", n, at, code,
-                         pin_expected[n][0].code));
+          fail($sformatf("phase %0d %s edge at %0t with code %0d, planned %0d", n,
+                         edge_name(high), at, code, pin_expected[n][0].code));
         if (pin_expected[n][0].counted && span_open)
-          span_pins_ps += high ? -at : at + real'(code) * tap_ps;
+          span_pins_ps += high ? -(at + real'(code) * tap_ps) : at + real'(code) * tap_ps;
         void'(pin_expected[n].pop_front());
       end else begin
         pin_edges_unplanned++;
         fail($sformatf("phase %0d turned %s at %0t, next planned edge %s", n, edge_name(high), at,
                        pin_expected[n].size() > 0 ? $sformatf("%s at %0t",
                        edge_name(pin_expected[n][0].rise), pin_expected[n][0].at) : "none"));
-        if (span_open) span_pins_ps += high ? -at : at + real'(code) * tap_ps;
+        if (span_open) span_pins_ps += high ? -(at + real'(code) * tap_ps) : at + real'(code) * tap_ps;
       end
     end
   end

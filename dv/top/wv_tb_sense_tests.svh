@@ -444,7 +444,7 @@ always @(pwm or pwm_oe) begin
   for (int n = 0; n < NumPhases; n++) begin
     bit high;
     high = pwm[n] === 1'b1 && pwm_oe[n] === 1'b1;
-    if (high && !raise_high[n]) raise_rise[n] = $realtime;
+    if (high && !raise_high[n]) raise_rise[n] = $realtime + real'(fine_code[n]) * power.tap_ps;
     if (!high && raise_high[n] && raise_watch) begin
       realtime fall;
       raise_pulse_t pulse;
