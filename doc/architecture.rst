@@ -558,18 +558,22 @@ after the pulse's on edge and zero otherwise, and ``v`` the latest trimmed V
 sample::
 
    ton8  = max(0, (off_tick << 3) + ((code * 3) >> 4) - 6 * late)   1/8 tick
-   m     = max(1, (off_tick + 1) >> 1)
+   m     = max(2, (off_tick + 1 + h) >> 1)
    num   = ton8 * (vin + d) * 16
    den   = (clamp(v, 16, 65535) + (d << 7)) * T
    ratio = (num << 14) / den                                     (floor)
-   scale = (ton8 << 14) / (32 * m)                               (floor)
+   scale = (ton8 << 14) / (32 * m - 24 * late)                   (floor)
    mid   = (min(max(i_s, 0), 32767) * ratio + 2^13) >> 14
    avg   = min(32767, (mid * scale + 2^12) >> 13)
 
-``ratio`` is t_on * (Vin + Vd) / ((Vout + Vd) * T) and ``scale`` is t_on / (4 m), so
-``avg`` is the sample scaled to the midpoint of a ramp that starts at zero,
-times the conduction ratio. The tap codes count at their nominal 1/42 tick,
-and the 31 taps of a late on edge as 6/8 tick. When ``num >= den`` the conduction is
+``ratio`` is t_on * (Vin + Vd) / ((Vout + Vd) * T) and ``scale`` is t_on / (4 m'),
+with m' the ticks from the start of the ramp to the sample, so ``avg`` is the
+sample scaled to the midpoint of a ramp that starts at zero, times the
+conduction ratio. ``h`` is the rounding bit of the same pulse's current
+request (sense notes, Current sampling), taken with the calibrated tap delay,
+so m is the tick of the sample. The tap codes count at their nominal 1/42
+tick, and the 31 taps of a late on edge as 6/8 tick, which delay the ramp by
+that much. When ``num >= den`` the conduction is
 continuous and ``avg = min(max(i_s, 0), 32767)``, and a pulse whose plan was
 On gives the same. When 4095 ticks pass with no on edge, ``avg`` becomes
 zero. Both divisions are restoring dividers of 14 quotient bits, one per

@@ -239,9 +239,9 @@ acts on the phase's present pulse if the phase is high, and otherwise on its
 next pulse:
 
 * The pulse ends at the first clock at which the phase has been high for its
-  minimum on time, or at once if it already has. The off edge is coarse, on
-  the rising clock edge with code 0. If the planned off edge comes first, the
-  pulse ends there as planned.
+  minimum on time, or at once if it already has. The off edge carries the
+  code of the pulse's own on edge, so the pulse lasts whole ticks. If the
+  planned off edge comes first, the pulse ends there as planned.
 * The first off edge of the phase while the cut is armed disarms it. Each
   event therefore shortens at most one pulse.
 * After an off edge taken under a cut, the phase takes no on edge at a

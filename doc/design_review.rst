@@ -44,11 +44,20 @@ First review
    * - DPWM linearity budget. Truncating to 1/16 tap costs 0.95 LSB and a
        1% clock duty error costs 5 LSB.
      - medium
-     - Round to the nearest 1/16 tap, scale error within 1.5e-3, and the
-       measured clock high time chooses the launching edge.
-     - top_review_4 (47% duty clock, both drift extremes, SCALE and
-       HIGH_TIME written), cal_random and cal_drift (measured scale and high
-       time against the ring)
+     - Round to the nearest 1/16 tap and keep the scale error within
+       1.5e-3. Every edge launches on the rising clock edge, and an on edge
+       carries 0 or 31 taps, so each off edge is placed from its own on edge
+       with the scale alone and the clock duty moves no edge. A measured
+       clock high time cannot serve here, because a tap that is a small
+       ratio of the clock keeps the replica ring's transitions on a few
+       clock phases.
+     - top_review_4 (47% duty clock, both drift extremes, SCALE written),
+       top_cal_linearity_p64 and _p256, top_cal_linearity_exact_p64 and
+       _p256 (taps of exact ratios to the clock at 45% and 55% duty),
+       top_cal_linearity_issue (0.75 of an exact 1/42-tick tap, 55% clock,
+       P = 256, fractions across the range), top_cal_linearity_chain (the
+       same taps at N = 2, 4 and 8), cal_random and cal_drift (measured
+       scale against the ring)
    * - At S = 8 a blanking advance of 5 ticks makes one token read the
        residue before the previous one writes it, and a late strobe can be
        taken for the next sample.

@@ -212,7 +212,8 @@ Residue, pointer and flags
    last[n]   = (n < N) and (i == N-1)
    on[n]     = (i == 0) and (plan state of n is On or Mod) and (st[n] != On)
    age[n]    = on[n] ? S : min(511, age[n] + S)
-   rec[n]    = on[n] ? late bit of phase n in the plan : rec[n]
+   rec[n]    = on[n] ? late bit of phase n in the plan (0 when forced)
+             : (forced On and st[n] is Off or Tri) ? 0 : rec[n]
 
 A skip therefore rotates slot ownership by one subcycle. The skipped phase
 stays newest, every later phase fires one subcycle later, every phase still
@@ -260,7 +261,7 @@ The plan then carries::
 
    r = 0, x(f) <= 511:                off_tick = t      taps = x(f)
    r = 0, x(f) >  511:                off_tick = t + 1  taps = 0           a' = (t + 1) << 9
-   r = 1, top tick of the last position: off_tick = t   taps = 496         a' = t << 9
+   r = 1, top tick of the last position: off_tick = S - min_off - 1  taps = 496  a' = cap - 512
    r = 1, x(f) <= 15:                 off_tick = t      taps = 496 + x(f)
    r = 1, w(f) >= 0:                  off_tick = t + 1  taps = w(f)
    r = 1, otherwise:                  off_tick = t      taps = 496         a' = t << 9
@@ -280,16 +281,24 @@ keep the off edge at least min_off ticks, or min_off + 1 ticks when its code
 is not zero, before the next subcycle start, which the DPWM guards need
 whatever the code of the next on edge (DPWM notes, Guards).
 
-The late bit of a plan is r for a Mod. A newest phase that is On (not
-forced) takes the bit that the end of its chain is most likely to need,
-bit 8 of (frac(c) + frac(trim[n])) mod 512, where frac is the low 9 bits,
-because the chain ends in the Mod of position q, whose fraction is exactly
-that while the command and the trim hold. A chained On carries rec[n], and
-Off and Tri phases carry 0. rec[n] takes the late bit of every plan that
-gives phase n an on edge (``on[n]`` of the age update, below). The DPWM
-launches a forced On with code 0, so a forced on edge sets rec[n] to 0, and
-the late bit of a forced On carries instead whether the loop's own plan was
-On (forced plans, below).
+The late bit of a plan is r for a Mod. A newest phase that turns on with an
+On plan (not forced) takes the bit that the end of its chain is most likely
+to need. The chain ends in the Mod of position q, whose fraction is
+(frac(c) + frac(trim[n])) mod 512 while the command and the trim hold, where
+frac is the low 9 bits, so the bit is bit 8 of that sum. It is 0 instead
+when the last position of the same plan lies in its top tick, because such a
+chain most likely ends there, and a late end in the top tick rounds down by
+up to a tick. At the largest command every chain ends there, and the
+rounding would leave that tick undelivered in every period.
+
+A phase that was On in the plan before and stays On carries rec[n], newest
+or not, and Off and Tri phases carry 0. rec[n] takes the late bit of every
+plan that gives phase n an on edge (``on[n]`` of the age update, below). The DPWM
+launches a forced On with code 0, so a forced on edge sets rec[n] to 0. A
+forced On of a phase that was Off or Tri in the plan before does too,
+because only force-on can have turned that phase on. The late bit of a
+forced On carries instead whether the loop's own plan was
+On (forced plans, microarchitecture notes).
 
 On, Off and Tri phases carry zero in off_tick and taps. The tap counts are
 computed from the final amount, trim and clip included, but without a
@@ -472,18 +481,21 @@ Verification
 ------------
 
 The testbench ``tb_dist`` drives tokens straight into ``wv_dist`` and
-compares every plan field, the residue, the firing pointer and the flags
-with the reference model's distributor step. The checker ``wv_dist_chk`` is
-bound to the unit and asserts:
+compares every plan field (state, off_tick, late and taps), the residue, the
+firing pointer and the flags with the reference model's distributor step.
+The checker ``wv_dist_chk`` is bound to the unit and asserts:
 
 * residue conservation, r = clamp(c - delivered) for every plan, with the
-  delivered sum rebuilt from the plan states and the Mod amount, and the
-  saturation flag against it,
-* at most one Mod phase per plan, with an off tick inside the subcycle,
+  delivered sum rebuilt from the plan states and the delivered Mod amount,
+  and the saturation flag against it,
+* at most one Mod phase per plan, with an off tick equal to the whole ticks
+  of its amount or one more, and at most the subcycle length,
+* the off tick and taps of every Mod against the rows of the fine fraction
+  table, and the late bit of every plan against the record of late bits,
 * Tri exactly for the phases at or above N, and no On or Mod while stopped,
 * a newest pulse of at least min_on, or none,
 * an off edge of the last position at least min_off before the subcycle end,
-  and never On in the last position,
+  one tick more when it carries taps, and never On in the last position,
 * a phase that is On or Mod without being newest was On in the plan before,
   so it turns on only as the newest phase and has one on edge and one off
   edge per period,
@@ -495,11 +507,25 @@ bound to the unit and asserts:
   restart stores a zero residue.
 
 A second checker, ``wv_dist_edge_chk``, reads the stream of plans as the
-waveform at the pins and asserts the two-edge rule against its own model of
-the firing order, the minimum on and off times across subcycles, on edges of
-one phase at least P apart across N changes, and that the next token reads
-the residue of the latest plan. The same rules are proved at N of 2 and
-3 (see the formal notes).
+waveform at the pins. An on edge lies at its subcycle start, 31 taps later
+when the plan's late bit is set and the plan is not forced. A Mod off edge
+lies off_tick ticks and its taps after the start, and a pulse that ends at a
+subcycle start ends with the code of its own on edge. The checker converts
+taps with the scale the token planned with, which it keeps from the ports by
+the copy rules above. It asserts:
+
+* the two-edge rule against its own model of the firing order,
+* the minimum on and off times in time at the pins across subcycles, high
+  at least min_on and low at least min_off ticks with the tap codes
+  included,
+* on edges of one phase at least P apart across N changes, counted from the
+  subcycle starts,
+* a Mod off tick of at most S, and a Mod off edge that lies its delivered
+  amount after its pulse's on edge, to half a 1/16 tap,
+* the next token reads the residue of the latest plan.
+
+The same rules, apart from the placement of the off edge, are proved at N of
+2 and 3 (see the formal notes).
 
 .. list-table::
    :header-rows: 1
@@ -512,14 +538,24 @@ the residue of the latest plan. The same rules are proved at N of 2 and
        rotation at N of 2 and 8 (every phase must fire), trims at their clip
        limits, the residue bound and saturation, N changes with chains in
        flight, N changes at period boundaries with and without slot
-       rotations at P of 128 and 64, restart at every clock offset from a
-       token, switching low, tokens two and three clocks apart, apply of new
-       minimum times and calibration, reset at every clock offset from a
-       token, followed by random traffic
+       rotations at P of 128 and 64, chains of fixed length at N of 1 to 3
+       with chosen chain-end fractions at 33.6, 31.5, 52.5, 56 and 64 taps
+       per tick, restart at every clock offset from a token, switching low,
+       tokens two and three clocks apart, apply of new minimum times and
+       scales, reset at every clock offset from a token, followed by random
+       traffic
    * - dist_random
      - 60000 random tokens mixing all of the above on a second seed
 
+Scales are drawn from 31.5 to 52.5 taps per tick (42 plus or minus 25%),
+with one draw in eight from 52.5 to 64 and one in eight at 65535, and the
+scale input also moves between applies. One start in four tracks the scale
+with the tokens of subcycle 0.
+
 Both runs count the special cases they reach (skips, skips after an N
 change, newest phases passed over for their on-edge age, low and high trim
-clips, full chains, restarts, stopped tokens, N
-changes, saturation, bound) and fail if any count is zero.
+clips, full chains, restarts, stopped tokens, N changes, saturation, bound,
+each of the six rows of the fine fraction table, the top tick of the last
+position, chain ends from an early and from a late on edge, and tracked
+scales) and fail if any count is zero. The rows come from the model, which
+reports the row of each Mod it plans.

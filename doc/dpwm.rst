@@ -107,8 +107,8 @@ entries leave.
 
 A subcycle with no plan runs as if its plan were Off for every phase: the
 active register is cleared to zero (state Off, ``off_tick`` 0, code 0). A
-phase that is high gets its off edge at the start of k, on the rising clock
-edge with code 0 and subject to the minimum on time, and a phase that is
+phase that is high gets its off edge at the start of k, with the code of
+its on edge and subject to the minimum on time, and a phase that is
 low or tri-stated stays so. Once a plan of the present run has been taken
 (or dropped as late), the chains that a missing plan would have continued
 are unknown, so from that start up to the next period start no phase takes
@@ -215,9 +215,10 @@ Tap codes
 ~~~~~~~~~
 
 * An on edge asked for by a plan whose ``late`` bit is set carries
-  ``LateCode`` (31 taps), unless the plan is forced. Every other on edge
-  (force-on, a forced plan, a released forced On) carries code 0. A delayed
-  on edge keeps its code.
+  ``LateCode`` (31 taps), unless the plan is forced or force-on is up in
+  the clock that decides the edge. Every other on edge (force-on, a forced
+  plan, a released forced On) carries code 0. A delayed on edge keeps its
+  code.
 * The off edge of a Mod plan that is not forced carries the plan's dithered
   code, which the distributor computed from the same late bit.
 * Every other off edge (Off, Tri, a released forced On, a cut, force-off, a
@@ -267,10 +268,13 @@ a pulse in flight.
 * An off edge waits until the phase has been high for at least ``min_on``
   ticks, counted from the decision tick of the on edge, plus one tick if the
   code of the on edge exceeds the code of the off edge. A delayed Mod off
-  edge keeps its code.
+  edge keeps its code until it launches, across a subcycle start too,
+  unless a stop ends the pulse first.
 
 Both codes are below one tick, so the extra tick keeps the time at the pins
-at or above the minimum. The distributor plans edges that never need it
+at or above the minimum. This needs a scale of at least 31 taps per tick,
+which is the reset value of ``SCALE_MIN`` (the macro gives 33.6 at its slow
+extreme). Software that writes ``SCALE`` under override keeps to it too. The distributor plans edges that never need it
 (distributor notes, Fine fraction).
 * An on edge whose Mod off edge is already due when it could launch is
   dropped.
@@ -800,16 +804,22 @@ there, no pending plan overwritten before
 use, and, from its own count of the periods, that a subcycle start makes
 active only the queued plan named for that subcycle or none, that a late
 plan never enters the queue and that ``dpwm_late_plans`` counts every late
-plan and every dropped earlier head. ``wv_cal_chk`` asserts a ring code that stays put inside a
+plan and every dropped earlier head. ``wv_pins_chk``, bound to ``wv_top``,
+adds the tap codes at the pins: an on edge carries 0 or LateCode as its
+plan's late bit says, every off edge other than a Mod plan's carries the
+code of its own on edge, a quiet Mod off edge carries its plan's code (from
+the leaving plan when it falls on the next start), and each minimum time
+takes one more clock where the earlier edge has the larger code.
+``wv_cal_chk`` asserts a ring code that stays put inside a
 window and matches its phase, the ring off while the engine is disabled or
 after a stop, the divider idle at every start, published values inside the
 limits, a sticky VALID, and counters that move only with their events.
 
-The output stage and the timebase are also proved at the pins with a free
+The output stage and the timebase are also checked at the pins with a free
 plan stream (``make formal-dpwm-p19`` and ``formal-dpwm-p24``). The minimum
-times, the tri-state timing and the absence of on edges while stopped hold
-for all time there, and the per-period edge rules only to a bound. The
-formal notes give the details.
+times, the tri-state timing, the absence of on edges while stopped and the
+per-period edge rules hold there to a bound of 30 clocks, not for all time.
+The formal notes give the details.
 
 .. list-table::
    :header-rows: 1
@@ -824,30 +834,37 @@ formal notes give the details.
        change while running, reset in mid-count
      - pass (seed 7)
    * - dpwm_random, dpwm_random_b
-     - pins (both clock halves), ``pwm_oe``, ``stage_en``, ``fine_code``, the
-       edge registers, last on-times, the guard counter and ``dpwm_rst_safe``
-       every clock against a clock-accurate output-stage model, with dither
-       codes from the C model. Plans come from the C distributor model at
-       P = 64, 100, 200, 256 with N changes, where no model plan may meet
-       the period guard, and from a random generator that ignores the
-       minimum times and the period rule, where the guard must act. Also
-       the chain Mod edge at c = S + 0.2 tick (N = 8, P = 64), carries per
-       16 Mod plans, switching low, ``rst_req``
+     - pins (which must not move on the falling clock edge), ``pwm_oe``,
+       ``stage_en``, ``fine_code``, the edge registers, last on-times, the
+       guard counter and ``dpwm_rst_safe`` every clock against a
+       clock-accurate output-stage model, with dither codes from the C
+       model. Plans come from the C distributor model at P = 64, 100, 200,
+       256 with N changes, where no model plan may meet the period guard or
+       need the extra tick of a guard, and from a random generator that
+       ignores the minimum times and the period rule, with random late bits
+       and Mod off ticks from 0 to S, where the guards and their extra tick
+       must act in both directions (at N = 1 too). Directed cases: the chain
+       Mod edge at c = S + 0.2 tick (N = 8, P = 64), a late newest Mod at
+       c = 5.75 ticks whose off edge falls in the tick after its whole ticks,
+       a Mod at off tick S taken at the next start (N = 2, P = 64, late bit
+       clear and set), carries per 16 Mod plans, switching low, ``rst_req``
        one clock into a pulse, core reset in mid-traffic, a plan in the
        first clock after reset, and late plans followed by on-time plans at
-       N = 8, 5, 2 and 1, each dropped and counted. Last, two directed
-       cases at N = 8, P = 64 and c = 1.5 subcycles without the model: a
-       force-on pulse, and a force-on pulse with a grid restart followed by
-       a second one 18 ticks into the new grid. In both a phase passes over
-       its next slot and meets the plan that continues its chain a period
-       after the forced edge, and every phase must turn on a period apart
-       and again in the period after next. Then at N = 1, P = 64 three
-       forced plans taken after their event, each a forced On with the
-       loop's Mod end at tick 20, and phase 0 must turn on at every period
-       start. Diode emulation at N = 1 with model plans and at N = 4 with
-       random plans, releases after rising and falling launches counted
-     - pass (seeds 3 and 41), 34 late plans dropped, 18 of them at N = 1
-       and 2
+       N = 8, 5, 2 and 1, each dropped and counted. Then without the model:
+       a late pulse cut by the current limit, with LateCode at both edges,
+       and the same pulse uncut, 16 ticks with its Mod code at the off
+       edge; a force-on pulse, and a force-on pulse with a grid restart and
+       a second one 18 ticks into the new grid (N = 8, P = 64, c = 1.5
+       subcycles), where every phase must turn on a period apart and again
+       in the period after next; at N = 1, P = 64 three forced plans taken
+       after their event, with phase 0 on at every period start. Diode
+       emulation at N = 1 with model plans and at N = 4 with random plans,
+       with releases after off edges with and without a code counted
+     - seed 41 passes. Seed 3 fails: 20 edges of the model's plans need
+       the extra tick (a last-position Mod with 31 taps, min_off ticks
+       before the next on edge with code 0). Both seeds match the output
+       stage in every clock, with 34 late plans dropped, 18 of them at
+       N = 1 and 2
    * - cal_random
      - ``CAL_SCALE``, ``CAL_HIGH_TIME``, the counters and every status bit
        in every clock against the sampling rule applied to the transitions

@@ -69,10 +69,15 @@ r read one clock before the token. The free inputs are:
   the shortest subcycle,
 * the token times and the N of each new period.
 
-A plan is read as the waveform of its subcycle at the pins. Off is low from
-the subcycle start, On is high all through, Mod is high from the start for
-its amount, and Tri counts as low. Consecutive plans are consecutive
-subcycles, so times across subcycles are sums of their lengths in fine LSB.
+The scale is fixed at 42 taps per tick.
+
+A plan is read as the waveform of its subcycle at the pins. An on edge lies
+at the subcycle start, 31 taps later when the plan's late bit is set. A Mod
+off edge lies off_tick ticks and its taps after the start, and a pulse that
+ends at a subcycle start ends with the code of its own on edge. Tri counts
+as low. Consecutive plans are consecutive subcycles, so times across
+subcycles are sums of their lengths, with the tap codes converted by the
+scale.
 The firing order is the checker's own model: the newest phase owns the
 subcycle start, and the order advances by one per plan, except that a newest
 phase that was low and stays Off keeps its slot.
@@ -91,9 +96,12 @@ phase that was low and stays Off keeps its slot.
        (proved at P = 19 only)
    * - minimum on time
      - every pulse, across any number of On subcycles, lasts at least min_on
+       ticks in time, tap codes included
    * - minimum off time
      - every gap between an off edge and the next on edge lasts at least
-       min_off
+       min_off ticks in time, tap codes included
+   * - Mod off tick
+     - a Mod off edge is decided at most S ticks after its subcycle start
    * - residue conservation
      - for every token k, delivered(k) + r(k) - r(k-1) = y(k) exactly in
        fine LSB, where r(k-1) is the residue added to token k and r(k) the
@@ -109,13 +117,15 @@ phase that was low and stays Off keeps its slot.
        turns on only in its own slot of the new grid, with no extra edge and
        no lost on-time
 
-The plan's tap count and launching edge do not enter any property, so the
-products of ``wv_dist_fine`` are cut from the proof and the plan carries free
-values there. Helper invariants tie the checker's copies of the machine
-states, the firing pointer and the residue to the design, bound the high and
-low times of each phase by its state, and, for the period rule, equate the
-checker's time since each phase's on edge with the distributor's on-edge age.
-The period rule and its invariant are compiled in with ``FORMAL_PERIOD``,
+The late bits and tap counts enter the minimum times, so the products of
+``wv_dist_fine`` stay in the proof. The check that a Mod off edge lies its
+delivered amount after its on edge multiplies by the scale and runs in
+simulation only. Helper invariants tie the checker's copies of the machine
+states, the firing pointer, the residue and the active scale to the
+design, keep every on code at 0 or 31 taps and every off code below 32 taps,
+bound the high and low times of each phase by its state, and, for the period
+rule, equate the checker's time since each phase's on edge with the
+distributor's on-edge age. The period rule and its invariant are compiled in with ``FORMAL_PERIOD``,
 which only the P = 19 run sets, because they make that run several times
 slower.
 
@@ -125,8 +135,8 @@ Pins
 The harness ``wv_formal_pins`` connects ``wv_timebase``, ``wv_dist`` and
 ``wv_dpwm`` as ``wv_top`` does, with a populated count of 3, and checks the
 pins with ``wv_pins_chk``, the checker that ``wv_top`` binds in every
-top-level test. Each solver step is half a clock, so the falling-edge launch
-of the edge-combining cell is seen at the pins. The harness stands in for
+top-level test. Each solver step is one clock, because every pin comes from
+a rising-edge flop. The harness stands in for
 the other units:
 
 * Tokens come from the token model ``wv_formal_tokens``. A token reaches the
@@ -157,12 +167,12 @@ the other units:
 
 The timebase starts stopped with the start table of its period built and is
 not reset, because the build takes about 340 clocks. The distributor and the
-DPWM are reset in the first clock. The tap products of the distributor are
-cut as in the distributor proof, so every Mod edge carries a free launching
-edge and code.
+DPWM are reset in the first clock. The scale is fixed at 42 taps per tick
+as in the distributor proof, so every Mod edge carries the code of its row.
 
-The checker counts the pins in half clocks, from a sample in each half of
-the clock, two clocks after the decisions of the output stage.
+The checker counts the pins in clocks, two clocks after the decisions of the
+output stage. Simulation also samples each pin in the first half of the
+clock and asserts that it never moves on the falling edge.
 
 .. list-table::
    :header-rows: 1
@@ -170,8 +180,7 @@ the clock, two clocks after the decisions of the output stage.
    * - property
      - statement
    * - one on edge per period
-     - every on edge launches on a rising clock edge, and each phase has at
-       most one in each period of the timebase
+     - each phase has at most one on edge in each period of the timebase
    * - one period per slot
      - on edges of one phase are at least P ticks apart, counted from its
        slot start for an edge that the guard delayed, across N changes and
@@ -183,31 +192,38 @@ the clock, two clocks after the decisions of the output stage.
        since that start. With the timebase proof, the phases of a new N turn
        on at floor(j*P/N) only.
    * - minimum on time
-     - every pulse at the pin lasts at least 2 min_on half clocks
+     - every pulse at the pin lasts at least min_on clocks, plus one where
+       the code of its on edge exceeds that of its off edge
    * - minimum off time
-     - every gap before an on edge lasts at least 2 min_off half clocks, plus
-       1 after a falling-edge off launch and 2 after a rising-edge one with a
-       nonzero code
+     - every gap before an on edge lasts at least min_off clocks, plus one
+       where the code of the off edge exceeds that of the on edge
    * - no on edge when stopped
      - every on edge at the pins was decided with switching on and no stop,
        block or reset hold
    * - shed phase
      - ``pwm_oe`` falls while switching only when P ticks have passed since
-       the phase's latest on edge and its low time is as above, and a phase
+       the phase's latest on edge and it has been low for min_off clocks,
+       plus one after an off edge with a code, and a phase
        whose active plan is Tri is tri-stated within a clock of both
    * - on-time as planned
      - in a subcycle that starts at least three periods after the latest
        force level, restart, stop or guard correction, and after the latest
-       cut of the phase, each pin is high for 2S half clocks under an On
-       plan, 2 off_tick + falling under Mod and not at all otherwise
+       cut of the phase, each pin is high for S clocks under an On plan,
+       off_tick clocks under Mod (an off tick of S ends at the next start)
+       and not at all otherwise
+   * - tap codes
+     - an on edge carries 0 or LateCode, an off edge other than a Mod plan's
+       carries the code of its own on edge, and in the same quiet subcycles
+       an on edge carries LateCode exactly when its plan's late bit is set
+       and a Mod off edge carries its plan's code
    * - residue conservation
      - delivered(k) + r(k) - r(k-1) = y(k) for every unforced token that
        finds switching on, unless the residue error is set. A forced token
        keeps r, a restarted token is added none, and a token that finds
        switching off stores none.
 
-The last two rows give conservation at the pins, because the pins deliver
-the whole ticks and falling half tick of each quiet plan, and each plan
+The on-time and residue rows give conservation at the pins, because the
+pins deliver the whole ticks of each quiet plan, and each plan
 delivers c less the change of the residue. The delay-line code is not
 compared. The residue row has no twin in ``wv_pins_chk``, and in simulation
 it is the residue read of ``wv_dist_chk`` and ``wv_dist_edge_chk``.
@@ -308,32 +324,41 @@ What each proof assumes:
 Properties and result
 ~~~~~~~~~~~~~~~~~~~~~
 
-The properties are the rows of the pin table above, except on-time as
-planned and the shed-phase deadline, which compare the pins with the plan
-itself and are left to the pin harness and to simulation. We split them in
-two groups.
+The properties are the rows of the pin table above that ``wv_pins_chk``
+checks, except on-time as planned, the tap codes and the shed-phase
+deadline, which compare the pins with the plan itself and are left to the
+pin harness and to simulation. We split them in two groups.
 
-The guard rules are the minimum on and off times, on edges only on the
-rising clock edge, no on edge when stopped, and the tri-state of a phase
-only a period after its latest on edge with its minimum off time passed.
-They close by k-induction at depth 4 at P = 19 and 24 (tasks ``p19`` and
-``p24``). The helper invariants tie each populated stage to its edge cell
-and to the pin checker by the age of the latest edge decision: the
-falling-edge launch pipeline, the fine code hold, the output enable of the
-last two clocks, the half-clock high and low counts and the time since the
-latest on edge at the pins. Further invariants hold the unpopulated stages
-tri-stated, the start table built, the grid of the timebase and the copies
-of the configuration.
+The guard rules are the minimum on and off times with their extra clock,
+no on edge when stopped, and the tri-state of a phase only a period after
+its latest on edge with its minimum off time passed. They close by
+k-induction at depth 4 at P = 19 and 24 (tasks ``p19`` and ``p24``). Each
+solver step is one clock. The pin follows the stage state by two clocks, so
+the helper invariants tie each populated stage of ``wv_dpwm_stage`` to its
+launch flop and to the pin checker by the age of the latest edge decision:
+
+* the launch flop and the checker's previous pin sample as functions of the
+  stage state and age, and no held on request while the stage is high,
+* the checker's high and low counts against that age, the on-time of the
+  latest pulse and the age at the latest on decision,
+* the tap code and its hold count in the two clocks after an edge decision,
+  the checker's latest on code against the stage's late flag and its latest
+  off code against the stage's nonzero-code flag,
+* the checker's time since the latest on edge against the stage's count,
+* the output enable of the last two clocks, with the low time and the time
+  since the latest on edge that a tri-state decision met,
+* no stop in the decision clock of an on edge still on its way to the pin.
+
+The harness keeps the age and the time since the previous on edge at each
+on decision, and the tri-state of the last two clocks, in registers of its
+own. Further invariants hold the unpopulated stages tri-stated and low, the
+start table built, the grid of the timebase and the copies of the
+configuration.
 
 The edge rules are one on edge per period, on edges a period apart and on
-edges only at a subcycle start, alone (realignment). Induction does not close
-for them, and they are checked to 22 steps (11 clocks) in ``edges19`` and
-``edges24``. We made two attempts. The first gave the invariants above,
-which close the guard rules. The second added the grid of the timebase, the
-period number and the guard count copies, and the induction step then fails
-at the slot rule, from a state in which a held on request of the output
-stage meets no guard correction in the checker. Closing it needs invariants
-that we have not written:
+edges only at a subcycle start, alone (realignment). They are checked to a
+bound of 30 clocks in ``edges19`` and ``edges24``, and induction does not
+close for them. Closing it needs, beyond the invariants above:
 
 * the checker's subcycle count and guard flags against the stage's subcycle
   tick and correction registers,
@@ -345,19 +370,13 @@ that we have not written:
 
 At P = 19 and 24 the bound shows no N change, shed phase or second period,
 as in the pin check, so realignment at N = 2 and 3 rests on the
-distributor proof and on simulation. Deeper bounds did not fit in the run
-time. With Yices each step past 19 took 2 to 3 minutes of wall time on a
-shared machine, ``abc bmc3`` reached 27 steps in 9 minutes, and ``abc pdr``
-had not decided the edge rules after 30 minutes. These engine trials were
-run by hand and are not part of ``make formal``. The open induction is
-listed in ``dv/known_issues.txt`` as ``formal_dpwm_induction``, and the two
-bounded tasks pass.
+distributor proof and on simulation. The open induction is listed in
+``dv/known_issues.txt`` as ``formal_dpwm_induction``.
 
-The ``reach`` task runs the P = 19 harness in cover mode to 26 steps and
+The ``reach`` task runs the P = 19 harness in cover mode to 26 clocks and
 shows that the plan assumptions leave room for pulses. Each of phases 0, 1
 and 2 turns on at the pins with no force level or restart in its decision
-clock, and phase 0 ends a pulse with a falling-edge launch, all within 25
-steps.
+clock, and phase 0 turns on with LateCode, all by clock 13.
 
 Runs
 ----
@@ -379,36 +398,36 @@ Runs
      - 19
      - 2, 3
      - k-induction, depth 12
-     - proved
+     - proved (1.3 min)
    * - ``dist p64``
      - 64
      - 2, 3
      - k-induction, depth 12
-     - proved
+     - proved (1.8 min)
    * - ``pins p19``, ``p24``
      - 19, 24
      - 2, 3
-     - bounded, 22 steps (11 clocks)
-     - no failure within the bound
+     - bounded, 22 clocks
+     - no failure within the bound (3.3 and 2.8 min), induction open
    * - ``pins reach``
      - 19
      - 2, 3
-     - cover, 22 steps
-     - 4 of 9 covers reached, listed as a known issue
+     - cover, 22 clocks
+     - not all covers reached, listed as a known issue
    * - ``dpwm p19``, ``p24``
      - 19, 24
      - 2, 3
      - k-induction, depth 4
-     - guard rules proved
+     - guard rules proved (6 s each)
    * - ``dpwm edges19``, ``edges24``
      - 19, 24
      - 2, 3
-     - bounded, 22 steps (11 clocks)
-     - no failure within the bound, induction open (listed as a known issue)
+     - bounded, 30 clocks
+     - no failure within the bound (2.2 and 2.0 min), induction open
    * - ``dpwm reach``
      - 19
      - 2, 3
-     - cover, 26 steps
+     - cover, 26 clocks
      - 4 of 4 covers reached
 
 At P = 19 the subcycles are 9 and 10 ticks at N = 2 and 6, 6 and 7 at N = 3,
@@ -419,7 +438,7 @@ At P = 24 the subcycles are 8 ticks at N = 3 and 12 at N = 2, so min_on and
 min_off can differ (3 to 5 ticks, 8 together).
 
 The pin check is bounded. The ``reach`` task runs the P = 19 harness in
-cover mode to the same 22 steps, with one cover for each case that the pin
+cover mode to the same 22 clocks, with one cover for each case that the pin
 properties speak of, and fails unless every cover is reached. The covers are
 written on the pins and on the decision clocks of ``wv_pins_chk``.
 
@@ -428,7 +447,7 @@ written on the pins and on the decision clocks of ``wv_pins_chk``.
 
    * - case
      - cover
-     - first reached (22 steps)
+     - first reached (22 clocks)
    * - two whole periods
      - the third period start at the pins since switching last started, not
        counting restarts
@@ -447,31 +466,27 @@ written on the pins and on the decision clocks of ``wv_pins_chk``.
      - no
    * - force-on
      - an on edge at the pins while force-on is up
-     - step 15
+     - clock 8
    * - force-off
      - an off edge at the pins two clocks after force-off
-     - step 21
+     - clock 11
    * - current-limit cut
      - an off edge of a phase that a cut has armed
-     - step 21
+     - clock 11
    * - grid restart
      - an on edge after a restart, with switching on
-     - step 21
+     - clock 11
    * - stop
      - every phase tri-stated after a stop met a driving phase
-     - no
+     - clock 14
 
-The bound therefore shows force levels, a cut and a restart at the pins, but
-no N change, no shed phase, no second period and no complete stop. An N
+The bound therefore shows force levels, a cut, a restart and a complete
+stop at the pins, but no N change, no shed phase and no second period. An N
 change at a running period boundary reaches the pins one period after the
 first period start, and the next subcycle start of the new grid lies a third
 of a period or more later, so at P = 19 a bound that shows realignment needs
-at least 60 steps. Each step
-past 18 takes 1.5 to 2 times as long as the one before, so such a bound does
-not fit in the run time of ``make formal``. The output-stage proof above
-ties the edge-cell flops and minimum-time counts to the pins and proves the
-guard rules for all time, but its pending queue and active register are not
-yet tied to the plans. The edge rules over several periods are therefore
+at least 30 clocks, and a second N change more. The edge rules of the
+output stage above are bounded as well. The edge rules over several periods are therefore
 checked in simulation only, by ``test-pins_random`` below and by
 ``wv_pins_chk`` in every top-level test.
 
@@ -479,31 +494,30 @@ checked in simulation only, by ``test-pins_random`` below and by
 formal`` reports the task as KNOWN with its reason instead of failing. Any
 other failed task fails the run, and a listed task that passes is reported.
 
-In the latest ``make formal``, on a machine shared with other runs, the
-bounded pin tasks took 9.5 and 8 minutes of wall time (3.3 and 2.8 minutes
-of process time) and ``reach`` 3.5 minutes. The whole run took 19 minutes of
-wall time and 21 minutes of CPU time with three jobs.
+The bounded pin tasks find no failure within 22 clocks. The runs took 3.3
+and 2.8 minutes of wall time and ``reach`` 27 s.
 
 The pin harness also runs in Verilator on random inputs, with the proof
 form of every assertion (``test-pins_random``, one harness at P = 19 and
 one at P = 24, 200,000 clocks each). The testbench drives the harness inputs
 within its assumptions, builds the start table after reset, and fails unless
-both runs reach restarts and N changes. On its seed (5) it passes, with 2,447
-and 2,425 transient events, 614 and 565 restarts, 75 and 60 stops, and 5,144
-and 4,083 N changes in the two harnesses.
+both runs reach restarts and N changes. On its seed (5) it passes with
+2,447 and 2,425 transient events, 614 and 565 restarts, 75 and 60 stops, and
+5,144 and 4,083 N changes in the two harnesses.
 
-In the same run the output-stage tasks ``p19`` and ``p24`` took 35 and 42 s
-of wall time (15 and 16 s of process time), ``edges19`` and ``edges24`` 10
-and 9.5 minutes (3.6 minutes of process time each) and their ``reach`` 3
-minutes (1.2 minutes of process time).
+The output-stage tasks ``p19`` and ``p24`` took 6 s of wall time each,
+``edges19`` and ``edges24`` 2.2 and 2.0 minutes and ``reach`` 10 s, run one
+per core. The stage helpers are compiled only into ``p19`` and ``p24``
+(``PINS_GUARDS``), because they make the bounded edge runs about three
+times slower.
 
 What is left out
 ----------------
 
-* The edge rules of the output stage are proved only to the bounds above,
-  with the distributor and on its own. Its guard rules are proved for all
-  time at the pins, and the k-induction proofs of the distributor hold on
-  the plan.
+* The edge rules of the output stage are checked only to the bounds above,
+  with the distributor and on its own. The guard rules are proved for all
+  time on the output stage alone, and the k-induction proofs of the
+  distributor hold on the plan.
 * The output-stage proof rests on three assumptions that no proof checks
   (the Mod off edge inside its subcycle, stopped plans Off or Tri, forced
   plans only with a force level), and the composition holds at P = 19,
@@ -519,6 +533,9 @@ What is left out
   the pin harness. The simulation twins see restarts, stops and applies in
   ``dist_directed`` and ``dist_random``, and transient events in the
   top-level tests.
+* The distributor proof places every edge at 42 taps per tick. The rows of
+  the fine fraction table at other scales, from 31.5 to 64 taps per tick,
+  are checked in simulation only.
 * The proof does not show that the residue stays below its bound. The
   distributor alone cannot keep it there, because a command held at the
   clamp never pays back the residue that a forming chain adds. The

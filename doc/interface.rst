@@ -1090,9 +1090,10 @@ in progress.
      - CAL_SCALE_LIMIT
      - SCALE_MIN [15:0]
      - RW
-     - 30720
+     - 31744
      - direct
-     - Lowest plausible scale (30.0 taps per tick).
+     - Lowest plausible scale (31.0 taps per tick, so that 31 taps stay
+       within a tick).
    * - 
      - 
      - SCALE_MAX [31:16]

@@ -461,30 +461,30 @@ P = 256, because 4 A lies below ``DIODE_ENTER`` there.
      - off
    * - 64
      - 4 to 1 A (entry)
-     - 6.0766 mV
-     - 6.0766 mV
+     - 5.9893 mV
+     - 5.9893 mV
    * - 64
      - 1 to 8 A (exit)
-     - 13.17 mV
-     - 13.46 mV
+     - 12.97 mV
+     - 13.48 mV
    * - 256
      - 9.96 to 1 A (entry)
-     - 35.7334 mV
-     - 35.7328 mV
+     - 35.6619 mV
+     - 35.5676 mV
    * - 256
      - 1 to 8 A (exit)
-     - 13.24 mV
-     - 32.06 mV
+     - 13.31 mV
+     - 32.33 mV
 
 The figures at P = 64 move with the clock on which a run starts. With
 each run started one register write later, the diode-emulation run gave
 5.73 mV on entry and 7.46 mV on exit, and the run with diode emulation off
 gave the same figures as above.
 
-The entry at P = 256 misses by 0.6 uV. Its peak comes before the entry and
-does not move with the light-load bank, and the two runs differ there only
+The entry at P = 256 misses by 0.094 mV. Its peak comes before the entry
+and does not move with the light-load bank. The two runs differ there only
 in their soft start, which the run with diode emulation holds in diode
-emulation.
+emulation, and Vout before the step already lies 0.1 mV apart.
 
 The compensator must know the mode of the period each token plans. The
 manager gives it ``phase_comp_light``, the value that the diode-emulation

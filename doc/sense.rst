@@ -612,7 +612,10 @@ is therefore placed in clock c + 1 + m, so that the sample falls ``m`` ticks
 after the on edge at the pin:
 
 * For a pulse whose plan is Mod with ``off_tick`` above d (a newest pulse,
-  whose end is planned), W = ``off_tick`` - d and m = (W + 1) >> 1.
+  whose end is planned), W = ``off_tick`` - d and m = (W + 1 + h) >> 1,
+  where h is 1 when f + g (below) is 4096 or more. The midpoint lies
+  (W + (f + g) / 4096) / 2 ticks after the coarse on edge, so m is the
+  whole tick nearest to it.
 * For every other pulse, m = (T + 1) >> 1. This covers On plans (a chained
   pulse, or one that stays on for the whole subcycle) and force-on pulses
   between starts, whose end is not planned. T is the latest value of
@@ -631,9 +634,9 @@ after the on edge at the pin:
   this only acts where T is 0.
 
 An on edge at a subcycle start has d = 0. The off edge follows the plan by
-the same two clocks, and both edges add their tap codes, so a
-request that does not wait samples within half a tick of the midpoint of the
-planned on-time. A pulse that force-off or the current limit ends early keeps
+the same two clocks, and both edges add their tap codes, so a request that
+does not wait samples within half a tick of the midpoint of the planned
+on-time at the pin, late on edges included. A pulse that force-off or the current limit ends early keeps
 this request, which may then come after its off edge. A phase that does not turn on is not sampled and keeps its last
 value. That includes a planned on edge that the stage passes over and a
 subcycle start where it takes no plan.
@@ -869,8 +872,9 @@ note. Every test runs with random initial state and a cycle watchdog.
        several subcycles and past the period, all ripple step settings
    * - sense_blank
      - Mod edges on and around the nominal instants, stacked edges that reach
-       the advance limit (N = 8, P = 64), dense edges in short subcycles,
-       and subcycle starts alone at every position of an 8-tick subcycle
+       the advance limit (N = 8, P = 64), dense edges in short subcycles
+       with off ticks from 0 to S, and subcycle starts alone at every
+       position of an 8-tick subcycle. Plans carry random late bits.
    * - sense_faults
      - missing, invalid, late, doubled and unexpected strobes, early close
        with a 2-clock latency and ``v_latency`` of 6 or 2 (hold), ``v_latency``
@@ -890,21 +894,31 @@ note. Every test runs with random initial state and a cycle watchdog.
        untrimmed ripple while the table learns.
    * - sense_current
      - midpoint requests for newest and chained pulses at every N and P, the
-       3.7-tick pulse at P = 64, requests that collide, invalid results, and
-       every request that did not wait sampled within half a tick of the
-       on-time midpoint at the pin. Mod pulses carry random launch edges and
-       tap codes, with random ``I_SLOPE``, scales (some at or below 4 taps
-       per tick) and high times, and every current is compared with
+       3.7-tick pulse at P = 64, 2-tick pulses at 8 to 16 taps per tick,
+       requests that collide, invalid results, and every request that did
+       not wait sampled within half a tick of the midpoint at the pin, tap
+       codes included, where f + g is below two ticks. Mod plans carry random
+       late bits and tap codes, and about one in twelve ends at tick 0 and
+       as many at S where N is 2 or more, with random ``I_SLOPE`` and scales (some at or
+       below 4 taps per tick). Every current is compared with
        ``wvm_itrim_corrected`` and ``wvm_icorrect``. Results come three
        clocks after their request, and one and two clocks after it at
-       N = 8, P = 64 and N = 2, P = 100.
+       N = 8, P = 64 and N = 2, P = 100. The test fails unless more than 50
+       corrections of pulses with a late on edge, more than 20 off ticks
+       of 0 and of S, more than 20 requests with h = 1 at an even width for
+       late and for on-time on edges, and more than 5 of them at a width of
+       2 occur.
    * - sense_current_edges
      - on edges that the plans do not show, at N = 1, 3, 4 and 8 and P = 64
        and 128: subcycle starts where the stage takes no plan (the pending
        plan stays), planned on edges passed over or delayed by 1 to 3 ticks,
-       and force-on edges between starts for phases that rested a period.
-       Every request must follow a real on edge at its midpoint, with the
-       correction of ``wvm_icorrect`` for the remaining width.
+       and force-on edges between starts for phases that rested a period,
+       with the random plans of sense_current and half the runs at 4 to 16
+       taps per tick. Every request must follow a real on edge at its
+       midpoint, with the correction of ``wvm_icorrect`` for the remaining
+       width, and the test fails unless more than 25 corrections of late
+       pulses and more than 20 requests with h = 1 at an even width for late
+       and for on-time on edges occur.
    * - sense_current_forced
      - forced pulses at N = 1, 4 and 8 and P = 64, 100 and 256, from 3 ticks
        to P - ``min_off``, just over it, P to 2P, 2P to 4P and 512 to 4095
@@ -915,12 +929,17 @@ note. Every test runs with random initial state and a cycle watchdog.
        pulses after a forced one occur.
    * - sense_light
      - light-load averages of phase 0 at N = 1: fixed pulses at P = 256 with
-       and without the diode drop, with a fall bit and a tap code, in
+       and without the diode drop, with a late on edge and a tap code, late
+       pulses of a quarter tick and of zero on-time (off tick 0), in
        continuous conduction, and after gaps of 15 and 18 periods (the second
-       past 4095 ticks), then random Off, On and Mod plans, trims, Vin, V and
-       drops at random P. Each update must come 19 clocks after its on edge,
-       or within 20 clocks for a continuous or On pulse, and in diode
-       emulation the total current must follow the average.
+       past 4095 ticks), then random Off, On and Mod plans (off ticks from 0,
+       random late bits and tap codes), trims, Vin, V and drops at random P,
+       every second run at 8 to 16 taps per tick. Each update must come 19
+       clocks after its on edge, or within 20 clocks for a continuous or On
+       pulse, and in diode emulation the total current must follow the
+       average. The test fails unless more than 50 averages of late pulses,
+       one of zero on-time, and more than 10 with h = 1 at an even off tick
+       for late and for on-time on edges are compared.
    * - sense_slow
      - slow-channel averages over 1 to 8 samples with missing, invalid and
        wrong-channel strobes
