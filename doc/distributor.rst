@@ -252,44 +252,45 @@ f = a & 511. Its late bit r is:
 
 * rec[n] when the phase was On in the plan before, so a chain ends from the
   on edge it began with,
-* 0 when the phase is newest and a lies in the top tick of the last
-  position (i == N-1 and a > cap - 512),
+* 1 when the phase is newest and held the last position of the plan before
+  with an off edge at S - min_off and a nonzero tap count (below),
 * f[8] for every other newest phase, so a newest Mod with f of 256 or more
   starts late.
 
 The plan then carries::
 
-   r = 0, x(f) <= 511:                off_tick = t      taps = x(f)
-   r = 0, x(f) >  511:                off_tick = t + 1  taps = 0           a' = (t + 1) << 9
-   r = 1, top tick of the last position: off_tick = S - min_off - 1  taps = 496  a' = cap - 512
-   r = 1, x(f) <= 15:                 off_tick = t      taps = 496 + x(f)
-   r = 1, w(f) >= 0:                  off_tick = t + 1  taps = w(f)
-   r = 1, otherwise:                  off_tick = t      taps = 496         a' = t << 9
+   r = 0, x(f) <= 511:    off_tick = t      taps = x(f)
+   r = 0, x(f) >  511:    off_tick = t + 1  taps = 0           a' = (t + 1) << 9
+   r = 1, x(f) <= 15:     off_tick = t      taps = 496 + x(f)
+   r = 1, w(f) >= 0:      off_tick = t + 1  taps = w(f)
+   r = 1, otherwise:      off_tick = t      taps = 496         a' = t << 9
 
 The first matching row applies. Where the delay line cannot reach the
 fraction from the on edge, the rows marked a' round the amount to a whole
 tick. The plan then delivers a' instead of a, and the residue carries the
 difference. A newest phase chooses its own late bit, and at every scale up
 to 62 taps per tick (the macro reaches 56) x(f) <= 511 for f < 256 and
-w(f) >= 0 for f >= 256, so only the end of a chain and the top tick of the
-last position can round. At N = 1 the amount that a rounding leaves in the
-residue returns to the same phase with the next token.
+w(f) >= 0 for f >= 256, so only the end of a chain and a newest phase whose
+late bit is forced can round.
 
 An off tick of t + 1 can equal S, and the DPWM then takes that off edge in
-the start clock of the next subcycle. In the last position the top-tick rows
-keep the off edge at least min_off ticks, or min_off + 1 ticks when its code
-is not zero, before the next subcycle start, which the DPWM guards need
-whatever the code of the next on edge (DPWM notes, Guards).
+the start clock of the next subcycle. In the last position an r = 0 off edge
+with a nonzero code lies at most at S - min_off - 1, so it keeps min_off + 1
+ticks before the next subcycle start. A late end can lie at S - min_off with
+up to 31 taps, which leaves less than min_off before an on edge with code 0.
+The phase held the last position, so it is newest in the next plan, and
+that plan starts it late whatever its fraction, which keeps the low time at
+min_off at the pins and needs no extra tick in the DPWM guards (DPWM notes,
+Guards). This keeps the whole range up to the cap exact at N = 1, where a
+command in the last tick below the cap has a fraction that only a late end
+reaches at the fast extreme.
 
 The late bit of a plan is r for a Mod. A newest phase that turns on with an
-On plan (not forced) takes the bit that the end of its chain is most likely
-to need. The chain ends in the Mod of position q, whose fraction is
-(frac(c) + frac(trim[n])) mod 512 while the command and the trim hold, where
-frac is the low 9 bits, so the bit is bit 8 of that sum. It is 0 instead
-when the last position of the same plan lies in its top tick, because such a
-chain most likely ends there, and a late end in the top tick rounds down by
-up to a tick. At the largest command every chain ends there, and the
-rounding would leave that tick undelivered in every period.
+On plan (not forced) takes 1 under the same condition, and otherwise the bit
+that the end of its chain is most likely to need. The chain ends in the Mod
+of position q, whose fraction is (frac(c) + frac(trim[n])) mod 512 while the
+command and the trim hold, where frac is the low 9 bits, so the bit is bit 8
+of that sum.
 
 A phase that was On in the plan before and stays On carries rec[n], newest
 or not, and Off and Tri phases carry 0. rec[n] takes the late bit of every
@@ -555,7 +556,7 @@ with the tokens of subcycle 0.
 Both runs count the special cases they reach (skips, skips after an N
 change, newest phases passed over for their on-edge age, low and high trim
 clips, full chains, restarts, stopped tokens, N changes, saturation, bound,
-each of the six rows of the fine fraction table, the top tick of the last
-position, chain ends from an early and from a late on edge, and tracked
-scales) and fail if any count is zero. The rows come from the model, which
+each of the five rows of the fine fraction table, newest phases started
+late after a late end at S - min_off, chain ends from an early and from a
+late on edge, and tracked scales) and fail if any count is zero. The rows come from the model, which
 reports the row of each Mod it plans.

@@ -342,10 +342,6 @@ module wv_dist
 
   // PHASE MACHINES
   logic [NumPhases-1:0] phase_skip;
-  logic [NumPhases-1:0] phase_top;
-  logic last_top;  // the last position of this plan lies in its top tick
-
-  assign last_top = |phase_top;
   logic [NumPhases-1:0] phase_full;
   phase_plan_t [NumPhases-1:0] phase_plan_s10;
   fine_t [NumPhases-1:0] phase_amount_s10;
@@ -389,11 +385,9 @@ module wv_dist
         .phase_in_force_on_s9       (force_on_s9),
         .phase_in_force_off_s9      (force_off_s9),
         .phase_in_high_s9           (high_s9[n]),
-        .phase_in_last_top          (last_top),
         .phase_skip                 (phase_skip[n]),
         .phase_full                 (phase_full[n]),
         .phase_edge                 (phase_edge[n]),
-        .phase_top                  (phase_top[n]),
         .phase_plan_s10             (phase_plan_s10[n]),
         .phase_amount_s10           (phase_amount_s10[n])
     );

@@ -41,12 +41,10 @@ module wv_dist_phase
     input logic phase_in_force_on_s9,
     input logic phase_in_force_off_s9,
     input logic phase_in_high_s9,  // output stage high
-    input logic phase_in_last_top,  // last position of this plan in its top tick
     // clock 10 results, not registered
     output logic phase_skip,  // newest and skipped
     output logic phase_full,  // On in this plan
     output logic phase_edge,  // on edge at the subcycle start
-    output logic phase_top,  // this phase is that last position
     // plan, end of clock 10
     output phase_plan_t phase_plan_s10,
     output fine_t phase_amount_s10  // delivered on-time when Mod, else 0
@@ -59,31 +57,21 @@ module wv_dist_phase
 
   // Off edge of one fraction row. next moves the off edge to the tick after
   // the amount's own, and an amount the delay line cannot reach is delivered
-  // as the whole tick above (round_up) or below (round_down) it. below_cap
-  // takes the tick below the cap instead, for a late chain end in the top
-  // tick of the last position.
+  // as the whole tick above (round_up) or below (round_down) it.
   typedef struct packed {
     logic                late;
     logic                next;
     logic                round_up;
     logic                round_down;
-    logic                below_cap;
     logic [TapFineW-1:0] taps;
   } row_t;
 
-  localparam row_t TopRow = '{
-      late: 1'b1,
-      next: 1'b0,
-      round_up: 1'b0,
-      round_down: 1'b1,
-      below_cap: 1'b1,
-      taps: LateTaps
-  };
 
   // MACHINE STATE
   phase_state_e            state_q;
   logic                    last_q;  // held the last position in the plan before
   logic                    record_q;  // latest planned on edge was late
+  logic                    next_late_q;  // ended late at S - min_off in the plan before
 
   // CLOCK 9: POSITION, CAP AND TRIM LIMITS
   phase_state_e            state_now;
@@ -153,7 +141,6 @@ module wv_dist_phase
   fine_t   upper_s9;
   amount_t below_lower_s9;  // m below this is clipped low
   amount_t above_upper_s9;  // m above this is clipped high
-  amount_t below_top_s9;  // m above this ends in the top tick
   trim_t   trim_s9;
   amount_t trim_next_s9;  // trim plus one tick
   fine_t   cap_amount_s9;
@@ -162,9 +149,7 @@ module wv_dist_phase
   tick_t   lower_next_s9;
   tick_t   upper_next_s9;
   tick_t   cap_next_s9;
-  tick_t   cap_below_s9;  // whole tick below the cap
-  logic    lower_top_s9;  // low clip value in the top tick
-  logic    trim_top_s9;  // unclipped cap plus trim in the top tick
+  logic    force_late_s9;  // ended late just before the cap in the plan before
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +169,6 @@ module wv_dist_phase
       upper_s9         <= '0;
       below_lower_s9   <= '0;
       above_upper_s9   <= '0;
-      below_top_s9     <= '0;
       trim_s9          <= '0;
       trim_next_s9     <= '0;
       cap_amount_s9    <= '0;
@@ -193,9 +177,7 @@ module wv_dist_phase
       lower_next_s9    <= '0;
       upper_next_s9    <= '0;
       cap_next_s9      <= '0;
-      cap_below_s9     <= '0;
-      lower_top_s9     <= 1'b0;
-      trim_top_s9      <= 1'b0;
+      force_late_s9    <= 1'b0;
     end else begin
       active_s9        <= active;
       position_s9      <= position;
@@ -213,7 +195,6 @@ module wv_dist_phase
       upper_s9         <= upper;
       below_lower_s9   <= amount_t'(lower) - amount_t'(phase_in_trim_s8);
       above_upper_s9   <= amount_t'(upper) - amount_t'(phase_in_trim_s8);
-      below_top_s9     <= amount_t'(cap) - amount_t'(1 << FineFracW) - amount_t'(phase_in_trim_s8);
       trim_s9          <= phase_in_trim_s8;
       trim_next_s9     <= amount_t'(phase_in_trim_s8) + amount_t'(1 << FineFracW);
       cap_amount_s9    <= cap_amount;
@@ -222,9 +203,7 @@ module wv_dist_phase
       lower_next_s9    <= lower_next;
       upper_next_s9    <= upper_next;
       cap_next_s9      <= cap_next;
-      cap_below_s9     <= cap[FineW-1:FineFracW] - 1'b1;
-      lower_top_s9     <= amount_t'(lower) > amount_t'(cap) - amount_t'(1 << FineFracW);
-      trim_top_s9      <= amount_t'(phase_in_trim_s8) > -amount_t'(1 << FineFracW);
+      force_late_s9    <= !phase_in_restart_s8 && next_late_q;
     end
   end
 
@@ -261,17 +240,13 @@ module wv_dist_phase
   // CLOCK 10: TRIM CLIP
   amount_t remainder_trimmed;
   amount_t remainder_next;
-  logic    remainder_top;
   logic    clip_low;
   logic    clip_high;
-  logic    unclipped_top;
   fine_t   amount;
   tick_t   amount_next;
-  logic    top;  // amount in the top tick of the last position
 
   assign remainder_trimmed = amount_t'(phase_in_remainder_s9) + amount_t'(trim_s9);
   assign remainder_next = amount_t'(phase_in_remainder_s9) + trim_next_s9;
-  assign remainder_top = amount_t'(phase_in_remainder_s9) > below_top_s9;
 
   // The sign and carry bits are zero whenever the sums are used unclipped,
   // and only the whole ticks of the second sum are read.
@@ -283,29 +258,25 @@ module wv_dist_phase
 
   always_comb begin
     if (use_cap) begin
-      clip_low      = cap_clip_low_s9;
-      clip_high     = cap_clip_high_s9;
-      unclipped_top = trim_top_s9;
-      amount        = cap_amount_s9;
-      amount_next   = cap_next_s9;
+      clip_low    = cap_clip_low_s9;
+      clip_high   = cap_clip_high_s9;
+      amount      = cap_amount_s9;
+      amount_next = cap_next_s9;
     end else begin
       clip_low = amount_t'(phase_in_remainder_s9) < below_lower_s9;
       clip_high = amount_t'(phase_in_remainder_s9) > above_upper_s9;
-      unclipped_top = remainder_top;
       amount = clip_low ? lower_s9 : clip_high ? upper_s9 : fine_t'(remainder_trimmed);
       amount_next = clip_low ? lower_next_s9 : clip_high ? upper_next_s9
                   : remainder_next[FineW-1:FineFracW];
     end
   end
 
-  assign top = last_position_s9 && (clip_high || (clip_low ? lower_top_s9 : unclipped_top));
-
   // CLOCK 10: FINE FRACTION
   // The row of every candidate fraction is chosen from the late bit before
-  // the clip is known, so the clip and the top tick select only. A phase
-  // that was On ends from the on edge its chain began with, and a newest one
-  // starts late for a fraction of 256 or more, except in the top tick of the
-  // last position. The clip values have fraction 0 (min on, capped last
+  // the clip is known, so the clip selects only. A phase that was On ends
+  // from the on edge its chain began with, and a newest one starts late for
+  // a fraction of 256 or more, or whenever it ended late just before the cap
+  // in the plan before. The clip values have fraction 0 (min on, capped last
   // position), 1 (low clip of a chained phase) or 511 (one LSB below a full
   // subcycle).
   row_t early_sum;
@@ -318,43 +289,18 @@ module wv_dist_phase
   row_t late_max;
   row_t early_zero;
   row_t late_zero;
-  row_t plain_sum;
-  row_t plain_trim;
-  row_t plain_one;
-  row_t plain_max;
-  row_t plain_zero;
-  row_t top_sum;
-  row_t top_trim;
-  row_t top_one;
-  row_t top_max;
-  row_t top_zero;
-  row_t plain;
-  row_t top_row;
   row_t row;
   logic chained;
-  logic chain_late;
+  logic start_late;  // late bit of a newest phase whatever its fraction
+  logic fixed_late;  // late bit that does not depend on the fraction
 
   function automatic row_t early_row(input logic [TapFineW-1:0] taps, input logic next);
-    early_row = '{
-        late: 1'b0,
-        next: next,
-        round_up: next,
-        round_down: 1'b0,
-        below_cap: 1'b0,
-        taps: taps
-    };
+    early_row = '{late: 1'b0, next: next, round_up: next, round_down: 1'b0, taps: taps};
   endfunction
 
   function automatic row_t late_row(input logic [TapFineW-1:0] taps, input logic next,
                                     input logic round);
-    late_row = '{
-        late: 1'b1,
-        next: next,
-        round_up: 1'b0,
-        round_down: round,
-        below_cap: 1'b0,
-        taps: taps
-    };
+    late_row = '{late: 1'b1, next: next, round_up: 1'b0, round_down: round, taps: taps};
   endfunction
 
   assign early_sum = early_row(phase_in_sum_early_taps_s9, phase_in_sum_early_next_s9);
@@ -381,54 +327,33 @@ module wv_dist_phase
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign chained = was_on_s9;
-  assign chain_late = was_on_s9 && record_q;
-
-  assign plain_sum = (chained ? record_q : phase_in_sum_upper_s9) ? late_sum : early_sum;
-  assign plain_trim = (chained ? record_q : phase_in_trim_upper_s9) ? late_trim : early_trim;
-  assign plain_one = chain_late ? late_one : early_one;
-  assign plain_max = (!chained || record_q) ? late_max : early_max;
-  assign plain_zero = chain_late ? late_zero : early_zero;
-
-  assign top_sum = chain_late ? TopRow : early_sum;
-  assign top_trim = chain_late ? TopRow : early_trim;
-  assign top_one = chain_late ? TopRow : early_one;
-  assign top_max = chain_late ? TopRow : early_max;
-  assign top_zero = chain_late ? TopRow : early_zero;
+  assign start_late = !was_on_s9 && force_late_s9;
+  assign fixed_late = chained ? record_q : start_late;
 
   always_comb begin
     if (clip_low && newest_s9 && !was_on_s9) begin
-      plain   = plain_zero;
-      top_row = top_zero;
+      row = fixed_late ? late_zero : early_zero;
     end else if (clip_low) begin
-      plain   = plain_one;
-      top_row = top_one;
+      row = fixed_late ? late_one : early_one;
     end else if (clip_high && last_position_s9) begin
-      plain   = plain_zero;
-      top_row = top_zero;
+      row = fixed_late ? late_zero : early_zero;
     end else if (clip_high) begin
-      plain   = plain_max;
-      top_row = top_max;
+      row = (!chained || record_q) ? late_max : early_max;
     end else if (use_cap) begin
-      plain   = plain_trim;
-      top_row = top_trim;
+      row = (fixed_late || (!chained && phase_in_trim_upper_s9)) ? late_trim : early_trim;
     end else begin
-      plain   = plain_sum;
-      top_row = top_sum;
+      row = (fixed_late || (!chained && phase_in_sum_upper_s9)) ? late_sum : early_sum;
     end
   end
 
-  assign row = top ? top_row : plain;
-
   tick_t amount_tick;
-  tick_t whole_tick;
   tick_t mod_tick;
   fine_t delivered;
 
   assign amount_tick = amount[FineW-1:FineFracW];
-  assign whole_tick = row.below_cap ? cap_below_s9 : amount_tick;
-  assign mod_tick = row.next ? amount_next : whole_tick;
+  assign mod_tick = row.next ? amount_next : amount_tick;
   assign delivered = row.round_up ? {amount_next, FineFracW'(0)}
-                   : row.round_down ? {whole_tick, FineFracW'(0)} : amount;
+                   : row.round_down ? {amount_tick, FineFracW'(0)} : amount;
 
   // CLOCK 10: PLAN AND MACHINE UPDATE
   phase_state_e forced_state;
@@ -438,11 +363,9 @@ module wv_dist_phase
 
   assign forced_state = (phase_in_force_on_s9 && (newest_s9 || phase_in_high_s9)) ? PhOn : PhOff;
   assign loop_state   = off ? PhOff : full ? PhOn : PhMod;
-  // A newest On that turns on guesses the late bit of its chain end, and
-  // starts early where the chain most likely ends in the top tick. One that
+  // A newest On that turns on guesses the late bit of its chain end. One that
   // was On already continues its chain.
-  assign on_late      = chained ? record_q : (phase_in_sum_upper_s9 && !phase_in_last_top);
-  assign phase_top    = top && !off;
+  assign on_late      = chained ? record_q : (start_late || phase_in_sum_upper_s9);
 
   always_comb begin
     if (!phase_in_running_s9) begin
@@ -498,6 +421,19 @@ module wv_dist_phase
   // on edge of the newest phase as planned, forced ones included
   assign phase_edge = phase_in_valid_s9 && phase_in_running_s9 && newest_s9 && !was_on_s9
                     && (state_next == PhOn || state_next == PhMod);
+
+  // A late end of the last position at S - min_off with taps leaves less than
+  // min off before an on edge with code 0, so the phase, newest in the next
+  // plan, starts late there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_late_q <= 1'b0;
+    end else if (phase_in_valid_s9) begin
+      next_late_q <= phase_in_running_s9 && active_s9 && !forced && last_position_s9
+                     && (state_next == PhMod) && (row.taps != '0)
+                     && (mod_tick == cap_s9[FineW-1:FineFracW]);
+    end
+  end
 
   // The output stage launches a forced on edge with code 0. A forced On of
   // a phase that was low in the plan before marks such an edge too, because

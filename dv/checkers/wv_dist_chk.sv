@@ -157,10 +157,21 @@ module wv_dist_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) plan_valid |-> mod_count <= 1);
 
-  // The last position ends in its top tick, or at its lower edge, where a
-  // late end in the top tick is rounded to
-  logic [NumPhases-1:0] last_high;
-  logic [NumPhases-1:0] top_strict;  // delivered amount inside the top tick
+  // A late end of the last position at S - min_off with taps makes the
+  // phase's on edge in the next plan late.
+  logic [NumPhases-1:0] ends_late;
+  logic [NumPhases-1:0] ends_late_q;
+  logic [NumPhases-1:0] start_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ends_late_q <= '0;
+    end else if (plan_valid) begin
+      ends_late_q <= running && !forced ? ends_late : '0;
+    end
+  end
+
+  assign start_late = restart ? '0 : ends_late_q;
 
   for (genvar n = 0; n < NumPhases; n++) begin : g_phase
     phase_plan_t plan;
@@ -172,7 +183,6 @@ module wv_dist_chk
     int          fraction;
     int          x;
     int          w;
-    logic        top;
     logic        on_upper;
 
     assign plan = dist_dpwm_plan.phase[n];
@@ -187,10 +197,8 @@ module wv_dist_chk
     assign fraction = int'(amount[n][FineFracW-1:0]);
     assign x = early_taps(fraction, scale_plan);
     assign w = late_taps(fraction, scale_plan);
-    assign top = is_last && int'(amount[n]) > int'(sublen) - int'(min_off_plan) - (1 << FineFracW);
-    assign top_strict[n] = top && plan.state == PhMod;
-    assign last_high[n] = is_last && plan.state == PhMod
-                        && int'(amount[n]) >= int'(sublen) - int'(min_off_plan) - (1 << FineFracW);
+    assign ends_late[n] = is_last && plan.state == PhMod && plan.taps != '0
+                        && fine_t'({plan.off_tick, FineFracW'(0)}) == sublen - min_off_plan;
 
     // On edge of a newest On, after the fraction of its chain's end
     assign on_upper = 1'((int'(command_q[2][FineFracW-1:0]) + int'(trim_q[2][n][FineFracW-1:0]))
@@ -236,29 +244,24 @@ module wv_dist_chk
         (int'(plan.off_tick) == tick && x <= 15 && int'(plan.taps) == LateTaps + x)
         || (int'(plan.off_tick) == tick + 1 && x > 15 && w >= 0 && int'(plan.taps) == w));
 
-    // Late bits: a chain ends from the on edge it began with, a newest Mod
-    // starts late for a fraction of 256 or more outside the top tick of the
-    // last position, and a newest On after the fraction of its chain's end.
+    // Late bits: a chain ends from the on edge it began with, a newest phase
+    // starts late after a late end at S - min_off, a newest Mod otherwise for
+    // a fraction of 256 or more, and a newest On after the fraction of its
+    // chain's end.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && !forced && on_now && chained |-> plan.late == record_q[n]);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && !forced && is_newest && !chained && plan.state == PhMod && top
-      |-> !plan.late);
+      plan_valid && running && !forced && is_newest && !chained && on_now && start_late[n]
+      |-> plan.late);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && !forced && is_newest && !chained && plan.state == PhMod && !top
-        && fraction != 0 |-> plan.late == amount[n][FineFracW-1]);
-
-    // A newest On starts early where its chain most likely ends in the top
-    // tick of the last position.
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && !forced && is_newest && !chained && plan.state == PhOn
-      |-> plan.late ? on_upper : (!on_upper || (|last_high)));
+      plan_valid && running && !forced && is_newest && !chained && plan.state == PhMod
+        && !start_late[n] && fraction != 0 |-> plan.late == amount[n][FineFracW-1]);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && !forced && is_newest && !chained && plan.state == PhOn
-        && (|top_strict) |-> !plan.late);
+        && !start_late[n] |-> plan.late == on_upper);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && on_now && !is_newest && !forced |-> chained);
@@ -274,12 +277,14 @@ module wv_dist_chk
         |-> previous_last[n]);
 
     // The last position leaves min off before the next slot, and one tick
-    // more for an off edge with taps.
+    // more for an off edge with taps unless it ended late, after which the
+    // next on edge is late as well (above).
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && is_last && plan.state == PhMod |->
         amount[n] <= sublen - min_off_plan
         && fine_t'({plan.off_tick, FineFracW'(0)}) <= sublen - min_off_plan
-        && (plan.taps == '0 || fine_t'({plan.off_tick, FineFracW'(0)}) < sublen - min_off_plan))
+        && (plan.taps == '0 || fine_t'({plan.off_tick, FineFracW'(0)}) < sublen - min_off_plan
+            || plan.late))
     else
       $error(
           "last Mod: off tick %0d taps %0d late %0d amount %0d, S %0d min off %0d",

@@ -535,29 +535,39 @@ static void test_dist_fine(void) {
   check("fine round up", plan(18832, 2, 32, no_trim), -112);
   check_edge("fine round up", 0, 5, 0, 0, 2560);
 
-  // Top tick of the last position in a chain. 14500 and the cap itself from
-  // a late start end at 28 ticks, and 14800 from an early start rounds up to
-  // the cap.
+  // Last tick below the cap in a chain. 14500 from a late start, f = 164:
+  // x = 287 and w(164) = round(-609) + 496 = -113, rounded down to 28 ticks.
+  // The cap itself from a late start ends at 29 = S - min_off with 496 taps,
+  // so phase 0, newest in the next plan, starts late: 4700 has f = 92 with
+  // x = 161 and w(92) = round(-735) + 496 = -239, rounded down to 9 ticks.
+  // 14800 from an early start, x(464) = 812, rounds up to the cap.
   chain_start(57344, 1);
-  check("fine top tick late", plan(30884, 2, 32, no_trim), 164);
-  check_edge("fine top tick late", 0, 28, 1, 496, 14336);
+  check("fine last tick late", plan(30884, 2, 32, no_trim), 164);
+  check_edge("fine last tick late", 0, 28, 1, 496, 14336);
   chain_start(57344, 1);
-  check("fine top tick at cap", plan(31232, 2, 32, no_trim), 512);
-  check_edge("fine top tick at cap", 0, 28, 1, 496, 14336);
+  check("fine cap late", plan(31232, 2, 32, no_trim), 0);
+  check_edge("fine cap late", 0, 29, 1, 496, 14848);
+  check("fine started late", plan(4700, 2, 32, no_trim), 92);
+  check_edge("fine started late", 0, 9, 1, 496, 4608);
   chain_start(57344, 0);
-  check("fine top tick early", plan(31184, 2, 32, no_trim), -48);
-  check_edge("fine top tick early", 0, 29, 0, 0, 14848);
+  check("fine last tick early", plan(31184, 2, 32, no_trim), -48);
+  check_edge("fine last tick early", 0, 29, 0, 0, 14848);
 
-  // N = 1, S = 64 and cap 31232. The top tick (above 30720) starts early
-  // whatever f is.
+  // N = 1, S = 64 and cap 31232. 31000 has f = 280 and w(280) = round(-406)
+  // + 496 = 90 at tick 61 = S - min_off, and 31120 has f = 400 and w = 300,
+  // so the phase starts its next pulse late. 29800 then has f = 104 with
+  // x = 182 and w(104) = round(-714) + 496 = -218, rounded down to 58 ticks,
+  // and 30000 chooses late for f = 304, w(304) = 132.
   wvm_dist_reset();
   wvm_dist_config(3, 3, 64, 57344);
-  check("fine N1 top tick", plan(31000, 1, 64, no_trim), 0);
-  check_edge("fine N1 top tick", 0, 60, 0, 490, 31000);
-  check("fine N1 top tick up", plan(31120, 1, 64, no_trim), -112);
-  check_edge("fine N1 top tick up", 0, 61, 0, 0, 31232);
-  check("fine N1 below top tick", plan(30000, 1, 64, no_trim), 0);
-  check_edge("fine N1 below top tick", 0, 59, 1, 132, 30000);
+  check("fine N1 last tick", plan(31000, 1, 64, no_trim), 0);
+  check_edge("fine N1 last tick", 0, 61, 1, 90, 31000);
+  check("fine N1 last tick high", plan(31120, 1, 64, no_trim), 0);
+  check_edge("fine N1 last tick high", 0, 61, 1, 300, 31120);
+  check("fine N1 started late", plan(29800, 1, 64, no_trim), 104);
+  check_edge("fine N1 started late", 0, 58, 1, 496, 29696);
+  check("fine N1 below last tick", plan(30000, 1, 64, no_trim), 0);
+  check_edge("fine N1 below last tick", 0, 59, 1, 132, 30000);
 
   // 33.6 taps per tick, x(200) = 210 and w(300) = floor(-222.6 + 0.5) + 496 = 273
   wvm_dist_reset();

@@ -32,6 +32,7 @@ static int last_position[8];  // held position N-1 in the plan before
 static int64_t age[8];         // ticks since the start of the latest on edge's subcycle
 static int64_t amount[8];      // on-time of the latest plan, fine LSB
 static int late_record[8];     // the latest planned on edge carried LateCode
+static int next_late[8];       // the next on edge must be late
 static int row_used[8];        // fine fraction row of the latest plan
 static int64_t residue;
 static int firing;
@@ -62,6 +63,7 @@ static void clear_plan_state(void) {
   residue = 0;
   firing = 0;
   saturated_last = 0;
+  for (int n = 0; n < 8; n++) next_late[n] = 0;
 }
 
 void wvm_dist_reset(void) {
@@ -99,9 +101,10 @@ int wvm_dist_error_count(void) { return error_count; }
 
 int wvm_dist_ontime(int phase) { return (int)amount[phase & 7]; }
 
-// Row of the fine fraction table (1 to 6, 0 for no Mod) that placed one
-// phase's off edge in the latest plan, plus 8 for the top tick of the last
-// position and 16 for a chain end placed from the late record. Testbenches
+// Row of the fine fraction table (1 to 5, 0 for no Mod) that placed one
+// phase's off edge in the latest plan, plus 8 for a newest phase started
+// late after a late end at S - min_off and 16 for a chain end placed from the
+// late record. Testbenches
 // import it over DPI to count the rows they reach.
 #ifdef __cplusplus
 extern "C"
@@ -118,8 +121,7 @@ static int64_t taps_late(int64_t fraction) {
 
 // Places the off edge of a Mod amount from an on edge with the late bit,
 // and returns the amount the plan delivers.
-static int64_t place(int n, int64_t a, int64_t cap, int late, int top_tick, int *off_tick,
-                     int *taps) {
+static int64_t place(int n, int64_t a, int late, int *off_tick, int *taps) {
   int64_t t = a >> 9;
   int64_t f = a & 511;
   int64_t x = taps_early(f);
@@ -136,26 +138,21 @@ static int64_t place(int n, int64_t a, int64_t cap, int late, int top_tick, int 
     *off_tick = (int)(t + 1);
     *taps = 0;
     delivered = (t + 1) << 9;
-  } else if (top_tick) {
-    row = 3;
-    *off_tick = (int)((cap >> 9) - 1);
-    *taps = 496;
-    delivered = cap - 512;
   } else if (x <= 15) {
-    row = 4;
+    row = 3;
     *off_tick = (int)t;
     *taps = (int)(496 + x);
   } else if (w >= 0) {
-    row = 5;
+    row = 4;
     *off_tick = (int)(t + 1);
     *taps = (int)w;
   } else {
-    row = 6;
+    row = 5;
     *off_tick = (int)t;
     *taps = 496;
     delivered = t << 9;
   }
-  row_used[n] = row | (top_tick ? 8 : 0);
+  row_used[n] = row;
   return delivered;
 }
 
@@ -217,7 +214,15 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   int loop_late[8];
   int loop_taps[8];
   int64_t loop_amount[8];
-  int last_top = 0;  // the last position of this plan lies in its top tick
+  // A phase whose late end of the last position lay at S - min_off with taps
+  // starts late as the newest phase of this plan.
+  int start_late[8];
+  int ends_late[8];
+  for (int n = 0; n < 8; n++) {
+    start_late[n] = !restart && next_late[n];
+    ends_late[n] = 0;
+    next_late[n] = 0;
+  }
   for (int n = 0; n < 8; n++) {
     next_state[n] = PH_TRI;
     next_last[n] = 0;
@@ -241,29 +246,22 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
       // A newest On that turns on guesses the late bit its chain end will
       // want. One that was On already continues its chain, as a chained On.
       loop_late[n] = position == 0 && before[n] != PH_ON
-                         ? (int)((((c & 511) + (trim_value & 511)) >> 8) & 1)
+                         ? (start_late[n] || (int)((((c & 511) + (trim_value & 511)) >> 8) & 1))
                          : late_record[n];
     } else if (next_state[n] == PH_MOD) {
       int64_t low = position == 0 && before[n] != PH_ON ? on_f : 1;
       int64_t high = cap == sf ? sf - 1 : cap;
       a = clamp(a + trim_value, low, high);
-      int top_tick = position == n_count - 1 && a > cap - 512;
       int chain_end = before[n] == PH_ON;
-      loop_late[n] = chain_end ? late_record[n] : top_tick ? 0 : (int)((a >> 8) & 1);
-      loop_amount[n] = place(n, a, cap, loop_late[n], top_tick, &loop_tick[n], &loop_taps[n]);
-      row_used[n] |= chain_end ? 16 : 0;
-      last_top |= top_tick;
+      loop_late[n] = chain_end ? late_record[n] : start_late[n] ? 1 : (int)((a >> 8) & 1);
+      loop_amount[n] = place(n, a, loop_late[n], &loop_tick[n], &loop_taps[n]);
+      row_used[n] |= chain_end ? 16 : (start_late[n] && position == 0) ? 8 : 0;
+      ends_late[n] = position == n_count - 1 && loop_taps[n] != 0 && loop_tick[n] == (cap >> 9);
       // A forced On takes the loop's end before rounding.
       loop_tick[n] = force_on || force_off ? (int)(a >> 9) : loop_tick[n];
     }
   }
 
-  // A chain that most likely ends in the top tick of the last position
-  // starts early.
-  for (int n = 0; n < n_count; n++) {
-    int position = (firing - n + n_count) % n_count;
-    if (next_state[n] == PH_ON && position == 0 && before[n] != PH_ON && last_top) loop_late[n] = 0;
-  }
 
   // Forced plan of a transient event: no chain and the residue kept. A
   // forced On carries the loop's end, the whole tick of a Mod amount, tick 0
@@ -307,6 +305,7 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   for (int n = 0; n < n_count; n++) {
     int on = n == firing && (next_state[n] == PH_ON || next_state[n] == PH_MOD) && before[n] != PH_ON;
     if (on) late_record[n] = loop_late[n];
+    next_late[n] = ends_late[n];
   }
   update_ages(n_count, before, next_state, zext(sublen, 9));
   if (!skip) firing = (firing + 1) % n_count;

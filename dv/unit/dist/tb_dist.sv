@@ -112,8 +112,8 @@ module tb_dist;
   int unsigned seen_clip_low       [NumPhases];
   int unsigned seen_clip_high      [NumPhases];
   count_t      previous_count;
-  int unsigned seen_row            [1:6];  // rows of the fine fraction table
-  int unsigned seen_top_tick;
+  int unsigned seen_row            [1:5];  // rows of the fine fraction table
+  int unsigned seen_start_late;  // newest started late after a late end at S - min_off
   int unsigned seen_chain_end      [2];  // chain ends by their late record
   int unsigned seen_tracked;
 
@@ -201,7 +201,7 @@ module tb_dist;
         int row;
         row = wvm_dist_row(n);
         if (row % 8 != 0) seen_row[row%8]++;
-        if (row / 8 % 2 != 0) seen_top_tick++;
+        if (row / 8 % 2 != 0) seen_start_late++;
         if (row / 16 % 2 != 0) seen_chain_end[item.late[n]]++;
       end
       item.reached = int'(switching && active.period != 0 &&
@@ -848,9 +848,9 @@ module tb_dist;
         seen_restart, seen_forced_restart, seen_stopped, seen_count_change, seen_saturated,
         seen_reached);
     $display("newest passed over less than a period after its on edge %0d", seen_young);
-    $display("fine rows %0d %0d %0d %0d %0d %0d, top tick %0d, chain ends early %0d late %0d",
-             seen_row[1], seen_row[2], seen_row[3], seen_row[4], seen_row[5], seen_row[6],
-             seen_top_tick, seen_chain_end[0], seen_chain_end[1]);
+    $display("fine rows %0d %0d %0d %0d %0d, started late %0d, chain ends early %0d late %0d",
+             seen_row[1], seen_row[2], seen_row[3], seen_row[4], seen_row[5], seen_start_late,
+             seen_chain_end[0], seen_chain_end[1]);
     $display("tracked scales %0d", seen_tracked);
     expect_seen("newest pulse skipped", seen_skip);
     expect_seen("newest skipped after an N change", guard);
@@ -866,11 +866,10 @@ module tb_dist;
     expect_seen("residue bound", seen_reached);
     expect_seen("row r = 0, x reached", seen_row[1]);
     expect_seen("row r = 0, rounded up", seen_row[2]);
-    expect_seen("row r = 1, top tick of the last position", seen_row[3]);
-    expect_seen("row r = 1, x up to 15", seen_row[4]);
-    expect_seen("row r = 1, w reached", seen_row[5]);
-    expect_seen("row r = 1, rounded down", seen_row[6]);
-    expect_seen("top tick of the last position", seen_top_tick);
+    expect_seen("row r = 1, x up to 15", seen_row[3]);
+    expect_seen("row r = 1, w reached", seen_row[4]);
+    expect_seen("row r = 1, rounded down", seen_row[5]);
+    expect_seen("newest started late after a late end at S - min_off", seen_start_late);
     expect_seen("chain end from an early on edge", seen_chain_end[0]);
     expect_seen("chain end from a late on edge", seen_chain_end[1]);
     expect_seen("tracked scale", seen_tracked);
