@@ -249,7 +249,7 @@
 #define WV_CAL_WINDOW_HIGH_CYCLES_MASK 0x7u
 
 #define WV_CAL_SCALE_LIMIT             0x40Cu
-#define WV_CAL_SCALE_LIMIT_RESET       0xF8007800u
+#define WV_CAL_SCALE_LIMIT_RESET       0xF8007C00u
 #define WV_CAL_SCALE_MIN_SHIFT         0u
 #define WV_CAL_SCALE_MIN_MASK          0xFFFFu
 #define WV_CAL_SCALE_MAX_SHIFT         16u

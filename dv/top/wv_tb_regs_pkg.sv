@@ -638,7 +638,7 @@ package wv_tb_regs_pkg;
   endfunction
 
   localparam logic [11:0] AddrCalScaleLimit = 12'h40c;
-  localparam logic [31:0] CalScaleLimitReset = 32'hf800_7800;
+  localparam logic [31:0] CalScaleLimitReset = 32'hf800_7c00;
   localparam int CalScaleMinShift = 0;
   localparam int CalScaleMinWidth = 16;
   localparam logic [31:0] CalScaleMinMask = 32'hffff;
