@@ -259,17 +259,18 @@ f = a & 511. Its late bit r is:
 
 The plan then carries::
 
-   r = 0, x(f) <= 511:    off_tick = t      taps = x(f)
-   r = 0, x(f) >  511:    off_tick = t + 1  taps = 0           a' = (t + 1) << 9
-   r = 1, x(f) <= 15:     off_tick = t      taps = 496 + x(f)
+   r = 0, x(f) <= 496:    off_tick = t      taps = x(f)
+   r = 0, x(f) >  496:    off_tick = t + 1  taps = 0           a' = (t + 1) << 9
    r = 1, w(f) >= 0:      off_tick = t + 1  taps = w(f)
    r = 1, otherwise:      off_tick = t      taps = 496         a' = t << 9
 
-The first matching row applies. Where the delay line cannot reach the
+No row carries more than 496 (31 taps), because a tap count of 31 taps and a
+fraction would need code 32 whenever the dither carries, and the carry
+would be lost (DPWM notes, Dither). Where the delay line cannot reach the
 fraction from the on edge, the rows marked a' round the amount to a whole
 tick. The plan then delivers a' instead of a, and the residue carries the
 difference. A newest phase chooses its own late bit, and at every scale up
-to 62 taps per tick (the macro reaches 56) x(f) <= 511 for f < 256 and
+to 62 taps per tick (the macro reaches 56) x(f) <= 496 for f < 256 and
 w(f) >= 0 for f >= 256, so only the end of a chain and a newest phase whose
 late bit is forced can round.
 
@@ -556,7 +557,7 @@ with the tokens of subcycle 0.
 Both runs count the special cases they reach (skips, skips after an N
 change, newest phases passed over for their on-edge age, low and high trim
 clips, full chains, restarts, stopped tokens, N changes, saturation, bound,
-each of the five rows of the fine fraction table, newest phases started
+each of the four rows of the fine fraction table, newest phases started
 late after a late end at S - min_off, chain ends from an early and from a
 late on edge, and tracked scales) and fail if any count is zero. The rows come from the model, which
 reports the row of each Mod it plans.

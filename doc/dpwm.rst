@@ -160,9 +160,10 @@ written, each phase whose plan is Mod steps it with the plan's ``taps``::
    code = min(31, taps[8:4] + s[4])
    sd   = s[3:0]
 
-Phases with any other state get code 0 and keep their accumulator. Over any
-16 consecutive Mod plans of a phase with the same taps the code is rounded up
-exactly taps[3:0] times.
+Phases with any other state get code 0 and keep their accumulator. The
+distributor never plans more than 496 (31 taps), so the clamp at 31 never
+drops a carry, and over any 16 consecutive Mod plans of a phase with the
+same taps the code is rounded up exactly taps[3:0] times.
 
 Output stage
 ------------
@@ -536,8 +537,8 @@ Over 16 periods the dither leaves the tap rounding of 1/32 tap (0.48 LSB at
 the slow extreme), and the scale error acts on the distance that the taps
 span: f for x(f) and 512 - f for w(f). A newest phase chooses its on code so
 that this distance is at most 256 fine LSB, and a chain end spans at most
-292 at the fast extreme, so at the budget limit of 1.17e-3 the scale adds
-0.30 and 0.34 LSB (0.05 LSB at a constant drift). The on code itself is a
+283 at the fast extreme, so at the budget limit of 1.17e-3 the scale adds
+0.30 and 0.33 LSB (0.05 LSB at a constant drift). The on code itself is a
 whole number of taps and carries no scale error. The total stays within the
 1 LSB linearity target at every tap delay, whatever its ratio to the clock,
 and at every clock duty.

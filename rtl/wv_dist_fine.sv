@@ -109,19 +109,16 @@ module wv_dist_fine
     tap_num_t x;
     tap_num_t w;
     logic     x_reach;
-    logic     x_dither;
     logic     w_reach;
     x = tap_num_t'(x_num >>> TapShift);
     w = tap_num_t'(w_num >>> TapShift);
-    x_reach = x[TapNumW-1:TapFineW] == '0;
-    x_dither = x[TapNumW-1:TapFracW] == '0;
+    x_reach = (x[TapNumW-1:TapFineW] == '0) && (x[TapFineW-1:0] <= LateTaps);
     w_reach = !w[TapNumW-1];
     fraction_row.early_taps = x_reach ? x[TapFineW-1:0] : '0;
     fraction_row.early_next = !x_reach;
-    fraction_row.late_taps = x_dither ? {LateCode, x[TapFracW-1:0]}
-                           : w_reach ? w[TapFineW-1:0] : LateTaps;
-    fraction_row.late_next = !x_dither && w_reach;
-    fraction_row.late_round = !x_dither && !w_reach;
+    fraction_row.late_taps = w_reach ? w[TapFineW-1:0] : LateTaps;
+    fraction_row.late_next = w_reach;
+    fraction_row.late_round = !w_reach;
   endfunction
 
   num_t                 scale_tick;  // 512 * scale

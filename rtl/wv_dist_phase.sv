@@ -312,19 +312,13 @@ module wv_dist_phase
       phase_in_trim_late_taps_s9, phase_in_trim_late_next_s9, phase_in_trim_late_round_s9
   );
   assign early_one = early_row(phase_in_one_taps_s9, 1'b0);
-  assign late_one = late_row({LateCode, phase_in_one_taps_s9[TapFracW-1:0]}, 1'b0, 1'b0);
+  assign late_one = late_row(LateTaps, 1'b0, 1'b1);
   assign early_max = early_row(phase_in_max_early_taps_s9, phase_in_max_early_next_s9);
   assign late_max = late_row(
       phase_in_max_late_taps_s9, phase_in_max_late_next_s9, phase_in_max_late_round_s9
   );
   assign early_zero = early_row('0, 1'b0);
   assign late_zero = late_row(LateTaps, 1'b0, 1'b0);
-
-  // x(1) never exceeds 2 taps at any scale.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_one;
-  assign unused_one = ^phase_in_one_taps_s9[TapFineW-1:TapFracW];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign chained = was_on_s9;
   assign start_late = !was_on_s9 && force_late_s9;

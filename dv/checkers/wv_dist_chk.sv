@@ -241,8 +241,12 @@ module wv_dist_chk
     // and from an on edge with LateCode taps
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && plan.state == PhMod && plan.late |->
-        (int'(plan.off_tick) == tick && x <= 15 && int'(plan.taps) == LateTaps + x)
-        || (int'(plan.off_tick) == tick + 1 && x > 15 && w >= 0 && int'(plan.taps) == w));
+        (int'(plan.off_tick) == tick + 1 && w >= 0 && int'(plan.taps) == w)
+        || (int'(plan.off_tick) == tick && w < 0 && fraction == 0 && plan.taps == LateTaps));
+
+    // No Mod carries more than 31 taps, so the dither carry is never lost.
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      plan_valid && plan.state == PhMod |-> plan.taps <= LateTaps);
 
     // Late bits: a chain ends from the on edge it began with, a newest phase
     // starts late after a late end at S - min_off, a newest Mod otherwise for

@@ -512,14 +512,14 @@ static void test_dist_fine(void) {
   check("fine newest late", plan(5000, 2, 32, no_trim), 0);
   check_edge("fine newest late", 1, 10, 1, 286, 5000);
 
-  // A late chain start has f = 300. A chain end of 5 ticks and 8 stays in
-  // the tick of its late on edge, 496 + x(8) = 510.
+  // A late chain start has f = 300. A chain end of 5 ticks and 8 has
+  // w(8) = round(-882) + 496 = -386 and is rounded down to 5 ticks.
   chain_start(57344, 1);
   check_states("fine chain start states", "+0------");
   check("fine chain start late", plan_late[0], 1);
-  check("fine small fraction", plan(18952, 2, 32, no_trim), 0);
+  check("fine small fraction", plan(18952, 2, 32, no_trim), 8);
   check_states("fine small fraction states", "M+------");
-  check_edge("fine small fraction", 0, 5, 1, 510, 2568);
+  check_edge("fine small fraction", 0, 5, 1, 496, 2560);
 
   chain_start(57344, 1);
   check("fine late reach", plan(18220, 2, 32, no_trim), 0);
@@ -577,19 +577,23 @@ static void test_dist_fine(void) {
   check("fine slow newest late", plan(4908, 2, 32, no_trim), 0);
   check_edge("fine slow newest late", 1, 10, 1, 273, 4908);
 
-  // x(487) = floor(511.34 + 0.5) = 511 is reached, x(488) = 512 is not
+  // x(472) = floor(495.59 + 0.5) = 496 is reached, x(473) = 497 is not,
+  // because 31 taps and a dither carry would need code 32
   chain_start(34406, 0);
-  check("fine slow reach", plan(18919, 2, 32, no_trim), 0);
-  check_edge("fine slow reach", 0, 4, 0, 511, 2535);
+  check("fine slow reach", plan(18904, 2, 32, no_trim), 0);
+  check_edge("fine slow reach", 0, 4, 0, 496, 2520);
+  chain_start(34406, 0);
+  check("fine slow beyond reach", plan(18905, 2, 32, no_trim), -39);
+  check_edge("fine slow beyond reach", 0, 5, 0, 0, 2560);
   chain_start(34406, 0);
   check("fine slow round up", plan(18920, 2, 32, no_trim), -24);
   check_edge("fine slow round up", 0, 5, 0, 0, 2560);
 
-  // From a late start x(14) = 15, x(15) = 16 with w(15) = -26, w(40) =
-  // floor(-495.6 + 0.5) + 496 = 0 and w(39) = -1
+  // From a late start w(14) = floor(-522.89 + 0.5) + 496 = -27 and w(15) =
+  // -26 round down, w(40) = floor(-495.6 + 0.5) + 496 = 0 and w(39) = -1
   chain_start(34406, 1);
-  check("fine slow small fraction", plan(17422, 2, 32, no_trim), 0);
-  check_edge("fine slow small fraction", 0, 2, 1, 511, 1038);
+  check("fine slow small fraction", plan(17422, 2, 32, no_trim), 14);
+  check_edge("fine slow small fraction", 0, 2, 1, 496, 1024);
   chain_start(34406, 1);
   check("fine slow round down", plan(17423, 2, 32, no_trim), 15);
   check_edge("fine slow round down", 0, 2, 1, 496, 1024);

@@ -101,7 +101,7 @@ int wvm_dist_error_count(void) { return error_count; }
 
 int wvm_dist_ontime(int phase) { return (int)amount[phase & 7]; }
 
-// Row of the fine fraction table (1 to 5, 0 for no Mod) that placed one
+// Row of the fine fraction table (1 to 4, 0 for no Mod) that placed one
 // phase's off edge in the latest plan, plus 8 for a newest phase started
 // late after a late end at S - min_off and 16 for a chain end placed from the
 // late record. Testbenches
@@ -129,7 +129,7 @@ static int64_t place(int n, int64_t a, int late, int *off_tick, int *taps) {
   int row;
   int64_t delivered = a;
 
-  if (!late && x <= 511) {
+  if (!late && x <= 496) {
     row = 1;
     *off_tick = (int)t;
     *taps = (int)x;
@@ -138,16 +138,12 @@ static int64_t place(int n, int64_t a, int late, int *off_tick, int *taps) {
     *off_tick = (int)(t + 1);
     *taps = 0;
     delivered = (t + 1) << 9;
-  } else if (x <= 15) {
-    row = 3;
-    *off_tick = (int)t;
-    *taps = (int)(496 + x);
   } else if (w >= 0) {
-    row = 4;
+    row = 3;
     *off_tick = (int)(t + 1);
     *taps = (int)w;
   } else {
-    row = 5;
+    row = 4;
     *off_tick = (int)t;
     *taps = 496;
     delivered = t << 9;

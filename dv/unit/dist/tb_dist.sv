@@ -112,7 +112,7 @@ module tb_dist;
   int unsigned seen_clip_low       [NumPhases];
   int unsigned seen_clip_high      [NumPhases];
   count_t      previous_count;
-  int unsigned seen_row            [1:5];  // rows of the fine fraction table
+  int unsigned seen_row            [1:4];  // rows of the fine fraction table
   int unsigned seen_start_late;  // newest started late after a late end at S - min_off
   int unsigned seen_chain_end      [2];  // chain ends by their late record
   int unsigned seen_tracked;
@@ -848,8 +848,8 @@ module tb_dist;
         seen_restart, seen_forced_restart, seen_stopped, seen_count_change, seen_saturated,
         seen_reached);
     $display("newest passed over less than a period after its on edge %0d", seen_young);
-    $display("fine rows %0d %0d %0d %0d %0d, started late %0d, chain ends early %0d late %0d",
-             seen_row[1], seen_row[2], seen_row[3], seen_row[4], seen_row[5], seen_start_late,
+    $display("fine rows %0d %0d %0d %0d, started late %0d, chain ends early %0d late %0d",
+             seen_row[1], seen_row[2], seen_row[3], seen_row[4], seen_start_late,
              seen_chain_end[0], seen_chain_end[1]);
     $display("tracked scales %0d", seen_tracked);
     expect_seen("newest pulse skipped", seen_skip);
@@ -866,9 +866,8 @@ module tb_dist;
     expect_seen("residue bound", seen_reached);
     expect_seen("row r = 0, x reached", seen_row[1]);
     expect_seen("row r = 0, rounded up", seen_row[2]);
-    expect_seen("row r = 1, x up to 15", seen_row[3]);
-    expect_seen("row r = 1, w reached", seen_row[4]);
-    expect_seen("row r = 1, rounded down", seen_row[5]);
+    expect_seen("row r = 1, w reached", seen_row[3]);
+    expect_seen("row r = 1, rounded down", seen_row[4]);
     expect_seen("newest started late after a late end at S - min_off", seen_start_late);
     expect_seen("chain end from an early on edge", seen_chain_end[0]);
     expect_seen("chain end from a late on edge", seen_chain_end[1]);
