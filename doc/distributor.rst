@@ -288,10 +288,15 @@ reaches at the fast extreme.
 
 The late bit of a plan is r for a Mod. A newest phase that turns on with an
 On plan (not forced) takes 1 under the same condition, and otherwise the bit
-that the end of its chain is most likely to need. The chain ends in the Mod
-of position q, whose fraction is (frac(c) + frac(trim[n])) mod 512 while the
-command and the trim hold, where frac is the low 9 bits, so the bit is bit 8
-of that sum.
+that the end of its chain is most likely to need. While the command and the
+trim hold, the chain ends in the Mod of the same position with the same
+fraction as the phase's latest chain end, so the phase keeps hint[n], bit 8
+of the amount a (before any rounding) of its latest chain end in a plan that
+was not forced, and takes it. Before its first chain end after reset, a
+restart or a stop it takes bit 8 of (frac(c) + frac(trim[n])) mod 512, where
+frac is the low 9 bits. The command itself is a worse guess, because the
+residue it carries differs from subcycle to subcycle, and at N = 2 a guess
+from it settles into a cycle of roundings.
 
 A phase that was On in the plan before and stays On carries rec[n], newest
 or not, and Off and Tri phases carry 0. rec[n] takes the late bit of every

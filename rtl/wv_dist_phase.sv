@@ -72,6 +72,8 @@ module wv_dist_phase
   logic                    last_q;  // held the last position in the plan before
   logic                    record_q;  // latest planned on edge was late
   logic                    next_late_q;  // ended late at S - min_off in the plan before
+  logic                    hint_q;  // fraction of the latest chain end 256 or more
+  logic                    hint_valid_q;  // a chain has ended since the latest restart
 
   // CLOCK 9: POSITION, CAP AND TRIM LIMITS
   phase_state_e            state_now;
@@ -150,6 +152,7 @@ module wv_dist_phase
   tick_t   upper_next_s9;
   tick_t   cap_next_s9;
   logic    force_late_s9;  // ended late just before the cap in the plan before
+  logic    hint_known_s9;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -178,6 +181,7 @@ module wv_dist_phase
       upper_next_s9    <= '0;
       cap_next_s9      <= '0;
       force_late_s9    <= 1'b0;
+      hint_known_s9    <= 1'b0;
     end else begin
       active_s9        <= active;
       position_s9      <= position;
@@ -204,6 +208,7 @@ module wv_dist_phase
       upper_next_s9    <= upper_next;
       cap_next_s9      <= cap_next;
       force_late_s9    <= !phase_in_restart_s8 && next_late_q;
+      hint_known_s9    <= !phase_in_restart_s8 && hint_valid_q;
     end
   end
 
@@ -356,10 +361,12 @@ module wv_dist_phase
   logic         on_late;  // late bit of an On that is not forced
 
   assign forced_state = (phase_in_force_on_s9 && (newest_s9 || phase_in_high_s9)) ? PhOn : PhOff;
-  assign loop_state   = off ? PhOff : full ? PhOn : PhMod;
-  // A newest On that turns on guesses the late bit of its chain end. One that
-  // was On already continues its chain.
-  assign on_late      = chained ? record_q : (start_late || phase_in_sum_upper_s9);
+  assign loop_state = off ? PhOff : full ? PhOn : PhMod;
+  // A newest On that turns on guesses the late bit of its chain end from the
+  // phase's latest chain end, or from the command before its first one. One
+  // that was On already continues its chain.
+  assign on_late = chained ? record_q
+                 : (start_late || (hint_known_s9 ? hint_q : phase_in_sum_upper_s9));
 
   always_comb begin
     if (!phase_in_running_s9) begin
@@ -426,6 +433,22 @@ module wv_dist_phase
       next_late_q <= phase_in_running_s9 && active_s9 && !forced && last_position_s9
                      && (state_next == PhMod) && (row.taps != '0)
                      && (mod_tick == cap_s9[FineW-1:FineFracW]);
+    end
+  end
+
+  // Late bit that the fraction of a chain end calls for, before any rounding
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hint_q       <= 1'b0;
+      hint_valid_q <= 1'b0;
+    end else if (phase_in_valid_s9) begin
+      if (!phase_in_running_s9 || !hint_known_s9) begin
+        hint_valid_q <= 1'b0;
+      end
+      if (phase_in_running_s9 && !forced && was_on_s9 && (state_next == PhMod)) begin
+        hint_q       <= amount[FineFracW-1];
+        hint_valid_q <= 1'b1;
+      end
     end
   end
 

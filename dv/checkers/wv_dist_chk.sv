@@ -183,7 +183,6 @@ module wv_dist_chk
     int          fraction;
     int          x;
     int          w;
-    logic        on_upper;
 
     assign plan = dist_dpwm_plan.phase[n];
     assign on_now = plan.state inside {PhOn, PhMod};
@@ -200,9 +199,6 @@ module wv_dist_chk
     assign ends_late[n] = is_last && plan.state == PhMod && plan.taps != '0
                         && fine_t'({plan.off_tick, FineFracW'(0)}) == sublen - min_off_plan;
 
-    // On edge of a newest On, after the fraction of its chain's end
-    assign on_upper = 1'((int'(command_q[2][FineFracW-1:0]) + int'(trim_q[2][n][FineFracW-1:0]))
-                         >> (FineFracW - 1));
 
     // shed and stopped phases
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -249,9 +245,9 @@ module wv_dist_chk
       plan_valid && plan.state == PhMod |-> plan.taps <= LateTaps);
 
     // Late bits: a chain ends from the on edge it began with, a newest phase
-    // starts late after a late end at S - min_off, a newest Mod otherwise for
-    // a fraction of 256 or more, and a newest On after the fraction of its
-    // chain's end.
+    // starts late after a late end at S - min_off, and a newest Mod otherwise
+    // for a fraction of 256 or more. A newest On guesses from the phase's
+    // latest chain end, which the unit test compares with the model.
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && !forced && on_now && chained |-> plan.late == record_q[n]);
 
@@ -262,10 +258,6 @@ module wv_dist_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && running && !forced && is_newest && !chained && plan.state == PhMod
         && !start_late[n] && fraction != 0 |-> plan.late == amount[n][FineFracW-1]);
-
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      plan_valid && running && !forced && is_newest && !chained && plan.state == PhOn
-        && !start_late[n] |-> plan.late == on_upper);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       plan_valid && on_now && !is_newest && !forced |-> chained);

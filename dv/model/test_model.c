@@ -757,17 +757,21 @@ static void test_dist_directed(void) {
   check("dist N2 after wait", plan(16384, 2, 32, no_trim), 0);
   check_states("dist N2 after wait states", "+0------");
 
-  // N grows: added phases fire after the present rotation
+  // N grows: added phases fire after the present rotation. Each newest On
+  // takes the late bit of its phase's latest chain end: 1 for phase 0, whose
+  // end at f = 392 rounded up, and 0 for phase 1, whose end had f = 32. Both
+  // chain ends of 1808 (f = 272) are then exact, w(272) = round(-315) + 496
+  // = 181 from the late start and x(272) = 357 from the early one.
   check("dist N2 to 4", plan(10000, 4, 16, no_trim), 0);
   check_states("dist N2 to 4 states", "M+00----");
   check("dist N2 to 4 pointer", wvm_dist_firing_pointer(), 2);
-  check("dist N2 to 4 early", plan_late[0], 0);
-  check("dist N2 to 4 taps", plan_taps[0] + 1000 * plan_tick[0], 3357);
-  check("dist N2 to 4 newest late", plan_late[1], 1);
+  check("dist N2 to 4 late", plan_late[0], 1);
+  check("dist N2 to 4 taps", plan_taps[0] + 1000 * plan_tick[0], 4181);
+  check("dist N2 to 4 newest early", plan_late[1], 0);
   check("dist N4 next", plan(10000, 4, 16, no_trim), 0);
   check_states("dist N4 next states", "0M+0----");
-  check("dist N4 next late", plan_late[1], 1);
-  check("dist N4 next taps", plan_taps[1] + 1000 * plan_tick[1], 4181);
+  check("dist N4 next early", plan_late[1], 0);
+  check("dist N4 next taps", plan_taps[1] + 1000 * plan_tick[1], 3357);
 
   // switching low never reports the bound
   check("dist stopped", wvm_dist_step(2000000, 3, 21, 0, 0, no_trim, plan_state, plan_tick, plan_late,

@@ -33,6 +33,8 @@ static int64_t age[8];         // ticks since the start of the latest on edge's 
 static int64_t amount[8];      // on-time of the latest plan, fine LSB
 static int late_record[8];     // the latest planned on edge carried LateCode
 static int next_late[8];       // the next on edge must be late
+static int hint[8];            // bit 8 of the latest chain end's amount
+static int hint_valid[8];      // a chain has ended since the latest restart
 static int row_used[8];        // fine fraction row of the latest plan
 static int64_t residue;
 static int firing;
@@ -63,7 +65,10 @@ static void clear_plan_state(void) {
   residue = 0;
   firing = 0;
   saturated_last = 0;
-  for (int n = 0; n < 8; n++) next_late[n] = 0;
+  for (int n = 0; n < 8; n++) {
+    next_late[n] = 0;
+    hint_valid[n] = 0;
+  }
 }
 
 void wvm_dist_reset(void) {
@@ -214,9 +219,13 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
   // starts late as the newest phase of this plan.
   int start_late[8];
   int ends_late[8];
+  int hint_next[8];
+  int hint_set[8];
   for (int n = 0; n < 8; n++) {
     start_late[n] = !restart && next_late[n];
     ends_late[n] = 0;
+    hint_next[n] = 0;
+    hint_set[n] = 0;
     next_late[n] = 0;
   }
   for (int n = 0; n < 8; n++) {
@@ -242,7 +251,8 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
       // A newest On that turns on guesses the late bit its chain end will
       // want. One that was On already continues its chain, as a chained On.
       loop_late[n] = position == 0 && before[n] != PH_ON
-                         ? (start_late[n] || (int)((((c & 511) + (trim_value & 511)) >> 8) & 1))
+                         ? (start_late[n] || (hint_valid[n] ? hint[n]
+                                              : (int)((((c & 511) + (trim_value & 511)) >> 8) & 1)))
                          : late_record[n];
     } else if (next_state[n] == PH_MOD) {
       int64_t low = position == 0 && before[n] != PH_ON ? on_f : 1;
@@ -253,6 +263,10 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
       loop_amount[n] = place(n, a, loop_late[n], &loop_tick[n], &loop_taps[n]);
       row_used[n] |= chain_end ? 16 : (start_late[n] && position == 0) ? 8 : 0;
       ends_late[n] = position == n_count - 1 && loop_taps[n] != 0 && loop_tick[n] == (cap >> 9);
+      if (chain_end) {
+        hint_next[n] = (int)((a >> 8) & 1);
+        hint_set[n] = 1;
+      }
       // A forced On takes the loop's end before rounding.
       loop_tick[n] = force_on || force_off ? (int)(a >> 9) : loop_tick[n];
     }
@@ -302,6 +316,10 @@ int wvm_dist_step(int command, int count, int sublen, int switching, int restart
     int on = n == firing && (next_state[n] == PH_ON || next_state[n] == PH_MOD) && before[n] != PH_ON;
     if (on) late_record[n] = loop_late[n];
     next_late[n] = ends_late[n];
+    if (hint_set[n]) {
+      hint[n] = hint_next[n];
+      hint_valid[n] = 1;
+    }
   }
   update_ages(n_count, before, next_state, zext(sublen, 9));
   if (!skip) firing = (firing + 1) % n_count;
