@@ -284,7 +284,7 @@ module wv_formal_dist
       ok = u_dist.u_dist_edge_chk.state_q[n] == u_dist.g_phase[n].u_phase.state_q;
       ok &= u_dist.u_dist_edge_chk.g_phase[n].on_taps_q inside {'0, TapFineW'(496)};
       ok &= $signed(u_dist.u_dist_edge_chk.g_phase[n].low_taps_q) <= 0;
-      ok &= $signed(u_dist.u_dist_edge_chk.g_phase[n].low_taps_q) >= -511;
+      ok &= $signed(u_dist.u_dist_edge_chk.g_phase[n].low_taps_q) >= -496;
       if (n >= 3) ok &= u_dist.g_phase[n].u_phase.state_q inside {PhOff, PhTri};
       ok &= !(u_dist.g_phase[n].u_phase.state_q == PhOn && u_dist.g_phase[n].u_phase.last_q);
       if (switching) begin
@@ -301,9 +301,21 @@ module wv_formal_dist
       if (u_dist.u_dist_edge_chk.g_phase[n].low_known_q
           && (u_dist.g_phase[n].u_phase.state_q inside {PhOff, PhTri}
               || (u_dist.g_phase[n].u_phase.state_q == PhMod && u_dist.g_phase[n].u_phase.last_q))) begin
+        // A late end at S - min_off keeps only min off, and the phase then
+        // starts late
         ok &= u_dist.u_dist_edge_chk.g_phase[n].low_q
               >= 24'({min_off, FineFracW'(0)})
-                 + (u_dist.u_dist_edge_chk.g_phase[n].low_taps_q != '0 ? 24'(512) : 24'(0));
+                 + ((u_dist.u_dist_edge_chk.g_phase[n].low_taps_q != '0
+                     && !u_dist.g_phase[n].u_phase.next_late_q) ? 24'(512) : 24'(0));
+        // and a low time short of min off and a tick sets the late start
+        if (u_dist.u_dist_edge_chk.g_phase[n].low_taps_q != '0
+            && u_dist.u_dist_edge_chk.g_phase[n].low_q < 24'({min_off, FineFracW'(0)}) + 24'(512))
+          ok &= u_dist.g_phase[n].u_phase.next_late_q;
+      end
+      if (u_dist.g_phase[n].u_phase.next_late_q) begin
+        ok &= u_dist.g_phase[n].u_phase.state_q == PhMod && u_dist.g_phase[n].u_phase.last_q
+              && u_dist.u_dist_edge_chk.g_phase[n].low_known_q
+              && u_dist.u_dist_edge_chk.g_phase[n].low_taps_q != '0;
       end
     end
 
