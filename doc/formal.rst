@@ -122,8 +122,10 @@ The late bits and tap counts enter the minimum times, so the products of
 delivered amount after its on edge multiplies by the scale and runs in
 simulation only. Helper invariants tie the checker's copies of the machine
 states, the firing pointer, the residue and the active scale to the
-design, keep every on code at 0 or 31 taps and every off code below 32 taps,
-bound the high and low times of each phase by its state, and, for the period
+design, keep every on code at 0 or 31 taps and every off code at most 31
+taps, bound the high and low times of each phase by its state, tie a low
+time short of min off and a tick to the late start of the phase's next on
+edge (distributor notes, Fine fraction), and, for the period
 rule, equate the checker's time since each phase's on edge with the
 distributor's on-edge age. The period rule and its invariant are compiled in with ``FORMAL_PERIOD``,
 which only the P = 19 run sets, because they make that run several times
@@ -398,12 +400,12 @@ Runs
      - 19
      - 2, 3
      - k-induction, depth 12
-     - proved (1.3 min)
+     - proved (0.8 min)
    * - ``dist p64``
      - 64
      - 2, 3
      - k-induction, depth 12
-     - proved (1.8 min)
+     - proved (0.7 min)
    * - ``pins p19``, ``p24``
      - 19, 24
      - 2, 3
