@@ -173,24 +173,22 @@ module wv_pins_chk
   // clocks and leaves that check out.
   logic [NumPhases-1:0] pwm_mid;
 
-`ifndef FORMAL
-  always_ff @(negedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      pwm_mid <= '0;
-    end else begin
-      pwm_mid <= pwm;
-    end
-  end
-`elsif WV_PINS_RANDOM
-  always_ff @(negedge clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      pwm_mid <= '0;
-    end else begin
-      pwm_mid <= pwm;
-    end
-  end
-`else
+`ifdef FORMAL
+`ifndef WV_PINS_RANDOM
+`define WV_PINS_WHOLE_CLOCKS
+`endif
+`endif
+`ifdef WV_PINS_WHOLE_CLOCKS
   assign pwm_mid = pwm;
+`undef WV_PINS_WHOLE_CLOCKS
+`else
+  always_ff @(negedge clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pwm_mid <= '0;
+    end else begin
+      pwm_mid <= pwm;
+    end
+  end
 `endif
 
   logic        [NumPhases-1:0] rise;

@@ -2556,6 +2556,17 @@ module tb_sense;
     end
   endtask
 
+  // Late pulses, off ticks at 0 and S, and midpoint rounding reached
+  task automatic check_late_reach(input int late_min);
+    check(mid_late_corrections > late_min, $sformatf(
+          "only %0d midpoint corrections of late pulses", mid_late_corrections));
+    check(stat_off_zero > 20 && stat_off_full > 20, $sformatf(
+          "only %0d Mod plans with an off tick of 0 and %0d of S", stat_off_zero, stat_off_full));
+    check(i_rounded > 20 && i_rounded_late > 20, $sformatf(
+          "only %0d requests rounded up at an even width with the on edge on time and %0d late",
+          i_rounded, i_rounded_late));
+  endtask
+
   task automatic test_current();
     int counts [5] = '{1, 2, 3, 5, 8};
     int periods[3] = '{64, 100, 256};
@@ -2599,13 +2610,7 @@ module tb_sense;
     end
     check(i_requests > 200, $sformatf("only %0d current requests", i_requests));
     check(mid_corrections > 200, $sformatf("only %0d midpoint corrections", mid_corrections));
-    check(mid_late_corrections > 50, $sformatf(
-          "only %0d midpoint corrections of late pulses", mid_late_corrections));
-    check(stat_off_zero > 20 && stat_off_full > 20, $sformatf(
-          "only %0d Mod plans with an off tick of 0 and %0d of S", stat_off_zero, stat_off_full));
-    check(i_rounded > 20 && i_rounded_late > 20, $sformatf(
-          "only %0d requests rounded up at an even width with the on edge on time and %0d late",
-          i_rounded, i_rounded_late));
+    check_late_reach(50);
 
     // RESULTS ONE AND TWO CLOCKS AFTER THEIR REQUEST
     // At one clock the correction is written in the clock of the strobe.
@@ -2666,13 +2671,7 @@ module tb_sense;
                     stat_noplan, stat_passed, stat_delayed, stat_forced));
     check(i_requests > 300, $sformatf("only %0d current requests", i_requests));
     check(mid_corrections > 100, $sformatf("only %0d midpoint corrections", mid_corrections));
-    check(mid_late_corrections > 25, $sformatf(
-          "only %0d midpoint corrections of late pulses", mid_late_corrections));
-    check(stat_off_zero > 20 && stat_off_full > 20, $sformatf(
-          "only %0d Mod plans with an off tick of 0 and %0d of S", stat_off_zero, stat_off_full));
-    check(i_rounded > 20 && i_rounded_late > 20, $sformatf(
-          "only %0d requests rounded up at an even width with the on edge on time and %0d late",
-          i_rounded, i_rounded_late));
+    check_late_reach(25);
   endtask
 
   // Force-on pulses from 3 ticks to UNDER_MAX, each followed
